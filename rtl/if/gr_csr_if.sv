@@ -1,0 +1,45 @@
+// Configuration and status between the register block and the units
+
+interface gr_csr_if;
+  import gr_pkg::*;
+
+  // Configuration
+  logic                           init_done;
+  logic [31:0]                    hash_seed;
+  logic [4:0]                     hash_rotate;
+
+  // Initialization status
+  logic                           pool_init_done;
+  logic                           nhop_init_done;
+  logic                           alloc_init_done;
+
+  // Allocator state
+  logic [LEVELS-1:0][NODE_AW:0]   node_used;
+  logic [LEVELS-1:0][RUN_AW:0]    run_used;
+  logic [15:0]                    limbo_used;
+  logic [EPOCHS-1:0][7:0]         epoch_inflight;
+
+  modport csr(
+      output init_done,
+      output hash_seed,
+      output hash_rotate,
+      input pool_init_done,
+      input nhop_init_done,
+      input alloc_init_done,
+      input node_used,
+      input run_used,
+      input limbo_used,
+      input epoch_inflight
+  );
+  modport lkfe(input init_done, input hash_seed, input hash_rotate);
+  modport pool(output pool_init_done);
+  modport nhop(input init_done, output nhop_init_done);
+  modport alloc(
+      output alloc_init_done,
+      output node_used,
+      output run_used,
+      output limbo_used,
+      output epoch_inflight
+  );
+  modport build(input init_done);
+endinterface

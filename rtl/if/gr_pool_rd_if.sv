@@ -1,0 +1,35 @@
+// Per-lane pool read port
+
+interface gr_pool_rd_if;
+  import gr_pkg::*;
+
+  // Node or root entry read, data one cycle later
+  logic               node_en;
+  logic [NODE_AW-1:0] node_addr;
+  node_t              node_rdata;
+  root_ext_t          root_rdata;
+
+  // Run word read, data one cycle later
+  logic               run_en;
+  logic [RUN_AW-1:0]  run_addr;
+  run_t               run_rdata;
+
+  modport walk(
+      output node_en,
+      output node_addr,
+      input node_rdata,
+      input root_rdata,
+      output run_en,
+      output run_addr,
+      input run_rdata
+  );
+  modport pool(
+      input node_en,
+      input node_addr,
+      output node_rdata,
+      output root_rdata,
+      input run_en,
+      input run_addr,
+      output run_rdata
+  );
+endinterface

@@ -1,0 +1,360 @@
+// Grenoble-FIB shared definitions
+
+package gr_pkg;
+
+  // Configuration
+  // GR_FORMAL_CFG selects the small parameter set used by the proofs.
+`ifdef GR_FORMAL_CFG
+  localparam int unsigned STRIDE = 2;
+  localparam int unsigned ADDR_W = 4;
+  localparam int unsigned V4_ADDR_W = 2;
+  localparam int unsigned LEVELS = 2;
+  localparam int unsigned V4_LEVELS = 1;
+  localparam int unsigned VRF_W = 3;
+  localparam int unsigned LEN_W = 3;
+  localparam int unsigned NH_W = 2;
+  localparam int unsigned NH_DATA_W = 4;
+  localparam int unsigned GROUP_W = 1;
+  localparam int unsigned BUCKET_W = 2;
+  localparam int unsigned NODE_AW = 2;
+  localparam int unsigned RUN_AW = 5;
+  localparam int unsigned SPARSE_RUNS = 2;
+  localparam int unsigned RUN_BANKS = 2;
+  localparam int unsigned KEY_PORT_W = 2;
+  localparam int unsigned KEY_RSVD_W = 1;
+  localparam int unsigned RES_RSVD_W = 1;
+  localparam int unsigned NODE_DEPTH[LEVELS] = '{4, 4};
+  localparam int unsigned RUN_DEPTH[LEVELS] = '{32, 32};
+`else
+  localparam int unsigned STRIDE = 8;
+  localparam int unsigned ADDR_W = 128;
+  localparam int unsigned V4_ADDR_W = 32;
+  localparam int unsigned LEVELS = 16;
+  localparam int unsigned V4_LEVELS = 4;
+  localparam int unsigned VRF_W = 10;
+  localparam int unsigned LEN_W = 8;
+  localparam int unsigned NH_W = 16;
+  localparam int unsigned NH_DATA_W = 64;
+  localparam int unsigned GROUP_W = 12;
+  localparam int unsigned BUCKET_W = 7;
+  localparam int unsigned NODE_AW = 18;
+  localparam int unsigned RUN_AW = 21;
+  localparam int unsigned SPARSE_RUNS = 8;
+  localparam int unsigned RUN_BANKS = 8;
+  localparam int unsigned KEY_PORT_W = 16;
+  localparam int unsigned KEY_RSVD_W = 68;
+  localparam int unsigned RES_RSVD_W = 4;
+  // Pool depths per level
+  // Level 0 has no node pool: its nodes are the root entries. The values
+  // come from the encoding model of the generated full-size table.
+  localparam int unsigned NODE_DEPTH[LEVELS] = '{
+      2048, 65536, 131072, 131072, 65536, 65536, 65536, 16384,
+      4096, 4096, 4096, 4096, 4096, 4096, 4096, 4096
+  };
+  localparam int unsigned RUN_DEPTH[LEVELS] = '{
+      65536, 262144, 524288, 131072, 131072, 262144, 262144, 131072,
+      32768, 32768, 32768, 32768, 32768, 32768, 32768, 32768
+  };
+`endif
+
+  // Derived sizes
+  localparam int unsigned LANES = 2;
+  localparam int unsigned FANOUT = 1 << STRIDE;
+  localparam int unsigned LEVEL_W = $clog2(LEVELS);
+  localparam int unsigned ROOTS = 2 << VRF_W;
+  localparam int unsigned ROOT_AW = VRF_W + 1;
+  localparam int unsigned GROUPS = 1 << GROUP_W;
+  localparam int unsigned BUCKETS = 1 << BUCKET_W;
+  localparam int unsigned BUCKET_AW = GROUP_W + BUCKET_W;
+  localparam int unsigned NEXT_HOPS = 1 << NH_W;
+  localparam int unsigned RUN_BANK_W = $clog2(RUN_BANKS);
+  localparam int unsigned RUN_ROW_AW = RUN_AW - RUN_BANK_W;
+  localparam int unsigned SPARSE_CNT_W = $clog2(SPARSE_RUNS);
+  localparam int unsigned MAX_ORDER = STRIDE;
+  localparam int unsigned ORDER_W = $clog2(MAX_ORDER + 1);
+  localparam int unsigned EPOCH_W = 3;
+  localparam int unsigned EPOCHS = 1 << EPOCH_W;
+
+  // Pipeline timing
+  localparam int unsigned INTAKE_CYCLES = 1;
+  localparam int unsigned LEVEL_CYCLES = 5;
+  localparam int unsigned RESOLVE_CYCLES = 4;
+  localparam int unsigned OUTPUT_CYCLES = 1;
+  localparam int unsigned LATENCY =
+      INTAKE_CYCLES + LEVELS * LEVEL_CYCLES + RESOLVE_CYCLES + OUTPUT_CYCLES;
+  // Cycles from intake to the next-hop read, the last table read
+  localparam int unsigned DRAIN_CYCLES = LATENCY - OUTPUT_CYCLES;
+  localparam int unsigned RESULT_QUEUE_DEPTH = 128;
+
+  // Key
+  typedef struct packed {
+    logic [KEY_RSVD_W-1:0] reserved;
+    logic [15:0]           pkt_len;
+    logic [2:0]            prio;
+    logic [5:0]            dscp;
+    logic [7:0]            protocol;
+    logic [KEY_PORT_W-1:0] dst_port;
+    logic [KEY_PORT_W-1:0] src_port;
+    logic                  family;
+    logic [VRF_W-1:0]      vrf;
+    logic [ADDR_W-1:0]     src;
+    logic [ADDR_W-1:0]     dst;
+  } key_t;
+
+  localparam int unsigned KEY_W = $bits(key_t);
+  localparam logic FAMILY_V4 = 1'b0;
+  localparam logic FAMILY_V6 = 1'b1;
+
+  // Route target: a next hop, or an ECMP group in the low GROUP_W bits
+  typedef struct packed {
+    logic            ecmp;
+    logic [NH_W-1:0] index;
+  } target_t;
+
+  localparam int unsigned TARGET_W = $bits(target_t);
+
+  // Run word
+  // A leaf carries the source prefix length and the target. A child carries
+  // the node index at the next level in the low bits of the payload. A leaf
+  // of length 0 is empty.
+  localparam int unsigned RUN_PAYLOAD_W = LEN_W + TARGET_W;
+
+  typedef struct packed {
+    logic                     child;
+    logic [RUN_PAYLOAD_W-1:0] payload;
+  } run_t;
+
+  localparam int unsigned RUN_W = $bits(run_t);
+
+  typedef struct packed {
+    logic [LEN_W-1:0] len;
+    target_t          target;
+  } leaf_t;
+
+  // Node word
+  // The top bit selects the format. A dense node holds the run bitmap in
+  // the low FANOUT bits and the base of its run block above it. A sparse
+  // node holds its runs inline from bit 0 up, then the start entries of
+  // runs 1 and up, then the index of its last run.
+  localparam int unsigned DENSE_W = 1 + RUN_AW + FANOUT;
+  localparam int unsigned SPARSE_W =
+      1 + SPARSE_CNT_W + (SPARSE_RUNS - 1) * STRIDE + SPARSE_RUNS * RUN_W;
+  localparam int unsigned NODE_W = (DENSE_W > SPARSE_W) ? DENSE_W : SPARSE_W;
+  localparam int unsigned NODE_FMT_BIT = NODE_W - 1;
+  localparam int unsigned DENSE_BITMAP_LSB = 0;
+  localparam int unsigned DENSE_BASE_LSB = FANOUT;
+  localparam int unsigned SPARSE_RUN_LSB = 0;
+  localparam int unsigned SPARSE_START_LSB = SPARSE_RUNS * RUN_W;
+  localparam int unsigned SPARSE_LAST_LSB = SPARSE_START_LSB + (SPARSE_RUNS - 1) * STRIDE;
+
+  typedef logic [NODE_W-1:0] node_t;
+  localparam logic NODE_DENSE = 1'b0;
+  localparam logic NODE_SPARSE = 1'b1;
+
+  // Root entry extension, held beside the level-0 node word
+  typedef struct packed {
+    logic    node_valid;
+    logic    dflt_valid;
+    target_t dflt_target;
+  } root_ext_t;
+
+  localparam int unsigned ROOT_EXT_W = $bits(root_ext_t);
+
+  // Lookup token passed from stage to stage
+  // While done is clear, run holds the child pointer into the next level.
+  typedef struct packed {
+    logic [ADDR_W-1:0]   dst;
+    logic [VRF_W-1:0]    vrf;
+    logic                family;
+    logic [2:0]          prio;
+    logic [BUCKET_W-1:0] bucket;
+    logic [EPOCH_W-1:0]  epoch;
+    logic                done;
+    run_t                run;
+    logic                dflt_valid;
+    target_t             dflt_target;
+  } lookup_t;
+
+  // ACL result, aligned with the token at the resolve stage
+  typedef struct packed {
+    logic            hit;
+    logic            deny;
+    logic            nh_override;
+    logic [NH_W-1:0] nh_index;
+    logic            tc_remark;
+    logic [2:0]      tclass;
+    logic [15:0]     rule_id;
+  } acl_res_t;
+
+  // Result
+  typedef enum logic [1:0] {
+    STATUS_MISS = 2'd0,
+    STATUS_HIT  = 2'd1,
+    STATUS_DENY = 2'd2
+  } status_e;
+
+  typedef struct packed {
+    logic [NH_DATA_W-1:0]  nh_data;
+    logic [RES_RSVD_W-1:0] reserved;
+    logic [GROUP_W-1:0]    group;
+    logic [15:0]           acl_rule;
+    logic [NH_W-1:0]       nh_index;
+    logic [LEN_W-1:0]      len;
+    logic                  is_default;
+    logic [2:0]            tclass;
+    logic                  acl_hit;
+    logic                  ecmp;
+    status_e               status;
+  } result_t;
+
+  localparam int unsigned RESULT_W = $bits(result_t);
+
+  // Commands
+  localparam int unsigned CMD_W = 128;
+  localparam int unsigned TAG_W = 16;
+
+  typedef enum logic [7:0] {
+    OP_ROUTE_ADD    = 8'h01,
+    OP_ROUTE_DEL    = 8'h02,
+    OP_NH_WRITE     = 8'h10,
+    OP_ECMP_BUCKET  = 8'h11,
+    OP_ECMP_ADD     = 8'h12,
+    OP_ECMP_REMOVE  = 8'h13,
+    OP_ECMP_REPLACE = 8'h14,
+    OP_BARRIER      = 8'h20,
+    OP_ACL_INSERT   = 8'h30,
+    OP_ACL_DELETE   = 8'h31,
+    OP_ACL_COMMIT   = 8'h32,
+    OP_ACL_DISCARD  = 8'h33,
+    OP_CNT_READ     = 8'h40
+  } opcode_e;
+
+  typedef enum logic [7:0] {
+    ERR_NONE          = 8'd0,
+    ERR_BAD_OPCODE    = 8'd1,
+    ERR_BAD_FRAME     = 8'd2,
+    ERR_BAD_FIELD     = 8'd3,
+    ERR_TOO_LARGE     = 8'd4,
+    ERR_POOL_FULL     = 8'd5,
+    ERR_UNSUPPORTED   = 8'd6,
+    ERR_NOT_FOUND     = 8'd7,
+    ERR_TABLE_FULL    = 8'd8,
+    ERR_STAGE_FULL    = 8'd9,
+    ERR_NOT_MEMBER    = 8'd10,
+    ERR_GROUP_FULL    = 8'd11,
+    ERR_MEMBER_EXISTS = 8'd12
+  } error_e;
+
+  // Decoded command, as dispatched to an engine
+  typedef struct packed {
+    opcode_e              opcode;
+    logic [TAG_W-1:0]     tag;
+    logic [VRF_W-1:0]     vrf;
+    logic                 family;
+    logic [LEN_W-1:0]     len;
+    target_t              target;
+    logic [LEN_W-1:0]     cover_len;
+    logic [ADDR_W-1:0]    prefix;
+    logic [NH_W-1:0]      nh_index;
+    logic [NH_DATA_W-1:0] nh_data;
+    logic [GROUP_W-1:0]   group;
+    logic [BUCKET_W-1:0]  bucket;
+    logic [NH_W-1:0]      member;
+    logic [NH_W-1:0]      member_new;
+  } cmd_t;
+
+  // Completion
+  typedef struct packed {
+    logic [63:0]      data;
+    logic [26:0]      reserved;
+    logic [3:0]       level;
+    logic             no_change;
+    error_e           code;
+    opcode_e          opcode;
+    logic [TAG_W-1:0] tag;
+  } cpl_t;
+
+  localparam int unsigned CPL_W = $bits(cpl_t);
+
+  // Allocator block descriptor
+  typedef enum logic {
+    BLK_NODE = 1'b0,
+    BLK_RUN  = 1'b1
+  } blk_kind_e;
+
+  typedef struct packed {
+    blk_kind_e          kind;
+    logic [LEVEL_W-1:0] level;
+    logic [ORDER_W-1:0] order;
+    logic [RUN_AW-1:0]  addr;
+  } blk_t;
+
+  // Run word helpers
+  function automatic run_t run_leaf(input logic [LEN_W-1:0] len, input target_t target);
+    leaf_t leaf;
+    leaf.len = len;
+    leaf.target = target;
+    return '{child: 1'b0, payload: leaf};
+  endfunction
+
+  function automatic run_t run_child(input logic [NODE_AW-1:0] index);
+    return '{child: 1'b1, payload: RUN_PAYLOAD_W'(index)};
+  endfunction
+
+  function automatic leaf_t run_as_leaf(input run_t run);
+    return leaf_t'(run.payload);
+  endfunction
+
+  function automatic logic [NODE_AW-1:0] run_as_child(input run_t run);
+    return run.payload[NODE_AW-1:0];
+  endfunction
+
+  // Node word helpers
+  function automatic logic node_is_sparse(input node_t node);
+    return node[NODE_FMT_BIT];
+  endfunction
+
+  function automatic logic [FANOUT-1:0] dense_bitmap(input node_t node);
+    return node[DENSE_BITMAP_LSB+:FANOUT];
+  endfunction
+
+  function automatic logic [RUN_AW-1:0] dense_base(input node_t node);
+    return node[DENSE_BASE_LSB+:RUN_AW];
+  endfunction
+
+  function automatic run_t sparse_run(input node_t node, input int unsigned index);
+    return run_t'(node[SPARSE_RUN_LSB+index*RUN_W+:RUN_W]);
+  endfunction
+
+  // Start entry of run `index`, for index 1 and up
+  function automatic logic [STRIDE-1:0] sparse_start(input node_t node, input int unsigned index);
+    return node[SPARSE_START_LSB+(index-1)*STRIDE+:STRIDE];
+  endfunction
+
+  function automatic logic [SPARSE_CNT_W-1:0] sparse_last(input node_t node);
+    return node[SPARSE_LAST_LSB+:SPARSE_CNT_W];
+  endfunction
+
+  // Key slice used at a level
+  // IPv6 walks the address from its top bit, IPv4 from bit V4_ADDR_W-1.
+  function automatic logic [STRIDE-1:0] level_slice(input logic [ADDR_W-1:0] dst,
+                                                    input logic family,
+                                                    input int unsigned level);
+    int unsigned top;
+    top = (family == FAMILY_V6) ? ADDR_W : V4_ADDR_W;
+    if (STRIDE * (level + 1) > top) begin
+      return '0;
+    end
+    return dst[top-STRIDE*(level+1)+:STRIDE];
+  endfunction
+
+  // Number of levels that a family uses
+  function automatic int unsigned family_levels(input logic family);
+    return (family == FAMILY_V6) ? LEVELS : V4_LEVELS;
+  endfunction
+
+  function automatic logic [LEN_W-1:0] family_max_len(input logic family);
+    return (family == FAMILY_V6) ? LEN_W'(ADDR_W) : LEN_W'(V4_ADDR_W);
+  endfunction
+
+endpackage

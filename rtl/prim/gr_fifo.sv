@@ -1,0 +1,57 @@
+// Synchronous FIFO
+
+module gr_fifo #(
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned DEPTH = 4,
+    parameter int unsigned CNT_W = $clog2(DEPTH + 1)
+) (
+    input  logic             clk,
+    input  logic             rst,
+    input  logic             in_valid,
+    output logic             in_ready,
+    input  logic [WIDTH-1:0] in_data,
+    output logic             out_valid,
+    input  logic             out_ready,
+    output logic [WIDTH-1:0] out_data,
+    output logic [CNT_W-1:0] count
+);
+
+  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+
+  logic [WIDTH-1:0] mem[DEPTH];
+  logic [PTR_W-1:0] write_ptr;
+  logic [PTR_W-1:0] read_ptr;
+  logic push;
+  logic pop;
+
+  assign in_ready = (count != CNT_W'(DEPTH));
+  assign out_valid = (count != '0);
+  assign out_data = mem[read_ptr];
+  assign push = in_valid && in_ready;
+  assign pop = out_valid && out_ready;
+
+  // Store the entry
+  always_ff @(posedge clk) begin
+    if (push) begin
+      mem[write_ptr] <= in_data;
+    end
+  end
+
+  // Advance pointers and count
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      write_ptr <= '0;
+      read_ptr <= '0;
+      count <= '0;
+    end else begin
+      if (push) begin
+        write_ptr <= (write_ptr == PTR_W'(DEPTH - 1)) ? '0 : write_ptr + 1'b1;
+      end
+      if (pop) begin
+        read_ptr <= (read_ptr == PTR_W'(DEPTH - 1)) ? '0 : read_ptr + 1'b1;
+      end
+      count <= count + CNT_W'(push) - CNT_W'(pop);
+    end
+  end
+
+endmodule

@@ -1,0 +1,204 @@
+// Grenoble-FIB top level
+
+module gr_fib
+  import gr_pkg::*;
+#(
+    parameter bit ACL_EN = 1'b0
+) (
+    input  logic                clk,
+    input  logic                rst,
+
+    // Key lanes
+    input  logic                key0_tvalid,
+    output logic                key0_tready,
+    input  logic [   KEY_W-1:0] key0_tdata,
+    input  logic                key1_tvalid,
+    output logic                key1_tready,
+    input  logic [   KEY_W-1:0] key1_tdata,
+
+    // Result lanes
+    output logic                res0_tvalid,
+    input  logic                res0_tready,
+    output logic [RESULT_W-1:0] res0_tdata,
+    output logic                res1_tvalid,
+    input  logic                res1_tready,
+    output logic [RESULT_W-1:0] res1_tdata,
+
+    // Command stream
+    input  logic                cmd_tvalid,
+    output logic                cmd_tready,
+    input  logic [   CMD_W-1:0] cmd_tdata,
+    input  logic                cmd_tlast,
+
+    // Completion stream
+    output logic                cpl_tvalid,
+    input  logic                cpl_tready,
+    output logic [   CPL_W-1:0] cpl_tdata,
+
+    // Register slave
+    input  logic                s_axil_awvalid,
+    output logic                s_axil_awready,
+    input  logic [        11:0] s_axil_awaddr,
+    input  logic                s_axil_wvalid,
+    output logic                s_axil_wready,
+    input  logic [        31:0] s_axil_wdata,
+    input  logic [         3:0] s_axil_wstrb,
+    output logic                s_axil_bvalid,
+    input  logic                s_axil_bready,
+    output logic [         1:0] s_axil_bresp,
+    input  logic                s_axil_arvalid,
+    output logic                s_axil_arready,
+    input  logic [        11:0] s_axil_araddr,
+    output logic                s_axil_rvalid,
+    input  logic                s_axil_rready,
+    output logic [        31:0] s_axil_rdata,
+    output logic [         1:0] s_axil_rresp,
+
+    output logic                irq
+);
+
+  // Unit connections
+  gr_csr_if csr_if ();
+  gr_epoch_if epoch_if ();
+  gr_credit_if credit_if ();
+  gr_acl_res_if acl_if ();
+  gr_alloc_if alloc_if ();
+  gr_cmd_if route_cmd_if ();
+  gr_cmd_if nhop_cmd_if ();
+  gr_lookup_if lane0_if[LEVELS+1] ();
+  gr_lookup_if lane1_if[LEVELS+1] ();
+  gr_pool_rd_if rd0_if[LEVELS] ();
+  gr_pool_rd_if rd1_if[LEVELS] ();
+  gr_pool_ctl_if ctl_if[LEVELS] ();
+  logic [LEVELS-1:0] pool_init_done;
+
+  // Intake
+  gr_lkfe u_lkfe (
+      .clk        (clk),
+      .rst        (rst),
+      .key0_tvalid(key0_tvalid),
+      .key0_tready(key0_tready),
+      .key0_tdata (key0_tdata),
+      .key1_tvalid(key1_tvalid),
+      .key1_tready(key1_tready),
+      .key1_tdata (key1_tdata),
+      .csr        (csr_if.lkfe),
+      .epoch      (epoch_if.lkfe),
+      .credit     (credit_if.lkfe),
+      .out0       (lane0_if[0]),
+      .out1       (lane1_if[0])
+  );
+
+  // Level stages and pools
+  for (genvar level = 0; level < LEVELS; level++) begin : g_level
+    gr_walk #(
+        .LEVEL(level)
+    ) u_walk0 (
+        .clk(clk),
+        .rst(rst),
+        .in (lane0_if[level]),
+        .out(lane0_if[level+1]),
+        .rd (rd0_if[level])
+    );
+
+    gr_walk #(
+        .LEVEL(level)
+    ) u_walk1 (
+        .clk(clk),
+        .rst(rst),
+        .in (lane1_if[level]),
+        .out(lane1_if[level+1]),
+        .rd (rd1_if[level])
+    );
+
+    gr_pool #(
+        .LEVEL(level)
+    ) u_pool (
+        .clk      (clk),
+        .rst      (rst),
+        .rd0      (rd0_if[level]),
+        .rd1      (rd1_if[level]),
+        .ctl      (ctl_if[level]),
+        .init_done(pool_init_done[level])
+    );
+  end
+
+  assign csr_if.pool_init_done = pool_init_done[0];
+
+  // ACL result of the route build: no rule matches
+  if (!ACL_EN) begin : g_no_acl
+    assign acl_if.res = '0;
+  end
+
+  // Resolve and result queues
+  gr_nhop u_nhop (
+      .clk      (clk),
+      .rst      (rst),
+      .in0      (lane0_if[LEVELS]),
+      .in1      (lane1_if[LEVELS]),
+      .acl      (acl_if.nhop),
+      .epoch    (epoch_if.nhop),
+      .credit   (credit_if.nhop),
+      .cmd      (nhop_cmd_if.engine),
+      .csr      (csr_if.nhop),
+      .res_valid({res1_tvalid, res0_tvalid}),
+      .res_ready({res1_tready, res0_tready}),
+      .res_data ({res1_tdata, res0_tdata})
+  );
+
+  // Command path
+  gr_cmd #(
+      .ACL_EN(ACL_EN)
+  ) u_cmd (
+      .clk           (clk),
+      .rst           (rst),
+      .cmd_tvalid    (cmd_tvalid),
+      .cmd_tready    (cmd_tready),
+      .cmd_tdata     (cmd_tdata),
+      .cmd_tlast     (cmd_tlast),
+      .cpl_tvalid    (cpl_tvalid),
+      .cpl_tready    (cpl_tready),
+      .cpl_tdata     (cpl_tdata),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .irq           (irq),
+      .route         (route_cmd_if.cmd),
+      .nhop          (nhop_cmd_if.cmd),
+      .csr           (csr_if.csr),
+      .epoch         (epoch_if.monitor)
+  );
+
+  // Route rebuilder and allocator
+  gr_build u_build (
+      .clk  (clk),
+      .rst  (rst),
+      .cmd  (route_cmd_if.engine),
+      .ctl  (ctl_if),
+      .alloc(alloc_if.build),
+      .csr  (csr_if.build)
+  );
+
+  gr_alloc u_alloc (
+      .clk  (clk),
+      .rst  (rst),
+      .alloc(alloc_if.alloc),
+      .epoch(epoch_if.alloc),
+      .csr  (csr_if.alloc)
+  );
+
+endmodule
