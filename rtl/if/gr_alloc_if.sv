@@ -3,8 +3,10 @@
 interface gr_alloc_if;
   import gr_pkg::*;
 
-  // Command bracket: start clears the per-command lists
+  // Command bracket: start clears the per-command lists. add_cmd is held
+  // for the whole command and keeps an add out of the delete reserve.
   logic               start;
+  logic               add_cmd;
 
   // Node allocation, answered by ack with ok and index
   logic               node_req;
@@ -40,6 +42,7 @@ interface gr_alloc_if;
 
   modport build(
       output start,
+      output add_cmd,
       output node_req,
       output node_level,
       input node_ack,
@@ -63,6 +66,7 @@ interface gr_alloc_if;
   );
   modport alloc(
       input start,
+      input add_cmd,
       input node_req,
       input node_level,
       output node_ack,
