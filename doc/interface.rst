@@ -1,0 +1,412 @@
+Grenoble-FIB interface specification
+====================================
+
+Grenoble-FIB is a two-lane longest-prefix-match engine for IPv4 and IPv6
+with 1,024 VRFs per family. Each lane takes one 400-bit key per clock and
+returns one 128-bit result per clock, in order, after a fixed latency. You
+install routes, next hops and ECMP groups with commands on a 128-bit
+command stream, and the block answers every command with one completion.
+The 32-bit AXI4-Lite port holds identity, status, error, interrupt and
+configuration registers. There is one clock and one synchronous,
+active-high reset.
+
+Two builds come from one source. The route build (``ACL_EN = 0``) is the
+one that ships today. The route-ACL build adds rule classification and is
+not yet available; in the route build every lookup is permitted and ACL
+commands complete as unsupported.
+
+Ports
+-----
+
+All streams follow AXI4-Stream rules: a transfer happens in a cycle where
+``tvalid`` and ``tready`` are both high, and a source holds ``tvalid`` and
+its data until the transfer.
+
+==================  =========  =====  ==========================================
+Port                Direction  Width  Description
+==================  =========  =====  ==========================================
+clk                 in         1      Clock, 384 MHz
+rst                 in         1      Synchronous reset, active high
+key0_tvalid         in         1      Lane 0 key valid
+key0_tready         out        1      Lane 0 key ready
+key0_tdata          in         400    Lane 0 key
+key1_*              ...        ...    Lane 1 key, same as lane 0
+res0_tvalid         out        1      Lane 0 result valid
+res0_tready         in         1      Lane 0 result ready
+res0_tdata          out        128    Lane 0 result
+res1_*              ...        ...    Lane 1 result, same as lane 0
+cmd_tvalid          in         1      Command beat valid
+cmd_tready          out        1      Command beat ready
+cmd_tdata           in         128    Command beat
+cmd_tlast           in         1      Last beat of a command
+cpl_tvalid          out        1      Completion valid
+cpl_tready          in         1      Completion ready
+cpl_tdata           out        128    Completion, one beat per command
+s_axil_*            in/out     32     AXI4-Lite slave, 12-bit byte address
+irq                 out        1      Interrupt, active high, level
+==================  =========  =====  ==========================================
+
+The AXI4-Lite port has the usual AW, W, B, AR and R channels
+(``s_axil_awaddr``, ``s_axil_wdata``, ``s_axil_wstrb``, ``s_axil_bresp``,
+``s_axil_araddr``, ``s_axil_rdata``, ``s_axil_rresp`` and their valid and
+ready signals) and no protection signals.
+
+Lookups
+-------
+
+Key format
+~~~~~~~~~~
+
+=========  ===================  ===========================================
+Bits       Field                Notes
+=========  ===================  ===========================================
+127:0      Destination address  IPv4 in bits 31:0, upper bits ignored
+255:128    Source address       IPv4 in bits 159:128
+265:256    VRF                  0 to 1,023
+266        Family               0 for IPv4, 1 for IPv6
+282:267    Source port
+298:283    Destination port
+306:299    Protocol
+312:307    DSCP
+315:313    Priority             802.1Q priority, default traffic class
+331:316    Packet length        Used by the route-ACL build only
+399:332    Reserved             Ignored
+=========  ===================  ===========================================
+
+Result format
+~~~~~~~~~~~~~
+
+=========  ============  ==================================================
+Bits       Field         Notes
+=========  ============  ==================================================
+1:0        Status        0 miss, 1 hit, 2 deny
+2          ECMP          The route pointed at an ECMP group
+3          ACL hit       A rule matched (always 0 in the route build)
+6:4        Traffic       Key priority, unless a rule remarks it
+7          Default       The VRF default route matched
+15:8       Length        Matched prefix length, 0 for the default
+31:16      Next hop      Resolved next-hop index
+47:32      ACL rule      Matching rule identifier (0 in the route build)
+59:48      Group         ECMP group, when bit 2 is set
+63:60      Reserved      0
+127:64     Next-hop      64-bit data of the resolved next hop
+=========  ============  ==================================================
+
+For a miss and for a deny, bits 2, 7, 15:8, 31:16, 59:48 and 127:64 are
+zero.
+
+Lookup semantics
+~~~~~~~~~~~~~~~~
+
+A lookup takes the longest installed prefix of the key's VRF and family
+that contains the destination address. An IPv4 lookup uses address bits
+31:0 and an IPv6 lookup bits 127:0. If no prefix longer than /0 matches,
+the VRF default (the /0 route) is used when one is installed, with length 0
+and the default flag set. Otherwise the result is a miss.
+
+A route's target is a next hop or an ECMP group. For a next hop, the result
+carries its index and its 64-bit data. For a group, one of its 128 buckets
+is chosen by the flow hash, and the bucket's next hop is returned with the
+ECMP flag and the group number. A group without members gives a miss.
+
+The traffic class is the key's priority field.
+
+Flow hash
+~~~~~~~~~
+
+The flow hash is a CRC-32 with polynomial 0x04C11DB7 over the 320-bit
+vector ``{vrf zero-extended to 16 bits, family zero-extended to 8 bits,
+destination address, source address, source port, destination port,
+protocol}``, taken from its most significant bit down. The CRC register
+starts at the value of HASH_SEED. For each input bit b, the register is
+shifted left by one and XORed with the polynomial when ``b`` differs from
+the register's bit 31 before the shift. There is no reflection and no
+final XOR. The CRC is then rotated right by HASH_ROTATE bits, and its low
+7 bits select the bucket.
+
+The CRC is linear in its input, so changing the seed only XORs a constant
+into the hash, and every flow moves by the same amount. If you chain two
+routers with the same bucket bits, the first router's choice correlates
+with the second's, and the second can send every flow to one member. Give
+successive routers HASH_ROTATE values whose 7-bit windows do not overlap
+(for example 0, 7 and 14).
+
+Latency, ordering and flow control
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A key accepted in cycle t gives a result whose ``tvalid`` is first high in
+cycle t + 86, when the lane's result queue is empty. The latency is the
+same for both lanes and both families. Each lane returns its results in
+the order of its keys. The two lanes are independent.
+
+Each lane has a result queue of 128 entries. ``key_tready`` is high only
+while a queue slot is reserved for the key, so a key is never dropped. When
+the result sink holds ``tready`` low, the queue fills and ``key_tready``
+drops. With the sink ready in every cycle and keys offered in every cycle,
+each lane accepts a key and presents a result in every cycle. ``tready`` of
+a key port never depends on its ``tvalid`` in the same cycle.
+
+Reset and initialization
+------------------------
+
+Reset discards every lookup, command and completion in flight. It does not
+clear the route tables. After reset ends, the block clears the VRF root
+table and the ECMP member counts and initializes its allocator, which takes
+about 4,100 cycles. Until then ``key0_tready``, ``key1_tready`` and
+``cmd_tready`` stay low, and ``res*_tvalid`` and ``cpl_tvalid`` stay low.
+STATUS bit 0 goes high when initialization is done. The AXI4-Lite port
+answers from the first cycle after reset, also during initialization.
+While ``rst`` is high, no port accepts a transfer.
+
+After initialization every VRF is empty (every lookup is a miss), no ECMP
+group has members and the next-hop table holds unknown data. Registers
+return to their reset values.
+
+Commands
+--------
+
+A command is one or more 128-bit beats, and ``cmd_tlast`` marks its last
+beat. Every command gets exactly one completion. Beat 0 of every command
+carries the opcode in bits 7:0 and a tag in bits 23:8, which the
+completion returns. Bits 31:24 of beat 0 and every bit not listed below
+are reserved and ignored.
+
+=======  =================  =====  ==========================================
+Opcode   Command            Beats  Fields
+=======  =================  =====  ==========================================
+0x01     Route add          2      Beat 0: VRF [41:32], family [42],
+                                   length [50:43], target ECMP flag [51],
+                                   target index [67:52]. Beat 1: prefix
+                                   [127:0], IPv4 in [31:0]
+0x02     Route delete       2      As route add, with the covering target in
+                                   [67:51] and the covering length in [75:68]
+0x10     Next-hop write     2      Beat 0: index [47:32]. Beat 1: data [63:0]
+0x11     ECMP bucket write  1      Group [43:32], bucket [50:44],
+                                   next hop [66:51]
+0x12     ECMP member add    1      Group [43:32], next hop [59:44]
+0x13     ECMP member remove 1      Group [43:32], next hop [59:44]
+0x14     ECMP member        1      Group [43:32], old next hop [59:44],
+         replace                   new next hop [75:60]
+0x20     Barrier            1      None
+0x30     ACL rule insert    any    Unsupported in the route build
+0x31     ACL rule delete    any    Unsupported in the route build
+0x32     ACL commit         any    Unsupported in the route build
+0x33     ACL discard        any    Unsupported in the route build
+0x40     Counter read       any    Unsupported in the route build
+=======  =================  =====  ==========================================
+
+A route target with the ECMP flag set names group ``index[11:0]``, and
+``index`` must be below 4,096. Prefix bits beyond the length are ignored.
+
+Completion format
+~~~~~~~~~~~~~~~~~
+
+=========  ==========  ====================================================
+Bits       Field       Notes
+=========  ==========  ====================================================
+15:0       Tag         From the command
+23:16      Opcode      From the command
+31:24      Code        Error code, 0 for success
+32         No change   A route delete found nothing to change
+36:33      Level       Level that ran out, for a pool-full error
+63:37      Reserved    0
+127:64     Data        0 in the route build
+=========  ==========  ====================================================
+
+Error codes
+~~~~~~~~~~~
+
+Every command that fails has no effect on the tables. An error completion
+also updates ERR_LOG and ERR_COUNT and sets IRQ_STATUS bit 0.
+
+====  ==============  ========================================================
+Code  Name            Condition
+====  ==============  ========================================================
+0     None            Success
+1     Bad opcode      Unknown opcode. Beats up to TLAST are discarded
+2     Bad frame       TLAST came earlier or later than the opcode's beat
+                      count. Beats up to TLAST are discarded, so the stream
+                      is back in step at the next beat
+3     Bad field       Route length above 32 (IPv4) or 128 (IPv6), a delete
+                      whose covering length is not below its length (for
+                      lengths above 0), or an ECMP target index of 4,096 or
+                      more
+4     Too large       The rebuild would free more blocks than the
+                      replaced-block list holds. Nothing is published
+5     Pool full       A node or run pool ran out after one wait for
+                      reclamation. Level gives the level. Nothing is
+                      published and every block is returned
+6     Unsupported     ACL or counter command in the route build
+7     Not found       ACL rule delete of an absent rule (route-ACL build)
+8     Table full      ACL insert failed (route-ACL build)
+9     Stage full      ACL staged-slot list full (route-ACL build)
+10    Not member      ECMP remove or replace of a next hop that is not a
+                      member
+11    Group full      ECMP member add to a group with 128 members
+12    Member exists   ECMP replace whose new next hop is already a member
+====  ==============  ========================================================
+
+The checks are made in this order: opcode, frame, fields. A command with a
+bad opcode or a bad frame gets the tag and opcode of its beat 0.
+
+Ordering of commands
+~~~~~~~~~~~~~~~~~~~~
+
+Commands are dispatched in stream order to two engines: routes to the
+route rebuilder, next-hop and ECMP commands to the next-hop engine.
+Commands to one engine complete in order. Commands to different engines can
+overlap and complete in either order. A barrier holds every later command
+until every earlier command has completed, and then completes itself. If
+you need a next-hop write to be in place before a route that uses it is
+added, put a barrier between them.
+
+A command that changes what lookups see completes only after every lookup
+admitted before its last table write has made its last table read. Once
+the completion of a route delete has arrived, no lookup still in flight
+can return that route, so you can rewrite its next hop or group at once.
+
+The completion queue holds 16 completions. When ``cpl_tready`` is low and
+the queue is full, the engines stop and ``cmd_tready`` eventually drops. No
+completion is lost.
+
+Route commands
+~~~~~~~~~~~~~~
+
+A route add installs or replaces the route of one {VRF, family, prefix,
+length}. Adding a prefix that is installed replaces its target. A route
+delete removes one route. Because the block keeps no list of routes, you
+give the delete the target and length of the longest installed route that
+covers the deleted one (the covering length 0 means the VRF default, or
+nothing if the VRF has no default). A delete that finds no entry of its
+length completes successfully with the no-change bit set.
+
+A length of 0 adds or deletes the VRF default. Deleting the default of a
+VRF that has none completes with the no-change bit set.
+
+A route command of about 960 cycles on average is the design target for
+/16 to /24 IPv4 and /32 to /48 IPv6 changes on a loaded table. A command
+that touches many nodes below a short prefix takes longer.
+
+Next-hop commands
+~~~~~~~~~~~~~~~~~
+
+A next-hop write replaces the 64-bit data of one next hop. Routes and
+buckets refer to next hops by index, so a write changes the result of every
+route that reaches that index.
+
+ECMP groups
+~~~~~~~~~~~
+
+There are 4,096 groups of 128 buckets. Each group has a member count,
+which is 0 after initialization. The members of a group are the distinct
+next hops in its buckets while its count is above 0. Member order is the
+order in which the members first appear when the buckets are read from 0
+to 127. The commands change buckets as follows, and only as follows.
+
+Member add (group, m)
+   If the group is empty, all 128 buckets get m. If m is already a member,
+   the command succeeds with the no-change bit set. If the group has 128
+   members, it fails with Group full. Otherwise, with n members before the
+   add and q = floor(128 / (n + 1)), two passes over the buckets from 0 to
+   127 give m exactly q buckets. The first pass moves a bucket to m while m
+   has fewer than q buckets and the bucket's member holds more than q + 1.
+   The second pass moves a bucket to m while m has fewer than q buckets and
+   the bucket's member holds exactly q + 1. Every old member ends with q or
+   q + 1 buckets.
+
+Member remove (group, m)
+   If m is not a member, the command fails with Not member. If m is the
+   only member, the group becomes empty (lookups through it miss) and its
+   buckets are left as they are. Otherwise, with q = floor(128 / (n - 1))
+   where n counts m, the buckets of m are handed out from 0 to 127. Each
+   goes to the first remaining member, in member order, that holds fewer
+   than q buckets, or, when every member holds q or more, to the first that
+   holds exactly q.
+
+Member replace (group, old, new)
+   If old is not a member, the command fails with Not member. If new is
+   already a member, it fails with Member exists. Otherwise every bucket of
+   old gets new.
+
+Bucket write (group, bucket, m)
+   If the group is empty, all 128 buckets get m and the group has one
+   member. Otherwise the one bucket gets m, and the member count becomes
+   the number of distinct next hops in the 128 buckets.
+
+What a lookup sees during an update
+-----------------------------------
+
+A lookup that overlaps a route command returns the result of the longest
+match either before or after the command, never a mix of the two. It reads
+the VRF default and the level-0 node once, in one word, and it reads each
+deeper node through the pointer it found one level up. The rebuilder
+writes new nodes only into free memory and makes them visible with one
+write. Blocks that the write replaced are reused only after every lookup
+that might hold a pointer to them has made its last table read.
+
+After a command changes a VRF default, the next route change in any
+VRF is published only after every lookup admitted before the default
+write has made its last table read. This keeps a lookup that read the old
+default from meeting a newer leaf further down.
+
+A lookup reads one ECMP bucket and one next-hop entry, each once. A lookup
+that overlaps a next-hop write or an ECMP command sees the old or the new
+value of each entry it reads. It can see the old bucket and the new data
+of the next hop in it, which is why reuse of a next hop should wait for
+the completion of the command that stopped referring to it.
+
+The table RAMs return the old contents when a word is read and written in
+the same cycle, and the new contents in every later cycle.
+
+Registers
+---------
+
+Registers are 32 bits wide at byte addresses. Writes honour the byte
+strobes. An unmapped address reads 0 and answers SLVERR, and a write to
+one is ignored and answers SLVERR.
+
+=============  ================  ======  ======================================
+Address        Name              Access  Contents
+=============  ================  ======  ======================================
+0x000          ID                RO      0x47524642
+0x004          VERSION           RO      0x00010000
+0x008          BUILD             RO      [0] ACL_EN, [15:8] levels (16),
+                                         [23:16] stride (8), [31:24] IPv4
+                                         levels (4)
+0x00C          SIZES             RO      [7:0] next-hop bits (16), [15:8]
+                                         group bits (12), [23:16] VRF bits
+                                         (10), [31:24] bucket bits (7)
+0x010          STATUS            RO      [0] initialization done, [1] root
+                                         table cleared, [2] ECMP counts
+                                         cleared, [3] allocator ready, [4] a
+                                         command is in flight
+0x014          ERR_LOG           RO      Last error: [7:0] code, [15:8]
+                                         opcode, [31:16] tag
+0x018          ERR_COUNT         RO      Error completions, saturating
+0x020          IRQ_STATUS        RW1C    [0] error completion, [1] completion
+                                         queued
+0x024          IRQ_ENABLE        RW      [1:0], reset 0
+0x030          HASH_SEED         RW      CRC start value, reset 0
+0x034          HASH_ROTATE       RW      [4:0] CRC rotation, reset 0
+0x040          EPOCH             RO      [2:0] current epoch, [31:16] limbo
+                                         entries in use
+0x044          EPOCH_INFLIGHT0   RO      Lookups in flight in epochs 0 to 3,
+                                         8 bits each, epoch 0 in [7:0]
+0x048          EPOCH_INFLIGHT1   RO      Epochs 4 to 7
+0x050          LOOKUPS0          RO      Keys accepted on lane 0, wraps
+0x054          LOOKUPS1          RO      Keys accepted on lane 1, wraps
+0x058          COMMANDS          RO      Completions sent, wraps
+0x100 + 8 L    NODE_USED[L]      RO      Nodes in use at level L (0 to 15)
+0x104 + 8 L    RUN_USED[L]       RO      Run words in use at level L, in
+                                         whole buddy blocks
+0x200 + 4 t    ACL_TUPLE[t]      RW      Tuple of ACL table t (0 to 31).
+                                         Reads 0 and ignores writes in the
+                                         route build
+=============  ================  ======  ======================================
+
+``irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE.
+Writing 1 to an IRQ_STATUS bit clears it. Blocks in use count blocks that
+are allocated or waiting in limbo.
+
+A hash seed or rotation written while keys flow applies to keys accepted
+from a few cycles after the write response.
