@@ -1,0 +1,101 @@
+Update protocol
+===============
+
+Route changes reach the lookups through the rebuilder (gr_build), the
+allocator (gr_alloc) and the epoch counters. The rebuilder writes every new
+node and run block into free memory, then makes the change visible with one
+publish write. The blocks that the publish replaced wait in limbo until no
+lookup that could hold a pointer to them is left in the pipeline. This page
+gives the rules that keep that safe. Two Murphi models check them (run
+``make model``), and the results are listed at the end.
+
+Epochs
+------
+
+Every lookup is tagged at intake with the current epoch (3 bits, eight
+values). A counter per epoch counts the lookups in flight. It goes up at
+intake and down when the lookup makes its last table read, the next-hop
+read, as it enters the result queue. A result waiting in the queue holds no
+table pointer, so a stalled result port never holds up reclamation.
+
+Rules
+-----
+
+The allocator and the rebuilder must keep these rules.
+
+1. The publish write, the epoch advance and the move of the replaced blocks
+   into limbo happen in one cycle, the grant cycle. The replaced blocks are
+   tagged with the epoch that the grant closes.
+2. A publish is granted only when the next epoch can be entered. That needs
+   two things: no lookup of the next epoch is in flight, and no limbo entry
+   still carries the next epoch's tag.
+3. A limbo entry tagged e returns to the free structures only when e is not
+   the current epoch and no lookup of epoch e or of an older epoch is in
+   flight.
+4. A rebuild whose replaced blocks do not fit in the replaced-block list
+   fails before it publishes, with nothing published and every block it
+   allocated returned.
+5. When an allocation fails while limbo is not empty, the rebuilder waits
+   until limbo is empty and retries once. Rules 2 and 3 guarantee that limbo
+   empties within the pipeline depth once no publish is pending.
+6. After a write to a VRF default, the next publish waits until every lookup
+   admitted before that write has made its last table read.
+7. A command completes only after every lookup admitted before its last
+   table write has made its last table read.
+
+Rule 2 was found by the message model. Without the limbo check, the epoch
+can wrap onto a tag that limbo still holds, for example after a large
+delete followed by seven quick changes. The old entries then look as if
+they belong to the current epoch and are never reclaimed, and a rebuilder
+waiting for limbo to empty waits forever.
+
+Rule 1 was also checked by the message model. If the publish write comes
+after the epoch advance, a lookup admitted in between reads the old
+pointer under the new epoch. Its block is tagged with the closed epoch and
+can be reclaimed and reused while the lookup still reads it.
+
+Models
+------
+
+Message model (model/update_protocol.m)
+   One rebuilder, one allocator, three blocks, two lookups and two epochs.
+   The rebuilder and the allocator talk through one request and one answer
+   slot, and a message that a state does not expect is an error. The
+   lookups are admitted, read the published pointer at any later time and
+   make their last read at any later time. The model checks that exactly
+   one block is live, that a lookup never reads a block that is free or
+   being built, that a lookup reads the data it saw when it took the
+   pointer, that the in-flight counts match the lookups, and that every
+   command ends and limbo drains from every reachable state.
+
+Decisions taken in writing the model
+   The replaced blocks are handed to the allocator before the publish
+   request, so that a rebuild that is too large fails before anything is
+   visible. An abort gives the replaced blocks back to the live tree. The
+   allocator answers one request at a time.
+
+What the models leave out
+   The message model has two epochs rather than eight, one level of
+   pointers and a single block per rebuild. Multi-block subtrees, the
+   buddy allocator, the delete reserve and the replaced-block bound are not
+   modelled. Lookups are not ordered among themselves in the message model,
+   which is more freedom than the real pipeline has.
+
+Results
+-------
+
+================================  ==========  ==================  =========
+Model                             Variant     Result              States
+================================  ==========  ==================  =========
+update_protocol.m                 As built    No error            29,250
+update_protocol.m                 Publish     Counterexample:     Found
+                                  after       lookup reads a
+                                  grant       reused block
+update_protocol.m                 No limbo    Liveness fails:     Found
+                                  tag check   limbo never drains
+================================  ==========  ==================  =========
+
+Each counterexample is a directed test. The allocator's unit testbench
+drives a large retire followed by quick publishes with a lane whose
+releases are delayed, and checks that no block is handed out while a
+lookup of its epoch is in flight and that limbo drains.
