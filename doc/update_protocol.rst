@@ -68,6 +68,20 @@ Message model (model/update_protocol.m)
    pointer, that the in-flight counts match the lookups, and that every
    command ends and limbo drains from every reachable state.
 
+Pipeline model (model/lookup_pipeline.m)
+   One lane, cycle by cycle. Stage 0 reads the root entry with the VRF
+   default, a later stage reads the pointer to the leaf node, and the next
+   stage reads the leaf node, which is the lookup's last table read. The
+   stages in between stand for the levels in between. The pipeline never
+   stalls, which is what the plan states up to the result queue. Every RAM
+   returns the old contents when it is read and written in one cycle. The
+   rebuilder either flips the VRF default with one root write, or flips
+   the route by allocating a free leaf block, writing it and publishing the
+   pointer. Epochs, limbo and reclamation follow rules 1 to 3, one block
+   reclaimed per cycle. Each lookup carries the set of answers (route,
+   default or miss) that held at some cycle of its flight, and the answer
+   it returns must be in that set.
+
 Decisions taken in writing the model
    The replaced blocks are handed to the allocator before the publish
    request, so that a rebuild that is too large fails before anything is
@@ -79,7 +93,11 @@ What the models leave out
    pointers and a single block per rebuild. Multi-block subtrees, the
    buddy allocator, the delete reserve and the replaced-block bound are not
    modelled. Lookups are not ordered among themselves in the message model,
-   which is more freedom than the real pipeline has.
+   which is more freedom than the real pipeline has. The pipeline model
+   has one lane, one VRF, one route under the default and one level of
+   pointers below the root, so a root swap and multi-level pushes are left
+   to simulation. It does not model the result queue, because a result in
+   the queue holds no table pointer.
 
 Results
 -------
@@ -93,9 +111,29 @@ update_protocol.m                 Publish     Counterexample:     Found
                                   grant       reused block
 update_protocol.m                 No limbo    Liveness fails:     Found
                                   tag check   limbo never drains
+lookup_pipeline.m                 As built    No error            250,602
+lookup_pipeline.m                 No hold     Counterexample:     Found
+                                  after       lookup returns a
+                                  default     miss
+                                  write
+lookup_pipeline.m                 Hold of 2   Counterexample, as  Found
+                                  cycles      above
 ================================  ==========  ==================  =========
 
-Each counterexample is a directed test. The allocator's unit testbench
+The pipeline model's counterexample is the case of rule 6. A lookup reads
+the root entry while the VRF has no default. The default is added in the
+next cycle, and the route that the lookup would have matched is deleted
+and published two cycles later. The lookup then follows the new pointer,
+finds an empty leaf and applies the old "no default", so it returns a miss,
+an answer that never held. With the publish held until the older lookups
+have made their last read, the model finds no error. In this model a hold
+of three cycles is the shortest that passes, which depends on how far
+apart its stages are, so the design holds for the whole pipeline depth.
+
+Each counterexample is a directed test. The top-level tests add a /0 and
+at once delete a /128 in a VRF without a default while lookups for it are
+in flight, and check that none of them returns a miss. The allocator's
+unit testbench
 drives a large retire followed by quick publishes with a lane whose
 releases are delayed, and checks that no block is handed out while a
 lookup of its epoch is in flight and that limbo drains.
