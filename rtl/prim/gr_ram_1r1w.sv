@@ -14,8 +14,8 @@ module gr_ram_1r1w #(
     output logic [WIDTH-1:0] rdata
 );
 
-  localparam int unsigned MACRO_MIN_BITS = 4096;
 `ifdef GR_ASAP7_MACROS
+  localparam int unsigned MACRO_MIN_BITS = 4096;
   localparam bit USE_MACRO = (WIDTH * DEPTH > MACRO_MIN_BITS);
 `else
   localparam bit USE_MACRO = 1'b0;
