@@ -7,9 +7,28 @@ VERILATOR ?= verilator
 ROUTE_F := rtl/gr_fib_route.f
 RUMUR_CFLAGS := -O2 -mcx16
 
-.PHONY: all lint elab test model encoding clean
+.PHONY: all ci lint elab test model encoding clean
 
 all: lint elab test
+
+ci: lint elab test
+
+# Verilator -Wall and slang on each shipped build
+lint:
+	@echo "lint: verilator route build"
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(ROUTE_F) --top-module gr_fib -GACL_EN=0
+	@echo "lint: slang route build"
+	slang -q -f $(ROUTE_F) --top gr_fib -G ACL_EN=0
+	@echo "lint: slang formal parameter set"
+	slang -q -DGR_FORMAL_CFG -f $(ROUTE_F) --top gr_fib
+	@echo "lint: passed"
+
+# Latches, loops, undriven and multiply driven nets
+elab:
+	@mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys > /dev/null
+	@grep -E "Found and reported 0 problems" $(BUILD)/elab/yosys.log
+	@echo "elab: passed"
 
 # Protocol models, outside CI
 model:
