@@ -1,0 +1,226 @@
+// Command path checker
+
+module gr_cmd_chk
+  import gr_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+    input logic init_done,
+
+    // Command and completion streams
+    input logic             cmd_tvalid,
+    input logic             cmd_tready,
+    input logic [CMD_W-1:0] cmd_tdata,
+    input logic             cmd_tlast,
+    input logic             cpl_tvalid,
+    input logic             cpl_tready,
+    input logic [CPL_W-1:0] cpl_tdata,
+
+    // Register slave
+    input logic        s_axil_awvalid,
+    input logic        s_axil_awready,
+    input logic [11:0] s_axil_awaddr,
+    input logic        s_axil_wvalid,
+    input logic        s_axil_wready,
+    input logic [31:0] s_axil_wdata,
+    input logic [ 3:0] s_axil_wstrb,
+    input logic        s_axil_bvalid,
+    input logic        s_axil_bready,
+    input logic [ 1:0] s_axil_bresp,
+    input logic        s_axil_arvalid,
+    input logic        s_axil_arready,
+    input logic [11:0] s_axil_araddr,
+    input logic        s_axil_rvalid,
+    input logic        s_axil_rready,
+    input logic [31:0] s_axil_rdata,
+    input logic [ 1:0] s_axil_rresp,
+
+    // Engine ports
+    input logic route_cmd_valid,
+    input logic route_cmd_ready,
+    input cmd_t route_cmd_data,
+    input logic route_cpl_valid,
+    input logic route_cpl_ready,
+    input cpl_t route_cpl_data,
+    input logic nhop_cmd_valid,
+    input logic nhop_cmd_ready,
+    input cmd_t nhop_cmd_data,
+    input logic nhop_cpl_valid,
+    input logic nhop_cpl_ready,
+    input cpl_t nhop_cpl_data,
+
+    // Completion queue input
+    input logic cpl_push,
+    input logic route_pushed,
+    input logic nhop_pushed,
+    input logic local_push,
+    input logic barrier_push,
+    input logic [3:0] route_drain_count,
+    input logic [3:0] nhop_drain_count
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (rst);
+
+  // Stream handshakes: valid is held and the payload is stable until ready
+  a_cmd_hold :
+  assert property (cmd_tvalid && !cmd_tready |=> cmd_tvalid && $stable(
+      cmd_tdata
+  ) && $stable(
+      cmd_tlast
+  ));
+  a_cpl_hold :
+  assert property (cpl_tvalid && !cpl_tready |=> cpl_tvalid && $stable(cpl_tdata));
+  a_route_cmd_hold :
+  assert property (route_cmd_valid && !route_cmd_ready |=> route_cmd_valid && $stable(
+      route_cmd_data
+  ));
+  a_route_cpl_hold :
+  assert property (route_cpl_valid && !route_cpl_ready |=> route_cpl_valid && $stable(
+      route_cpl_data
+  ));
+  a_nhop_cmd_hold :
+  assert property (nhop_cmd_valid && !nhop_cmd_ready |=> nhop_cmd_valid && $stable(nhop_cmd_data));
+  a_nhop_cpl_hold :
+  assert property (nhop_cpl_valid && !nhop_cpl_ready |=> nhop_cpl_valid && $stable(nhop_cpl_data));
+
+  // AXI4-Lite channels
+  a_aw_hold :
+  assert property (s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(s_axil_awaddr));
+  a_w_hold :
+  assert property (s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
+      s_axil_wdata
+  ) && $stable(
+      s_axil_wstrb
+  ));
+  a_b_hold :
+  assert property (s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
+  a_ar_hold :
+  assert property (s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(s_axil_araddr));
+  a_r_hold :
+  assert property (s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ));
+
+  // Nothing is accepted in reset and nothing moves before initialization
+  a_axil_reset :
+  assert property (@(posedge clk) disable iff (1'b0) rst |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
+  a_cmd_reset :
+  assert property (@(posedge clk) disable iff (1'b0) rst |-> !cmd_tready && !cpl_tvalid);
+  a_cmd_init :
+  assert property (!init_done |-> !cmd_tready && !route_cmd_valid && !nhop_cmd_valid);
+
+  // Running counts
+  logic [31:0] commands;
+  logic [31:0] completions;
+  logic [31:0] route_dispatched;
+  logic [31:0] route_returned;
+  logic [31:0] route_queued;
+  logic [31:0] nhop_dispatched;
+  logic [31:0] nhop_returned;
+  logic [31:0] nhop_queued;
+  logic        in_frame;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      commands <= '0;
+      completions <= '0;
+      route_dispatched <= '0;
+      route_returned <= '0;
+      route_queued <= '0;
+      nhop_dispatched <= '0;
+      nhop_returned <= '0;
+      nhop_queued <= '0;
+      in_frame <= 1'b0;
+    end else begin
+      if (cmd_tvalid && cmd_tready) begin
+        in_frame <= !cmd_tlast;
+        commands <= commands + 32'(!in_frame);
+      end
+      completions <= completions + 32'(cpl_push);
+      route_dispatched <= route_dispatched + 32'(route_cmd_valid && route_cmd_ready);
+      route_returned <= route_returned + 32'(route_cpl_valid && route_cpl_ready);
+      route_queued <= route_queued + 32'(route_pushed);
+      nhop_dispatched <= nhop_dispatched + 32'(nhop_cmd_valid && nhop_cmd_ready);
+      nhop_returned <= nhop_returned + 32'(nhop_cpl_valid && nhop_cpl_ready);
+      nhop_queued <= nhop_queued + 32'(nhop_pushed);
+    end
+  end
+
+  // One completion per command, and one push per cycle
+  a_no_extra_completion :
+  assert property (completions <= commands);
+  a_one_push :
+  assert property ($onehot0({route_pushed, nhop_pushed, local_push}));
+  a_push_source :
+  assert property (cpl_push == (route_pushed || nhop_pushed || local_push));
+
+  // Engine completions are never lost: every accepted one is queued or drains
+  a_route_kept :
+  assert property (route_returned == route_queued + 32'(route_drain_count));
+  a_nhop_kept :
+  assert property (nhop_returned == nhop_queued + 32'(nhop_drain_count));
+  a_route_no_spurious :
+  assert property (route_returned <= route_dispatched);
+  a_nhop_no_spurious :
+  assert property (nhop_returned <= nhop_dispatched);
+
+  // A barrier completes only after every earlier engine completion is queued
+  a_barrier_order :
+  assert property (barrier_push |->
+      (route_queued == route_dispatched) && (nhop_queued == nhop_dispatched));
+
+endmodule
+
+bind gr_cmd gr_cmd_chk u_gr_cmd_chk (
+    .clk              (clk),
+    .rst              (rst),
+    .init_done        (init_done),
+    .cmd_tvalid       (cmd_tvalid),
+    .cmd_tready       (cmd_tready),
+    .cmd_tdata        (cmd_tdata),
+    .cmd_tlast        (cmd_tlast),
+    .cpl_tvalid       (cpl_tvalid),
+    .cpl_tready       (cpl_tready),
+    .cpl_tdata        (cpl_tdata),
+    .s_axil_awvalid   (s_axil_awvalid),
+    .s_axil_awready   (s_axil_awready),
+    .s_axil_awaddr    (s_axil_awaddr),
+    .s_axil_wvalid    (s_axil_wvalid),
+    .s_axil_wready    (s_axil_wready),
+    .s_axil_wdata     (s_axil_wdata),
+    .s_axil_wstrb     (s_axil_wstrb),
+    .s_axil_bvalid    (s_axil_bvalid),
+    .s_axil_bready    (s_axil_bready),
+    .s_axil_bresp     (s_axil_bresp),
+    .s_axil_arvalid   (s_axil_arvalid),
+    .s_axil_arready   (s_axil_arready),
+    .s_axil_araddr    (s_axil_araddr),
+    .s_axil_rvalid    (s_axil_rvalid),
+    .s_axil_rready    (s_axil_rready),
+    .s_axil_rdata     (s_axil_rdata),
+    .s_axil_rresp     (s_axil_rresp),
+    .route_cmd_valid  (route.cmd_valid),
+    .route_cmd_ready  (route.cmd_ready),
+    .route_cmd_data   (route.cmd_data),
+    .route_cpl_valid  (route.cpl_valid),
+    .route_cpl_ready  (route.cpl_ready),
+    .route_cpl_data   (route.cpl_data),
+    .nhop_cmd_valid   (nhop.cmd_valid),
+    .nhop_cmd_ready   (nhop.cmd_ready),
+    .nhop_cmd_data    (nhop.cmd_data),
+    .nhop_cpl_valid   (nhop.cpl_valid),
+    .nhop_cpl_ready   (nhop.cpl_ready),
+    .nhop_cpl_data    (nhop.cpl_data),
+    .cpl_push         (cpl_push),
+    .route_pushed     (route_done_valid && route_done_ready),
+    .nhop_pushed      (nhop_done_valid && nhop_done_ready),
+    .local_push       (local_push),
+    .barrier_push     (local_push && head.barrier),
+    .route_drain_count(u_route_drain.count),
+    .nhop_drain_count (u_nhop_drain.count)
+);
