@@ -10,7 +10,7 @@ package gr_pkg;
   localparam int unsigned V4_ADDR_W = 2;
   localparam int unsigned LEVELS = 2;
   localparam int unsigned V4_LEVELS = 1;
-  localparam int unsigned VRF_W = 3;
+  localparam int unsigned VRF_W = 1;
   localparam int unsigned LEN_W = 3;
   localparam int unsigned NH_W = 2;
   localparam int unsigned NH_DATA_W = 4;

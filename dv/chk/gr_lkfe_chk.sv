@@ -1,0 +1,89 @@
+// Key intake checker
+
+module gr_lkfe_chk
+  import gr_pkg::*;
+(
+    input logic                                                    clk,
+    input logic                                                    rst,
+    input logic                                                    init_done,
+    input logic    [  LANES-1:0]                                   key_tvalid,
+    input logic    [  LANES-1:0]                                   key_tready,
+    input key_t    [  LANES-1:0]                                   key_tdata,
+    input logic    [  LANES-1:0]                                   token_valid,
+    input lookup_t [  LANES-1:0]                                   token,
+    input logic    [EPOCH_W-1:0]                                   epoch,
+    input logic    [  LANES-1:0]                                   admit,
+    input logic    [  LANES-1:0]                                   credit_in,
+    input logic    [  LANES-1:0][$clog2(RESULT_QUEUE_DEPTH+1)-1:0] credits
+);
+
+  localparam int unsigned CREDIT_W = $clog2(RESULT_QUEUE_DEPTH + 1);
+
+  // Initialization stays done until the next reset
+  a_init_done_held :
+  assert property (@(posedge clk) disable iff (rst) init_done |=> init_done || rst);
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    // Source holds a beat until it is taken
+    a_key_valid_held :
+    assert property (@(posedge clk) disable iff (rst)
+        key_tvalid[lane] && !key_tready[lane] |=> key_tvalid[lane]);
+
+    a_key_data_stable :
+    assert property (@(posedge clk) disable iff (rst)
+        key_tvalid[lane] && !key_tready[lane] |=> $stable(
+        key_tdata[lane]
+    ));
+
+    // No beat is taken in reset or before initialization
+    a_key_ready_reset :
+    assert property (@(posedge clk) rst |-> !key_tready[lane]);
+
+    a_key_ready_init :
+    assert property (@(posedge clk) key_tready[lane] |-> init_done);
+
+    // Credits stay within the queue depth
+    a_credit_max :
+    assert property (@(posedge clk) disable iff (rst)
+        credits[lane] <= CREDIT_W'(RESULT_QUEUE_DEPTH));
+
+    a_credit_no_wrap :
+    assert property (@(posedge clk) disable iff (rst)
+        credit_in[lane] && !admit[lane] |-> credits[lane] != CREDIT_W'(RESULT_QUEUE_DEPTH));
+
+    a_credit_needed :
+    assert property (@(posedge clk) admit[lane] |-> credits[lane] != '0);
+
+    // Every token is admitted, tagged and starts clean
+    a_admit_token :
+    assert property (@(posedge clk) admit[lane] == token_valid[lane]);
+
+    a_admit_reset :
+    assert property (@(posedge clk) rst |-> !admit[lane]);
+
+    a_token_epoch :
+    assert property (@(posedge clk) disable iff (rst)
+        token_valid[lane] |-> token[lane].epoch == epoch);
+
+    a_token_clean :
+    assert property (@(posedge clk) disable iff (rst)
+        token_valid[lane] |-> !token[lane].done && (token[lane].run == '0) &&
+        !token[lane].dflt_valid && (token[lane].dflt_target == '0));
+  end
+
+endmodule
+
+bind gr_lkfe gr_lkfe_chk u_chk (
+    .clk        (clk),
+    .rst        (rst),
+    .init_done  (csr.init_done),
+    .key_tvalid (key_tvalid),
+    .key_tready (key_tready),
+    .key_tdata  (key_tdata),
+    .token_valid(token_valid),
+    .token      (token),
+    .epoch      (epoch.epoch),
+    .admit      (epoch.admit),
+    .credit_in  (credit.credit),
+    .credits    ({g_lane[1].credits, g_lane[0].credits})
+);

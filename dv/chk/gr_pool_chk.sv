@@ -1,0 +1,33 @@
+// Pool checker
+
+module gr_pool_chk (
+    input logic clk,
+    input logic rst,
+    input logic init_done,
+    input logic node_write,
+    input logic run_write
+);
+
+  // Initialization stays done until the next reset
+  a_init_done_held :
+  assert property (@(posedge clk) disable iff (rst) init_done |=> init_done);
+
+  a_init_reset :
+  assert property (@(posedge clk) rst |=> !init_done);
+
+  // The builder writes only after initialization
+  a_node_write_init :
+  assert property (@(posedge clk) disable iff (rst) node_write |-> init_done);
+
+  a_run_write_init :
+  assert property (@(posedge clk) disable iff (rst) run_write |-> init_done);
+
+endmodule
+
+bind gr_pool gr_pool_chk u_chk (
+    .clk       (clk),
+    .rst       (rst),
+    .init_done (init_done),
+    .node_write(ctl.node_en && ctl.node_we),
+    .run_write (ctl.run_en && ctl.run_we)
+);

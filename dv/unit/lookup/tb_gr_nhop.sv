@@ -1,0 +1,482 @@
+// Next-hop resolve and result queue testbench
+
+module tb_gr_nhop;
+  import gr_pkg::*;
+
+  bit running = 1'b1;
+
+  localparam int unsigned SEED = 32'h6b2d_91c3;
+  localparam int unsigned WATCHDOG_CYCLES = 400_000;
+  localparam int unsigned IDLE_LIMIT = 5_000;
+  localparam int unsigned NH_USED = 256;
+  localparam int unsigned GROUPS_LIVE = 12;
+  localparam int unsigned GROUPS_USED = 16;
+  localparam int unsigned NHOP_LATENCY = RESOLVE_CYCLES + OUTPUT_CYCLES;
+  localparam int unsigned RELEASE_DELAY = 2;
+
+  typedef struct {
+    result_t     result;
+    int unsigned cycle;
+  } expect_t;
+
+  // Stimulus starts from a known value and the clocked process moves it on
+  /* verilator lint_off PROCASSINIT */
+  logic                                  clk = 1'b0;
+  logic                                  rst = 1'b1;
+  logic        [LANES-1:0]               in_valid = '0;
+  lookup_t     [LANES-1:0]               in_token = '0;
+  acl_res_t    [LANES-1:0]               acl_res = '0;
+  logic        [LANES-1:0]               res_ready = '0;
+  int unsigned                           cycle = 0;
+  /* verilator lint_on PROCASSINIT */
+  logic        [LANES-1:0]               res_valid;
+  logic        [LANES-1:0][RESULT_W-1:0] res_data;
+
+  gr_lookup_if in0_if ();
+  gr_lookup_if in1_if ();
+  gr_acl_res_if acl_if ();
+  gr_epoch_if epoch_if ();
+  gr_credit_if credit_if ();
+  gr_cmd_if cmd_if ();
+  gr_csr_if csr_if ();
+
+  assign in0_if.valid       = in_valid[0];
+  assign in0_if.token       = in_token[0];
+  assign in1_if.valid       = in_valid[1];
+  assign in1_if.token       = in_token[1];
+  assign acl_if.res         = acl_res;
+  assign csr_if.init_done   = !rst;
+  assign csr_if.hash_seed   = '0;
+  assign csr_if.hash_rotate = '0;
+  assign epoch_if.epoch     = '0;
+  assign epoch_if.admit     = '0;
+
+  gr_nhop dut (
+      .clk      (clk),
+      .rst      (rst),
+      .in0      (in0_if.dst),
+      .in1      (in1_if.dst),
+      .acl      (acl_if.nhop),
+      .epoch    (epoch_if.nhop),
+      .credit   (credit_if.nhop),
+      .cmd      (cmd_if.engine),
+      .csr      (csr_if.nhop),
+      .res_valid(res_valid),
+      .res_ready(res_ready),
+      .res_data (res_data)
+  );
+
+  // Table model
+  logic        [NH_DATA_W-1:0] nh_table      [       NEXT_HOPS];
+  logic        [     NH_W-1:0] bucket_table  [GROUPS * BUCKETS];
+  bit                          group_live    [          GROUPS];
+  int unsigned                 nh_pool       [         NH_USED];
+
+  // Scoreboard
+  int unsigned                 passed;
+  int unsigned                 failed;
+  int unsigned                 last_progress;
+  expect_t                     expected      [           LANES] [              $];
+  int                          credits       [           LANES];
+  int unsigned                 last_take     [           LANES];
+  bit                          head_seen     [           LANES];
+  int unsigned                 sent_count    [           LANES];
+  int unsigned                 taken_count   [           LANES];
+  logic        [    EPOCH_W:0] release_hist  [           LANES] [RELEASE_DELAY+1];
+  int unsigned                 offer_percent;
+  int unsigned                 ready_percent;
+  bit                          stall         [           LANES];
+  bit                          acl_random;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 20) begin
+        $display("FAIL cycle %0d: %s", cycle, what);
+      end
+    end
+  endtask
+
+  // Clock, stopped at the end so that the run finishes on the verdict line
+  initial begin
+    while (running) #1 clk = ~clk;
+  end
+
+  // Reference resolve
+  function automatic result_t model_result(input lookup_t token, input acl_res_t acl);
+    result_t result;
+    logic found;
+    logic is_default;
+    logic [LEN_W-1:0] len;
+    target_t target;
+    leaf_t leaf;
+    leaf = leaf_t'(token.run.payload);
+    found = 1'b0;
+    is_default = 1'b0;
+    len = '0;
+    target = '0;
+    if (leaf.len != 0) begin
+      found = 1'b1;
+      len = leaf.len;
+      target = leaf.target;
+    end else if (token.dflt_valid) begin
+      found = 1'b1;
+      is_default = 1'b1;
+      target = token.dflt_target;
+    end
+    if (acl.nh_override) begin
+      target = '{ecmp: 1'b0, index: acl.nh_index};
+    end
+    if (found && target.ecmp && !group_live[target.index[GROUP_W-1:0]]) begin
+      found = 1'b0;
+    end
+
+    result = '0;
+    result.acl_hit = acl.hit;
+    result.acl_rule = acl.hit ? acl.rule_id : 16'h0;
+    result.tclass = acl.tc_remark ? acl.tclass : token.prio;
+    if (acl.deny) begin
+      result.status = STATUS_DENY;
+    end else if (!found) begin
+      result.status = STATUS_MISS;
+    end else begin
+      result.status = STATUS_HIT;
+      result.ecmp = target.ecmp;
+      result.is_default = is_default;
+      result.len = len;
+      if (target.ecmp) begin
+        result.group = target.index[GROUP_W-1:0];
+        result.nh_index = bucket_table[{target.index[GROUP_W-1:0], token.bucket}];
+      end else begin
+        result.nh_index = target.index;
+      end
+      result.nh_data = nh_table[result.nh_index];
+    end
+    return result;
+  endfunction
+
+  // Random targets over the loaded part of the tables
+  function automatic target_t random_target();
+    int unsigned pick;
+    pick = $urandom_range(99);
+    if (pick < 55) begin
+      return '{ecmp: 1'b0, index: NH_W'(nh_pool[$urandom_range(NH_USED-1)])};
+    end
+    return '{ecmp: 1'b1, index: NH_W'($urandom_range(GROUPS_USED - 1))};
+  endfunction
+
+  function automatic lookup_t random_token();
+    lookup_t token;
+    token = '0;
+    token.dst = {$urandom, $urandom, $urandom, $urandom};
+    token.vrf = VRF_W'($urandom);
+    token.family = 1'($urandom);
+    token.prio = 3'($urandom);
+    token.bucket = BUCKET_W'($urandom);
+    token.epoch = EPOCH_W'($urandom);
+    token.done = 1'b1;
+    if ($urandom_range(99) < 70) begin
+      token.run = run_leaf(LEN_W'($urandom_range(128, 1)), random_target());
+    end else begin
+      token.run = run_leaf('0, random_target());
+    end
+    token.dflt_valid  = 1'($urandom);
+    token.dflt_target = random_target();
+    return token;
+  endfunction
+
+  function automatic acl_res_t random_acl();
+    acl_res_t acl;
+    acl = '0;
+    if (acl_random && $urandom_range(99) < 40) begin
+      acl.hit = 1'b1;
+      acl.rule_id = 16'($urandom);
+      acl.deny = ($urandom_range(99) < 25);
+      acl.nh_override = ($urandom_range(99) < 30);
+      acl.nh_index = NH_W'(nh_pool[$urandom_range(NH_USED-1)]);
+      acl.tc_remark = ($urandom_range(99) < 50);
+      acl.tclass = 3'($urandom);
+    end
+    return acl;
+  endfunction
+
+  // Scoreboard and stimulus, one step per clock
+  initial begin
+    forever begin
+      @(posedge clk);
+      cycle <= cycle + 1;
+      for (int lane = 0; lane < LANES; lane++) begin
+        result_t result;
+        expect_t head;
+        int unsigned due;
+
+        // Release two cycles after the token, with its epoch
+        if (!rst) begin
+          check(
+              epoch_if.release_valid[lane] == release_hist[lane][RELEASE_DELAY][EPOCH_W] &&
+                (!epoch_if.release_valid[lane] ||
+                 epoch_if.release_epoch[lane] == release_hist[lane][RELEASE_DELAY][EPOCH_W-1:0]),
+              $sformatf("lane %0d epoch release", lane));
+        end
+        for (int stage = RELEASE_DELAY; stage > 0; stage--) begin
+          release_hist[lane][stage] = release_hist[lane][stage-1];
+        end
+        release_hist[lane][1] = {in_valid[lane] && !rst, in_token[lane].epoch};
+
+        if (rst) begin
+          check(!res_valid[lane] && !credit_if.credit[lane], $sformatf(
+                "lane %0d active in reset", lane));
+          expected[lane].delete();
+          credits[lane]   = RESULT_QUEUE_DEPTH;
+          head_seen[lane] = 1'b0;
+          last_take[lane] = 0;
+          for (int stage = 0; stage <= RELEASE_DELAY; stage++) begin
+            release_hist[lane][stage] = '0;
+          end
+          // Keep offering so that a token lands in the first cycle after reset
+          in_valid[lane]  <= 1'b1;
+          in_token[lane]  <= random_token();
+          acl_res[lane]   <= random_acl();
+          res_ready[lane] <= 1'b1;
+          continue;
+        end
+
+        // Record the token that entered in this cycle
+        if (in_valid[lane]) begin
+          expected[lane].push_back('{result: model_result(in_token[lane], acl_res[lane]),
+                                   cycle: cycle});
+          sent_count[lane]++;
+        end
+
+        // First presentation and handshake of each result
+        check(credit_if.credit[lane] == (res_valid[lane] && res_ready[lane]), $sformatf(
+              "lane %0d credit", lane));
+        if (expected[lane].size() != 0) begin
+          head = expected[lane][0];
+          due  = head.cycle + NHOP_LATENCY;
+          if (last_take[lane] + 1 > due) begin
+            due = last_take[lane] + 1;
+          end
+          if (!head_seen[lane]) begin
+            check(res_valid[lane] == (cycle >= due), $sformatf(
+                  "lane %0d result presented %0s, due %0d",
+                  lane,
+                  res_valid[lane] ? "early" : "late",
+                  due
+                  ));
+          end
+        end else begin
+          check(!res_valid[lane], $sformatf("lane %0d result without token", lane));
+        end
+        if (res_valid[lane]) begin
+          head_seen[lane] = 1'b1;
+        end
+        if (res_valid[lane] && res_ready[lane] && expected[lane].size() != 0) begin
+          head   = expected[lane].pop_front();
+          result = result_t'(res_data[lane]);
+          check(result == head.result, $sformatf(
+                "lane %0d result %0h, expected %0h", lane, result, head.result));
+          head_seen[lane] = 1'b0;
+          last_take[lane] = cycle;
+          taken_count[lane]++;
+          last_progress = cycle;
+        end
+
+        // Credits as the intake would count them
+        if (in_valid[lane]) begin
+          credits[lane]--;
+        end
+        if (credit_if.credit[lane]) begin
+          credits[lane]++;
+        end
+        check(credits[lane] >= 0 && credits[lane] <= RESULT_QUEUE_DEPTH, $sformatf(
+              "lane %0d credits %0d", lane, credits[lane]));
+
+        // Offer the next token while a credit is free
+        if (credits[lane] > 0 && $urandom_range(99) < offer_percent) begin
+          in_valid[lane] <= 1'b1;
+          in_token[lane] <= random_token();
+          acl_res[lane]  <= random_acl();
+        end else begin
+          in_valid[lane] <= 1'b0;
+          in_token[lane] <= random_token();
+          acl_res[lane]  <= random_acl();
+        end
+        res_ready[lane] <= !stall[lane] && ($urandom_range(99) < ready_percent);
+      end
+
+      if (cycle > WATCHDOG_CYCLES || cycle > last_progress + IDLE_LIMIT) begin
+        $display("FAIL watchdog at cycle %0d", cycle);
+        $display("%0d passed, %0d failed", passed, failed + 1);
+        $fatal(1);
+      end
+    end
+  end
+
+  task automatic wait_cycles(input int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // Front-door table writes through the update engine
+  task automatic send_command(input cmd_t command);
+    cmd_if.cmd_valid <= 1'b1;
+    cmd_if.cmd_data  <= command;
+    cmd_if.cpl_ready <= 1'b1;
+    do begin
+      @(posedge clk);
+    end while (!cmd_if.cmd_ready);
+    cmd_if.cmd_valid <= 1'b0;
+    do begin
+      @(posedge clk);
+    end while (!cmd_if.cpl_valid);
+    last_progress = cycle;
+  endtask
+
+  task automatic write_next_hop(input int unsigned index, input logic [NH_DATA_W-1:0] data);
+    cmd_t command;
+    command = '0;
+    command.opcode = OP_NH_WRITE;
+    command.nh_index = NH_W'(index);
+    command.nh_data = data;
+    send_command(command);
+    nh_table[index] = data;
+  endtask
+
+  // Give an empty group its first member, which fills every bucket and makes it live
+  task automatic add_first_member(input int unsigned group, input int unsigned member);
+    cmd_t command;
+    command = '0;
+    command.opcode = OP_ECMP_ADD;
+    command.group = GROUP_W'(group);
+    command.member = NH_W'(member);
+    send_command(command);
+    for (int unsigned bucket = 0; bucket < BUCKETS; bucket++) begin
+      bucket_table[{GROUP_W'(group), BUCKET_W'(bucket)}] = NH_W'(member);
+    end
+    group_live[group] = 1'b1;
+  endtask
+
+  // Spread the buckets of a live group over random next hops in the lane copies
+  task automatic scatter_buckets(input int unsigned group);
+    logic [BUCKET_AW-1:0] addr;
+    logic [NH_W-1:0] member;
+    for (int unsigned bucket = 0; bucket < BUCKETS; bucket++) begin
+      addr = {GROUP_W'(group), BUCKET_W'(bucket)};
+      member = NH_W'(nh_pool[$urandom_range(NH_USED-1)]);
+      dut.g_lane[0].u_bkt_ram.g_flops.mem[addr] = member;
+      dut.g_lane[1].u_bkt_ram.g_flops.mem[addr] = member;
+      bucket_table[addr] = member;
+    end
+  endtask
+
+  task automatic load_groups();
+    for (int unsigned group = 0; group < GROUPS_LIVE; group++) begin
+      add_first_member(group, nh_pool[$urandom_range(NH_USED-1)]);
+      if (group % 4 != 0) begin
+        scatter_buckets(group);
+      end
+    end
+  endtask
+
+  task automatic drain_all();
+    offer_percent = 0;
+    ready_percent = 100;
+    stall[0] = 1'b0;
+    stall[1] = 1'b0;
+    wait_cycles(2 * RESULT_QUEUE_DEPTH + 20);
+    for (int lane = 0; lane < LANES; lane++) begin
+      check(expected[lane].size() == 0, $sformatf("lane %0d results left", lane));
+      $display("lane %0d: %0d tokens, %0d results", lane, sent_count[lane], taken_count[lane]);
+    end
+  endtask
+
+  initial begin
+    void'($urandom(SEED));
+    passed = 0;
+    failed = 0;
+    last_progress = 0;
+    offer_percent = 0;
+    ready_percent = 100;
+    stall[0] = 1'b0;
+    stall[1] = 1'b0;
+    acl_random = 1'b0;
+    cmd_if.cmd_valid = 1'b0;
+    cmd_if.cmd_data = '0;
+    cmd_if.cpl_ready = 1'b1;
+    foreach (group_live[group]) begin
+      group_live[group] = 1'b0;
+    end
+    wait_cycles(5);
+    rst <= 1'b0;
+    wait_cycles(5);
+
+    $display("phase 1: table load");
+    for (int unsigned index = 0; index < NH_USED; index++) begin
+      nh_pool[index] = (index == 0) ?
+          0 : ((index == 1) ? NEXT_HOPS - 1 : $urandom_range(NEXT_HOPS - 1));
+      write_next_hop(nh_pool[index], {$urandom, $urandom});
+    end
+    load_groups();
+
+    $display("phase 2: full rate, sink always ready");
+    offer_percent = 100;
+    ready_percent = 100;
+    wait_cycles(4000);
+    drain_all();
+
+    $display("phase 3: ACL merge and random sink");
+    acl_random = 1'b1;
+    offer_percent = 90;
+    ready_percent = 60;
+    wait_cycles(6000);
+    drain_all();
+
+    $display("phase 4: long result stalls");
+    for (int round = 0; round < 6; round++) begin
+      offer_percent = 100;
+      ready_percent = 20 + 15 * round;
+      stall[round%2] = 1'b1;
+      stall[1-round%2] = (round >= 4);
+      wait_cycles(2000 + 500 * round);
+      stall[0] = 1'b0;
+      stall[1] = 1'b0;
+      last_progress = cycle;
+      wait_cycles(1500);
+    end
+    drain_all();
+
+    $display("phase 5: reset under traffic");
+    for (int round = 0; round < 3; round++) begin
+      offer_percent = 95;
+      ready_percent = 40 + 20 * round;
+      wait_cycles(700 + 150 * round);
+      @(posedge clk);
+      rst <= 1'b1;
+      wait_cycles(1 + 2 * round);
+      rst <= 1'b0;
+      // The update engine forgets the group members at reset
+      foreach (group_live[group]) begin
+        group_live[group] = 1'b0;
+      end
+      wait_cycles(1500);
+
+      // Reload the groups with no token in flight, then resume
+      offer_percent = 0;
+      ready_percent = 100;
+      wait_cycles(2 * RESULT_QUEUE_DEPTH + 20);
+      load_groups();
+      offer_percent = 95;
+      wait_cycles(500);
+    end
+    drain_all();
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1);
+    end
+    running = 1'b0;
+  end
+
+endmodule

@@ -1,0 +1,355 @@
+// Pool testbench, root level and one node level
+
+module tb_gr_pool;
+  import gr_pkg::*;
+
+  bit running = 1'b1;
+
+  localparam int unsigned SEED = 32'h51a7_e00d;
+  localparam int unsigned POOLS = 2;
+  localparam int unsigned WINDOW = 512;
+  localparam int unsigned INIT_LIMIT = ROOTS + 100;
+
+  /* verilator lint_off PROCASSINIT */
+  logic                    clk = 1'b0;
+  logic                    rst = 1'b1;
+  int unsigned             cycle = 0;
+  /* verilator lint_on PROCASSINIT */
+
+  int unsigned             passed = 0;
+  int unsigned             failed = 0;
+  bit                      traffic = 1'b0;
+  logic        [POOLS-1:0] init_done;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 20) begin
+        $display("FAIL cycle %0d: %s", cycle, what);
+      end
+    end
+  endtask
+
+  // Clock, stopped at the end so that the run finishes on the verdict line
+  initial begin
+    while (running) #1 clk = ~clk;
+  end
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      cycle <= cycle + 1;
+    end
+  end
+
+  for (genvar pool = 0; pool < POOLS; pool++) begin : g_pool
+    localparam int unsigned LEVEL = pool;
+    localparam bit IS_ROOT = (LEVEL == 0);
+    localparam int unsigned NODES = IS_ROOT ? ROOTS : NODE_DEPTH[LEVEL];
+    localparam int unsigned RUNS = RUN_DEPTH[LEVEL];
+    localparam int unsigned ROWS = RUNS / RUN_BANKS;
+
+    typedef struct packed {
+      root_ext_t ext;
+      node_t     node;
+    } entry_t;
+
+    typedef struct {
+      bit     valid;
+      bit     known;
+      entry_t entry;
+    } node_check_t;
+
+    typedef struct {
+      bit   valid;
+      bit   known;
+      run_t word;
+    } run_check_t;
+
+    gr_pool_rd_if rd_if[LANES] ();
+    gr_pool_ctl_if ctl_if ();
+
+    gr_pool #(
+        .LEVEL(LEVEL)
+    ) u_pool (
+        .clk      (clk),
+        .rst      (rst),
+        .rd0      (rd_if[0]),
+        .rd1      (rd_if[1]),
+        .ctl      (ctl_if),
+        .init_done(init_done[pool])
+    );
+
+    typedef struct {
+      node_check_t lane_node[LANES];
+      run_check_t  lane_run[LANES];
+      node_check_t ctl_node;
+      run_check_t  ctl_run[RUN_BANKS];
+    } reads_t;
+
+    // Reference contents, only entries that were written or swept
+    entry_t node_model[int unsigned];
+    run_t   run_model [int unsigned];
+
+    // Reads in flight: issued last edge, and answering at this edge
+    reads_t flight;
+    reads_t due;
+
+    function automatic int unsigned pick_index(input int unsigned depth);
+      return $urandom_range(WINDOW - 1) % depth;
+    endfunction
+
+    function automatic node_check_t expect_node(input int unsigned index, input bit valid);
+      node_check_t result;
+      result.valid = valid;
+      result.known = node_model.exists(index);
+      result.entry = result.known ? node_model[index] : '0;
+      return result;
+    endfunction
+
+    function automatic run_check_t expect_run(input int unsigned addr, input bit valid);
+      run_check_t result;
+      result.valid = valid;
+      result.known = run_model.exists(addr);
+      result.word  = result.known ? run_model[addr] : '0;
+      return result;
+    endfunction
+
+    function automatic reads_t no_reads();
+      reads_t reads;
+      for (int lane = 0; lane < LANES; lane++) begin
+        reads.lane_node[lane] = expect_node(0, 1'b0);
+        reads.lane_run[lane]  = expect_run(0, 1'b0);
+      end
+      reads.ctl_node = expect_node(0, 1'b0);
+      for (int bank = 0; bank < RUN_BANKS; bank++) begin
+        reads.ctl_run[bank] = expect_run(0, 1'b0);
+      end
+      return reads;
+    endfunction
+
+    function automatic entry_t random_entry();
+      entry_t entry;
+      logic [$bits(entry_t)-1:0] bits;
+      for (int word = 0; word < ($bits(entry_t) + 31) / 32; word++) begin
+        bits[word*32+:32] = $urandom;
+      end
+      entry = entry_t'(bits);
+      if (!IS_ROOT) begin
+        entry.ext = '0;
+      end
+      return entry;
+    endfunction
+
+
+    // Drive random traffic, one step per clock
+    initial begin
+      flight = no_reads();
+      due = no_reads();
+      ctl_if.node_en <= 1'b0;
+      ctl_if.run_en <= 1'b0;
+      ctl_if.node_we <= 1'b0;
+      ctl_if.run_we <= 1'b0;
+      ctl_if.node_addr <= '0;
+      ctl_if.node_wdata <= '0;
+      ctl_if.root_wdata <= '0;
+      ctl_if.run_row <= '0;
+      ctl_if.run_wmask <= '0;
+      ctl_if.run_wdata <= '0;
+      forever begin
+        reads_t issue;
+        bit     active;
+        @(posedge clk);
+        // Compare the answers that are due at this edge
+        for (int lane = 0; lane < LANES; lane++) begin
+          node_t     node_rdata;
+          root_ext_t root_rdata;
+          run_t      run_rdata;
+          node_rdata = (lane == 0) ? rd_if[0].node_rdata : rd_if[1].node_rdata;
+          root_rdata = (lane == 0) ? rd_if[0].root_rdata : rd_if[1].root_rdata;
+          run_rdata  = (lane == 0) ? rd_if[0].run_rdata : rd_if[1].run_rdata;
+          if (due.lane_node[lane].valid && due.lane_node[lane].known) begin
+            check(
+                node_rdata == due.lane_node[lane].entry.node &&
+                    root_rdata == due.lane_node[lane].entry.ext,
+                $sformatf("level %0d lane %0d node read", LEVEL, lane));
+          end
+          if (!IS_ROOT) begin
+            check(root_rdata == '0, $sformatf("level %0d lane %0d root data", LEVEL, lane));
+          end
+          if (due.lane_run[lane].valid && due.lane_run[lane].known) begin
+            check(run_rdata == due.lane_run[lane].word, $sformatf(
+                  "level %0d lane %0d run read", LEVEL, lane));
+          end
+        end
+        if (due.ctl_node.valid && due.ctl_node.known) begin
+          check(
+              ctl_if.node_rdata == due.ctl_node.entry.node &&
+                  ctl_if.root_rdata == due.ctl_node.entry.ext,
+              $sformatf("level %0d control node read", LEVEL));
+        end
+        for (int bank = 0; bank < RUN_BANKS; bank++) begin
+          if (due.ctl_run[bank].valid && due.ctl_run[bank].known) begin
+            check(ctl_if.run_rdata[bank] == due.ctl_run[bank].word, $sformatf(
+                  "level %0d control run read, bank %0d", LEVEL, bank));
+          end
+        end
+
+        due = flight;
+        issue = no_reads();
+        active = traffic && init_done[pool] && !rst;
+
+        // Drop the root reads in flight at reset, because the sweep clears the table again
+        if (rst && IS_ROOT) begin
+          node_model.delete();
+          for (int lane = 0; lane < LANES; lane++) begin
+            due.lane_node[lane].valid = 1'b0;
+          end
+          due.ctl_node.valid = 1'b0;
+        end
+
+        // Mark every root entry empty once the sweep is done
+        if (IS_ROOT && active && node_model.num() == 0) begin
+          for (int unsigned index = 0; index < ROOTS; index++) begin
+            node_model[index] = '0;
+          end
+        end
+
+        // Lane reads, also during reset and the sweep
+        for (int lane = 0; lane < LANES; lane++) begin
+          int unsigned node_index;
+          int unsigned run_addr;
+          logic node_en;
+          logic run_en;
+          node_index = pick_index(NODES);
+          run_addr = pick_index(RUNS);
+          node_en = traffic && ($urandom_range(99) < 70);
+          run_en = traffic && ($urandom_range(99) < 70);
+          // Only the root table is unknown during reset and the sweep
+          issue.lane_node[lane] = expect_node(node_index, node_en && (active || !IS_ROOT));
+          issue.lane_run[lane] = expect_run(run_addr, run_en);
+          if (lane == 0) begin
+            rd_if[0].node_en   <= node_en;
+            rd_if[0].node_addr <= NODE_AW'(node_index);
+            rd_if[0].run_en    <= run_en;
+            rd_if[0].run_addr  <= RUN_AW'(run_addr);
+          end else begin
+            rd_if[1].node_en   <= node_en;
+            rd_if[1].node_addr <= NODE_AW'(node_index);
+            rd_if[1].run_en    <= run_en;
+            rd_if[1].run_addr  <= RUN_AW'(run_addr);
+          end
+        end
+
+        // One control operation per port once initialized
+        ctl_if.node_en <= 1'b0;
+        ctl_if.run_en  <= 1'b0;
+        if (active) begin
+          int unsigned node_index;
+          int unsigned row;
+          int unsigned choice;
+          entry_t entry;
+          logic [RUN_BANKS-1:0] mask;
+          run_t [RUN_BANKS-1:0] words;
+
+          node_index = pick_index(NODES);
+          choice = $urandom_range(99);
+          if (choice < 40) begin
+            issue.ctl_node = expect_node(node_index, 1'b1);
+            ctl_if.node_en   <= 1'b1;
+            ctl_if.node_we   <= 1'b0;
+            ctl_if.node_addr <= NODE_AW'(node_index);
+          end else if (choice < 70) begin
+            entry = random_entry();
+            ctl_if.node_en <= 1'b1;
+            ctl_if.node_we <= 1'b1;
+            ctl_if.node_addr <= NODE_AW'(node_index);
+            ctl_if.node_wdata <= entry.node;
+            ctl_if.root_wdata <= IS_ROOT ? entry.ext : root_ext_t'($urandom);
+            node_model[node_index] = entry;
+          end
+
+          row = pick_index(ROWS);
+          choice = $urandom_range(99);
+          if (choice < 40) begin
+            for (int bank = 0; bank < RUN_BANKS; bank++) begin
+              issue.ctl_run[bank] = expect_run(row * RUN_BANKS + bank, 1'b1);
+            end
+            ctl_if.run_en <= 1'b1;
+            ctl_if.run_we <= 1'b0;
+            ctl_if.run_row <= RUN_ROW_AW'(row);
+            ctl_if.run_wmask <= RUN_BANKS'($urandom);
+          end else if (choice < 70) begin
+            mask = RUN_BANKS'($urandom);
+            for (int bank = 0; bank < RUN_BANKS; bank++) begin
+              words[bank] = run_t'($urandom);
+              if (mask[bank]) begin
+                run_model[row*RUN_BANKS+bank] = words[bank];
+              end
+            end
+            ctl_if.run_en <= 1'b1;
+            ctl_if.run_we <= 1'b1;
+            ctl_if.run_row <= RUN_ROW_AW'(row);
+            ctl_if.run_wmask <= mask;
+            ctl_if.run_wdata <= words;
+          end
+        end
+        flight = issue;
+      end
+    end
+  end
+
+  task automatic wait_cycles(input int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // Count cycles from the end of reset to each init_done
+  task automatic check_init();
+    int unsigned waited;
+    waited = 0;
+    while (!init_done[0] && waited < INIT_LIMIT) begin
+      if (waited == 1) begin
+        check(init_done[1], "node level ready right after reset");
+      end
+      @(posedge clk);
+      waited++;
+    end
+    check(waited == ROOTS, $sformatf("root sweep took %0d cycles", waited));
+  endtask
+
+  initial begin
+    void'($urandom(SEED));
+
+    $display("phase 1: reset and root sweep");
+    traffic = 1'b1;
+    wait_cycles(4);
+    check(init_done == '0, "init_done low in reset");
+    rst <= 1'b0;
+    @(posedge clk);
+    check_init();
+
+    $display("phase 2: random reads and writes");
+    wait_cycles(20000);
+
+    $display("phase 3: reset in mid-traffic");
+    for (int round = 0; round < 3; round++) begin
+      @(posedge clk);
+      rst <= 1'b1;
+      wait_cycles(1 + round);
+      rst <= 1'b0;
+      @(posedge clk);
+      check(init_done == '0, "init_done low after reset");
+      check_init();
+      wait_cycles(3000);
+    end
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1);
+    end
+    running = 1'b0;
+  end
+
+endmodule

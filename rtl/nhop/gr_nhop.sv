@@ -1,0 +1,131 @@
+// Next-hop resolve, tables and result queues
+
+module gr_nhop
+  import gr_pkg::*;
+(
+    input  logic                                        clk,
+    input  logic                                        rst,
+           gr_lookup_if.dst                             in0,
+           gr_lookup_if.dst                             in1,
+           gr_acl_res_if.nhop                           acl,
+           gr_epoch_if.nhop                             epoch,
+           gr_credit_if.nhop                            credit,
+           gr_cmd_if.engine                             cmd,
+           gr_csr_if.nhop                               csr,
+    output logic              [LANES-1:0]               res_valid,
+    input  logic              [LANES-1:0]               res_ready,
+    output logic              [LANES-1:0][RESULT_W-1:0] res_data
+);
+
+  localparam int unsigned BUCKET_ROWS = GROUPS * BUCKETS / RUN_BANKS;
+  localparam int unsigned BUCKET_ROW_AW = BUCKET_AW - RUN_BANK_W;
+
+  gr_nhop_wr_if wr_if ();
+
+  logic    [LANES-1:0] in_valid;
+  lookup_t [LANES-1:0] in_token;
+
+  // Update engine
+  gr_nhop_upd u_upd (
+      .clk(clk),
+      .rst(rst),
+      .cmd(cmd),
+      .wr (wr_if.upd),
+      .csr(csr)
+  );
+
+  assign in_valid = {in1.valid, in0.valid};
+  assign in_token = {in1.token, in0.token};
+
+  // Resolve, lane copies and result queue per lane
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic                    bkt_re;
+    logic    [BUCKET_AW-1:0] bkt_addr;
+    logic    [     NH_W-1:0] bkt_rdata;
+    logic                    nh_re;
+    logic    [     NH_W-1:0] nh_addr;
+    logic    [NH_DATA_W-1:0] nh_rdata;
+    logic                    result_valid;
+    result_t                 result;
+
+    gr_nhop_lane u_resolve (
+        .clk          (clk),
+        .rst          (rst),
+        .in_valid     (in_valid[lane]),
+        .in_token     (in_token[lane]),
+        .acl          (acl.res[lane]),
+        .group_live   (wr_if.group_live),
+        .bkt_re       (bkt_re),
+        .bkt_addr     (bkt_addr),
+        .bkt_rdata    (bkt_rdata),
+        .nh_re        (nh_re),
+        .nh_addr      (nh_addr),
+        .nh_rdata     (nh_rdata),
+        .release_valid(epoch.release_valid[lane]),
+        .release_epoch(epoch.release_epoch[lane]),
+        .out_valid    (result_valid),
+        .out_result   (result)
+    );
+
+    gr_ram_1r1w #(
+        .WIDTH(NH_W),
+        .DEPTH(GROUPS * BUCKETS)
+    ) u_bkt_ram (
+        .clk  (clk),
+        .we   (wr_if.bkt_we),
+        .waddr(wr_if.bkt_addr),
+        .wdata(wr_if.bkt_wdata),
+        .re   (bkt_re),
+        .raddr(bkt_addr),
+        .rdata(bkt_rdata)
+    );
+
+    gr_ram_1r1w #(
+        .WIDTH(NH_DATA_W),
+        .DEPTH(NEXT_HOPS)
+    ) u_nh_ram (
+        .clk  (clk),
+        .we   (wr_if.nh_we),
+        .waddr(wr_if.nh_addr),
+        .wdata(wr_if.nh_wdata),
+        .re   (nh_re),
+        .raddr(nh_addr),
+        .rdata(nh_rdata)
+    );
+
+    gr_resq u_resq (
+        .clk      (clk),
+        .rst      (rst),
+        .in_valid (result_valid),
+        .in_data  (result),
+        .out_valid(res_valid[lane]),
+        .out_ready(res_ready[lane]),
+        .out_data (res_data[lane])
+    );
+
+    // Return one credit per result taken at the port
+    assign credit.credit[lane] = res_valid[lane] && res_ready[lane];
+  end
+
+  // Bucket control copy, one row of RUN_BANKS buckets per read
+  for (genvar bank = 0; bank < RUN_BANKS; bank++) begin : g_bkt_bank
+    localparam logic [RUN_BANK_W-1:0] BANK = RUN_BANK_W'(bank);
+
+    logic bank_we;
+
+    assign bank_we = wr_if.bkt_we && (wr_if.bkt_addr[RUN_BANK_W-1:0] == BANK);
+
+    gr_ram_sp #(
+        .WIDTH(NH_W),
+        .DEPTH(BUCKET_ROWS)
+    ) u_ram (
+        .clk  (clk),
+        .en   (wr_if.bkt_re || bank_we),
+        .we   (bank_we),
+        .addr (bank_we ? wr_if.bkt_addr[RUN_BANK_W+:BUCKET_ROW_AW] : wr_if.bkt_row),
+        .wdata(wr_if.bkt_wdata),
+        .rdata(wr_if.bkt_rdata[bank])
+    );
+  end
+
+endmodule

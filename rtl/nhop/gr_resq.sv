@@ -1,0 +1,114 @@
+// Result queue with bypass
+
+module gr_resq
+  import gr_pkg::*;
+#(
+    parameter int unsigned DEPTH   = RESULT_QUEUE_DEPTH,
+    parameter int unsigned COUNT_W = $clog2(DEPTH + 1)
+) (
+    input  logic                clk,
+    input  logic                rst,
+    input  logic                in_valid,
+    input  logic [RESULT_W-1:0] in_data,
+    output logic                out_valid,
+    input  logic                out_ready,
+    output logic [RESULT_W-1:0] out_data
+);
+
+  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned HEAD_SLOTS = 2;
+
+  // Head slots in front of the RAM
+  logic [HEAD_SLOTS-1:0][RESULT_W-1:0] head_data;
+  logic [           1:0]               head_count;
+
+  // RAM body
+  logic [     PTR_W-1:0]               write_ptr;
+  logic [     PTR_W-1:0]               read_ptr;
+  logic [   COUNT_W-1:0]               ram_count;
+  logic                                read_pending;
+  logic [  RESULT_W-1:0]               ram_rdata;
+
+  logic                                pop;
+  logic                                bypass;
+  logic                                ram_write;
+  logic                                ram_read;
+  logic                                head_push;
+  logic [  RESULT_W-1:0]               head_push_data;
+  logic [           1:0]               head_room;
+
+  // Entries held, watched by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [   COUNT_W-1:0]               occupancy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign out_valid      = (head_count != '0) && !rst;
+  assign out_data       = head_data[0];
+  assign pop            = out_valid && out_ready;
+
+  // Head slots left once this cycle's pop and the pending read are counted
+  assign head_room      = 2'(HEAD_SLOTS) - head_count + 2'(pop) - 2'(read_pending);
+
+  // Bypass the RAM only while nothing older sits in it or in flight
+  assign bypass         = in_valid && (ram_count == '0) && !read_pending && (head_room != '0);
+  assign ram_write      = in_valid && !bypass;
+
+  // Prefetch so that a pop every cycle leaves no bubble
+  assign ram_read       = (ram_count != '0) && (head_room != '0);
+
+  assign head_push      = bypass || read_pending;
+  assign head_push_data = read_pending ? ram_rdata : in_data;
+
+  gr_ram_1r1w #(
+      .WIDTH(RESULT_W),
+      .DEPTH(DEPTH)
+  ) u_ram (
+      .clk  (clk),
+      .we   (ram_write),
+      .waddr(write_ptr),
+      .wdata(in_data),
+      .re   (ram_read),
+      .raddr(read_ptr),
+      .rdata(ram_rdata)
+  );
+
+  // Advance the RAM pointers and counts
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      write_ptr    <= '0;
+      read_ptr     <= '0;
+      ram_count    <= '0;
+      read_pending <= 1'b0;
+      head_count   <= '0;
+    end else begin
+      if (ram_write) begin
+        write_ptr <= (write_ptr == PTR_W'(DEPTH - 1)) ? '0 : write_ptr + 1'b1;
+      end
+      if (ram_read) begin
+        read_ptr <= (read_ptr == PTR_W'(DEPTH - 1)) ? '0 : read_ptr + 1'b1;
+      end
+      ram_count    <= ram_count + COUNT_W'(ram_write) - COUNT_W'(ram_read);
+      read_pending <= ram_read;
+      head_count   <= head_count + 2'(head_push) - 2'(pop);
+    end
+  end
+
+  // Shift the head slots
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      head_data[0] <= (head_count == 2'd1) ? head_push_data : head_data[1];
+      if (head_count == 2'd2) begin
+        head_data[1] <= head_push_data;
+      end
+    end else if (head_push) begin
+      if (head_count == 2'd0) begin
+        head_data[0] <= head_push_data;
+      end else begin
+        head_data[1] <= head_push_data;
+      end
+    end
+  end
+
+  assign occupancy = COUNT_W'(head_count) + COUNT_W'(read_pending) + ram_count;
+
+endmodule

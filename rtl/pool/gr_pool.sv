@@ -1,0 +1,203 @@
+// Root table, node pool and run pool of one level
+
+module gr_pool
+  import gr_pkg::*;
+#(
+    parameter int unsigned LEVEL = 0
+) (
+    input  logic               clk,
+    input  logic               rst,
+           gr_pool_rd_if.pool  rd0,
+           gr_pool_rd_if.pool  rd1,
+           gr_pool_ctl_if.pool ctl,
+    output logic               init_done
+);
+
+  localparam bit IS_ROOT = (LEVEL == 0);
+  localparam int unsigned NODE_ENTRIES = IS_ROOT ? ROOTS : NODE_DEPTH[LEVEL];
+  localparam int unsigned NODE_ENTRY_AW = IS_ROOT ? ROOT_AW : $clog2(NODE_DEPTH[LEVEL]);
+  localparam int unsigned NODE_ENTRY_W = IS_ROOT ? NODE_W + ROOT_EXT_W : NODE_W;
+  localparam int unsigned RUN_ROWS = RUN_DEPTH[LEVEL] / RUN_BANKS;
+  localparam int unsigned RUN_LEVEL_AW = $clog2(RUN_DEPTH[LEVEL]);
+  localparam int unsigned RUN_ROW_LEVEL_AW = RUN_LEVEL_AW - RUN_BANK_W;
+
+  typedef enum logic {
+    INIT_SWEEP,
+    INIT_DONE
+  } init_state_e;
+
+  init_state_e                                        init_state;
+  logic        [NODE_ENTRY_AW-1:0]                    sweep_addr;
+  logic                                               sweep;
+
+  // Node or root entry write, shared by every copy
+  logic                                               node_we;
+  logic        [NODE_ENTRY_AW-1:0]                    node_waddr;
+  logic        [ NODE_ENTRY_W-1:0]                    node_wdata;
+  logic        [ NODE_ENTRY_W-1:0]                    node_ctl_rdata;
+  logic        [NODE_ENTRY_AW-1:0]                    node_ctl_addr;
+  logic        [        LANES-1:0]                    node_re;
+  logic        [        LANES-1:0][NODE_ENTRY_AW-1:0] node_raddr;
+  logic        [        LANES-1:0][ NODE_ENTRY_W-1:0] node_rdata;
+
+  // Run word reads per lane
+  logic        [        LANES-1:0]                    run_en;
+  logic        [        LANES-1:0][ RUN_LEVEL_AW-1:0] run_addr;
+  logic        [        LANES-1:0][   RUN_BANK_W-1:0] run_bank_q;
+  logic        [        LANES-1:0][    RUN_BANKS-1:0] run_bank_re;
+  run_t        [        LANES-1:0][    RUN_BANKS-1:0] run_bank_rdata;
+
+  // Sweep the root table, one entry per cycle
+  if (IS_ROOT) begin : g_sweep
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        init_state <= INIT_SWEEP;
+        sweep_addr <= '0;
+      end else if (init_state == INIT_SWEEP) begin
+        sweep_addr <= sweep_addr + 1'b1;
+        if (sweep_addr == NODE_ENTRY_AW'(NODE_ENTRIES - 1)) begin
+          init_state <= INIT_DONE;
+        end
+      end
+    end
+  end else begin : g_no_sweep
+    assign sweep_addr = '0;
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        init_state <= INIT_SWEEP;
+      end else begin
+        init_state <= INIT_DONE;
+      end
+    end
+  end
+
+  assign sweep         = IS_ROOT && (init_state == INIT_SWEEP);
+  assign init_done     = (init_state == INIT_DONE);
+
+  // Select the sweep or the control port as the writer
+  assign node_ctl_addr = NODE_ENTRY_AW'(ctl.node_addr);
+  assign node_we       = sweep || (ctl.node_en && ctl.node_we);
+  assign node_waddr    = sweep ? sweep_addr : node_ctl_addr;
+
+  if (IS_ROOT) begin : g_root_wdata
+    assign node_wdata = sweep ? '0 : {ctl.root_wdata, ctl.node_wdata};
+  end else begin : g_node_wdata
+    assign node_wdata = ctl.node_wdata;
+  end
+
+  // Lane read ports
+  assign node_re[0]    = rd0.node_en;
+  assign node_re[1]    = rd1.node_en;
+  assign node_raddr[0] = NODE_ENTRY_AW'(rd0.node_addr);
+  assign node_raddr[1] = NODE_ENTRY_AW'(rd1.node_addr);
+  assign run_en[0]     = rd0.run_en;
+  assign run_en[1]     = rd1.run_en;
+  assign run_addr[0]   = RUN_LEVEL_AW'(rd0.run_addr);
+  assign run_addr[1]   = RUN_LEVEL_AW'(rd1.run_addr);
+
+  // Address bits above the depth of this level are ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_addr_bits;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_addr_bits = ^{rd0.node_addr, rd1.node_addr, ctl.node_addr,
+                              rd0.run_addr, rd1.run_addr, ctl.run_row};
+
+  // Node lane copies
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_node_lane
+    gr_ram_1r1w #(
+        .WIDTH(NODE_ENTRY_W),
+        .DEPTH(NODE_ENTRIES)
+    ) u_ram (
+        .clk  (clk),
+        .we   (node_we),
+        .waddr(node_waddr),
+        .wdata(node_wdata),
+        .re   (node_re[lane]),
+        .raddr(node_raddr[lane]),
+        .rdata(node_rdata[lane])
+    );
+  end
+
+  // Node control copy
+  gr_ram_sp #(
+      .WIDTH(NODE_ENTRY_W),
+      .DEPTH(NODE_ENTRIES)
+  ) u_node_ctl (
+      .clk  (clk),
+      .en   (sweep || ctl.node_en),
+      .we   (node_we),
+      .addr (node_waddr),
+      .wdata(node_wdata),
+      .rdata(node_ctl_rdata)
+  );
+
+  // Split node word and root extension
+  if (IS_ROOT) begin : g_root_rdata
+    assign rd0.node_rdata = node_rdata[0][NODE_W-1:0];
+    assign rd0.root_rdata = node_rdata[0][NODE_W+:ROOT_EXT_W];
+    assign rd1.node_rdata = node_rdata[1][NODE_W-1:0];
+    assign rd1.root_rdata = node_rdata[1][NODE_W+:ROOT_EXT_W];
+    assign ctl.node_rdata = node_ctl_rdata[NODE_W-1:0];
+    assign ctl.root_rdata = node_ctl_rdata[NODE_W+:ROOT_EXT_W];
+  end else begin : g_node_rdata
+    assign rd0.node_rdata = node_rdata[0];
+    assign rd0.root_rdata = '0;
+    assign rd1.node_rdata = node_rdata[1];
+    assign rd1.root_rdata = '0;
+    assign ctl.node_rdata = node_ctl_rdata;
+    assign ctl.root_rdata = '0;
+  end
+
+  // Run banks: lane copies and the control copy share the row write
+  for (genvar bank = 0; bank < RUN_BANKS; bank++) begin : g_run_bank
+    localparam logic [RUN_BANK_W-1:0] BANK = RUN_BANK_W'(bank);
+
+    logic bank_we;
+
+    assign bank_we = ctl.run_en && ctl.run_we && ctl.run_wmask[bank];
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      assign run_bank_re[lane][bank] = run_en[lane] && (run_addr[lane][RUN_BANK_W-1:0] == BANK);
+
+      gr_ram_1r1w #(
+          .WIDTH(RUN_W),
+          .DEPTH(RUN_ROWS)
+      ) u_ram (
+          .clk  (clk),
+          .we   (bank_we),
+          .waddr(RUN_ROW_LEVEL_AW'(ctl.run_row)),
+          .wdata(ctl.run_wdata[bank]),
+          .re   (run_bank_re[lane][bank]),
+          .raddr(run_addr[lane][RUN_BANK_W+:RUN_ROW_LEVEL_AW]),
+          .rdata(run_bank_rdata[lane][bank])
+      );
+    end
+
+    gr_ram_sp #(
+        .WIDTH(RUN_W),
+        .DEPTH(RUN_ROWS)
+    ) u_ctl (
+        .clk  (clk),
+        .en   (ctl.run_en && (!ctl.run_we || ctl.run_wmask[bank])),
+        .we   (ctl.run_we),
+        .addr (RUN_ROW_LEVEL_AW'(ctl.run_row)),
+        .wdata(ctl.run_wdata[bank]),
+        .rdata(ctl.run_rdata[bank])
+    );
+  end
+
+  // Steer the answering bank to each lane
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_run_sel
+    always_ff @(posedge clk) begin
+      if (run_en[lane]) begin
+        run_bank_q[lane] <= run_addr[lane][RUN_BANK_W-1:0];
+      end
+    end
+  end
+
+  assign rd0.run_rdata = run_bank_rdata[0][run_bank_q[0]];
+  assign rd1.run_rdata = run_bank_rdata[1][run_bank_q[1]];
+
+endmodule
