@@ -1,0 +1,144 @@
+// Next-hop and ECMP update engine checker
+
+module gr_nhop_upd_chk
+  import gr_pkg::*;
+(
+    input logic               clk,
+    input logic               rst,
+    input logic               cmd_valid,
+    input logic               cmd_ready,
+    input cmd_t               cmd_data,
+    input logic               cpl_valid,
+    input logic               cpl_ready,
+    input cpl_t               cpl_data,
+    input logic               init_done,
+    input logic               bkt_we,
+    input logic               bkt_re,
+    input logic               nh_we,
+    input logic [ GROUPS-1:0] group_live,
+    input logic               count_we,
+    input logic [GROUP_W-1:0] count_addr,
+    input logic [ BUCKET_W:0] count_wdata
+);
+
+  // Longest command, a member add with two passes after the scan
+  localparam int unsigned MAX_CYCLES = 3 * BUCKETS + 11;
+  localparam int unsigned AGE_W = $clog2(MAX_CYCLES + 2);
+
+  logic    [  AGE_W-1:0] age;
+  logic                  outstanding;
+  logic    [  TAG_W-1:0] outstanding_tag;
+  opcode_e               outstanding_opcode;
+  logic                  live_check;
+  logic    [GROUP_W-1:0] live_group;
+  logic                  live_expected;
+
+  // Track the command in flight
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      outstanding <= 1'b0;
+    end else begin
+      if (cpl_valid && cpl_ready) begin
+        outstanding <= 1'b0;
+      end
+      if (cmd_valid && cmd_ready) begin
+        outstanding <= 1'b1;
+        outstanding_tag <= cmd_data.tag;
+        outstanding_opcode <= cmd_data.opcode;
+      end
+    end
+  end
+
+  // Age the command until its completion is offered
+  always_ff @(posedge clk) begin
+    if (rst || (cmd_valid && cmd_ready)) begin
+      age <= '0;
+    end else if (outstanding && !cpl_valid && age != AGE_W'(MAX_CYCLES + 1)) begin
+      age <= age + 1'b1;
+    end
+  end
+
+  // Remember the last count write outside the sweep
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      live_check <= 1'b0;
+    end else begin
+      live_check <= count_we && init_done;
+      live_group <= count_addr;
+      live_expected <= (count_wdata != '0);
+    end
+  end
+
+  // No transfer in reset
+  a_idle_in_reset :
+  assert property (@(posedge clk) rst |-> !cmd_ready && !cpl_valid);
+
+  // Command handshake
+  a_cmd_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      cmd_valid && !cmd_ready |=> cmd_valid && $stable(
+      cmd_data
+  ));
+
+  a_cmd_after_init :
+  assert property (@(posedge clk) disable iff (rst) cmd_ready |-> init_done);
+
+  a_cmd_one_at_a_time :
+  assert property (@(posedge clk) disable iff (rst) cmd_ready |-> !outstanding);
+
+  // Completion handshake
+  a_cpl_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      cpl_valid && !cpl_ready |=> cpl_valid && $stable(
+      cpl_data
+  ));
+
+  a_cpl_has_command :
+  assert property (@(posedge clk) disable iff (rst) cpl_valid |-> outstanding);
+
+  a_cpl_matches_command :
+  assert property (@(posedge clk) disable iff (rst)
+      cpl_valid |-> cpl_data.tag == outstanding_tag && cpl_data.opcode == outstanding_opcode);
+
+  a_cpl_in_time :
+  assert property (@(posedge clk) disable iff (rst) outstanding |-> age < AGE_W'(MAX_CYCLES));
+
+  a_cpl_fields :
+  assert property (@(posedge clk) disable iff (rst)
+      cpl_valid |-> cpl_data.level == '0 && cpl_data.data == '0 && cpl_data.reserved == '0);
+
+  // Table ports
+  a_control_single_port :
+  assert property (@(posedge clk) disable iff (rst) !(bkt_re && bkt_we));
+
+  a_quiet_during_init :
+  assert property (@(posedge clk) disable iff (rst)
+      !init_done |-> !bkt_we && !bkt_re && !nh_we && !cpl_valid);
+
+  a_live_clear_during_init :
+  assert property (@(posedge clk) disable iff (rst) !init_done |-> group_live == '0);
+
+  a_live_follows_count :
+  assert property (@(posedge clk) disable iff (rst)
+      live_check |-> group_live[live_group] == live_expected);
+
+endmodule
+
+bind gr_nhop_upd gr_nhop_upd_chk u_nhop_upd_chk (
+    .clk        (clk),
+    .rst        (rst),
+    .cmd_valid  (cmd.cmd_valid),
+    .cmd_ready  (cmd.cmd_ready),
+    .cmd_data   (cmd.cmd_data),
+    .cpl_valid  (cmd.cpl_valid),
+    .cpl_ready  (cmd.cpl_ready),
+    .cpl_data   (cmd.cpl_data),
+    .init_done  (csr.nhop_init_done),
+    .bkt_we     (wr.bkt_we),
+    .bkt_re     (wr.bkt_re),
+    .nh_we      (wr.nh_we),
+    .group_live (wr.group_live),
+    .count_we   (count_we),
+    .count_addr (count_addr),
+    .count_wdata(count_wdata)
+);
