@@ -55,5 +55,11 @@ model:
 	sed -e 's/DEFAULT_HOLD: 6;/DEFAULT_HOLD: 2;/' model/lookup_pipeline.m > $(BUILD)/model/short_default_hold.m; \
 	run short_default_hold $(BUILD)/model/short_default_hold.m error
 
+# Run-memory budget of the generated full-size table, outside CI
+encoding:
+	@mkdir -p $(BUILD)/gen
+	python3 dv/gen/table.py --seed full_table_a --out $(BUILD)/gen/full_table_a.routes
+	python3 dv/gen/encode.py --routes $(BUILD)/gen/full_table_a.routes
+
 clean:
 	rm -rf $(BUILD)

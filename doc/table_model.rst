@@ -1,0 +1,491 @@
+Table model
+===========
+
+The route tables, churn traces and key streams that the testbench uses are
+generated on named seeds. A generated table stands for the FIB of a
+core-router line card with one large Internet VRF, a few large VPN VRFs and
+about a thousand small ones, 1,048,576 IPv4 and 262,144 IPv6 routes in all.
+An encoding model builds the stride-8 trie of such a table exactly as the
+Trie format specification lays it out, counts the pool words per level
+against the run-memory target, and writes table images for backdoor-loaded
+tests. A pure-Python lookup over the image checks the encoder against plain
+longest-prefix match.
+
+You run the scripts with ``python3`` from the repository root. They need
+NumPy and nothing else and print their progress as they run. The commands
+on this page write every output under ``build/gen``. Large files are generated at test time and are
+never committed.
+
+=========================  ==============================================  =================================
+Script                     Purpose                                         Output
+=========================  ==============================================  =================================
+``dv/gen/table.py``        Route tables                                    Route list, group list
+``dv/gen/churn.py``        Route add and delete traces                     Command list, final route list
+``dv/gen/keys.py``         Lookup key streams                              Key file, expected results
+``dv/gen/encode.py``       Trie encoding, pool sizes and table images      Report, table image
+``dv/gen/check_image.py``  Self-check of the encoder                       Pass and fail counts
+``dv/gen/routes.py``       Statistics of a route list                      Report
+=========================  ==============================================  =================================
+
+Every script exits with a non-zero status when it fails.
+
+Seeds
+-----
+
+A seed is a readable name, such as ``full_table_a`` or ``churn_a``. The
+NumPy generator is seeded with the first eight bytes of the SHA-256 digest
+of the name, read little endian. A name therefore gives the same output on
+every machine with the same NumPy release.
+
+Route tables
+------------
+
+.. code-block:: sh
+
+   python3 dv/gen/table.py --seed full_table_a --out build/gen/full_table_a.routes
+
+``--size`` selects one of the sizes below, and ``--ipv4``, ``--ipv6`` and
+``--vrfs`` override them. Three further options vary the placement model for
+sensitivity runs. They default to the values given in this section.
+
+==========  ===========  ===========  ======
+Size        IPv4 routes  IPv6 routes  VRFs
+==========  ===========  ===========  ======
+``full``    1,048,576    262,144      1,024
+``medium``  65,536       16,384       64
+``small``   2,048        512          16
+==========  ===========  ===========  ======
+
+Basis
+~~~~~
+
+The figures below are taken from public BGP table reports. Every other
+figure in this section is an assumption of the model.
+
+==============================================  =========================================  =========================================
+Source (title)                                  Figure used                                Use in the model
+==============================================  =========================================  =========================================
+AS6447 BGP Routing Table Analysis Report        1,034,991 FIB entries, average prefix      IPv4 length mix, and about 22 routes per
+(bgp.potaroo.net)                               length 22.92, 72.5% of the IPv4 address    advertised /16 (1,034,991 entries over
+                                                space advertised                           0.725 x 65,536 /16s)
+AS6447 IPv6 BGP Table Data (bgp.potaroo.net)    226,415 FIB entries, average prefix        IPv6 length mix, and a reference for
+                                                length 43.24, 58.2% of the entries are     how nested the generated tables are
+                                                more-specifics of an aggregate
+Visibility of Prefix Lengths in IPv4 and IPv6   /24 is the majority IPv4 length, and /32   Shape of both length mixes
+(RIPE Labs)                                     and /48 are the huge majority in IPv6
+IPv4 Address Allocation and the Evolution of    70% of the prefixes come from 10% of the   Uneven route counts per block
+the BGP Routing Table                           allocated blocks
+==============================================  =========================================  =========================================
+
+Note that the public tables are the global Internet table. A line card also
+carries VPN routes, so the generated tables have more routes longer than /24
+(IPv4) and /48 (IPv6), and their mean lengths are slightly longer.
+
+VRF spread
+~~~~~~~~~~
+
+VRFs 0 to 5 are large and hold 40%, 12%, 8%, 6%, 5% and 4% of the routes of
+each family. VRF 0 stands for the Internet table. The other 1,018 VRFs share
+the remaining 25% with log-normal weights (sigma 1.0), so most of them hold a
+few hundred routes and some a few thousand. Every VRF has at least one IPv4
+route, and about 20% of the small VRFs have no IPv6 routes. In the sizes
+with fewer VRFs, one VRF in eight is large, up to six.
+
+Each small VRF has a default route in each family with probability 0.3. The
+large VRFs have none.
+
+Prefix lengths
+~~~~~~~~~~~~~~
+
+Lengths are drawn per route from the mix below. The exact shares per length
+are in ``IPV4_SHARE`` and ``IPV6_SHARE`` of the generator.
+
+=============  =======  =============  =======
+IPv4 lengths   Share    IPv6 lengths   Share
+=============  =======  =============  =======
+/8 to /15      0.41%    /19 to /31     5.32%
+/16            1.32%    /32            12.81%
+/17 to /18     2.13%    /33 to /39     8.87%
+/19            2.54%    /40            5.91%
+/20            4.06%    /41 to /43     1.97%
+/21            4.56%    /44            7.88%
+/22            11.66%   /45 to /47     6.40%
+/23            9.63%    /48            41.38%
+/24            57.80%   /49 to /63     3.64%
+/25 to /31     5.27%    /64            3.94%
+/32            0.61%    /65 to /128    1.87%
+Mean           23.18    Mean           45.09
+=============  =======  =============  =======
+
+Placement
+~~~~~~~~~
+
+Routes are placed under allocated blocks rather than uniformly. A block is a
+/16 for IPv4 and a /32 for IPv6. Each VRF gets one block per 22 IPv4 routes
+or per 8 IPv6 routes of block length or longer. Blocks get log-normal weights
+(sigma 1.2, capped at ten times the mean), and each route of block length or
+longer picks a block by weight. Blocks of the large VRFs lie in allocated
+unicast space (IPv4 first bytes 1 to 223 except 10 and 127, IPv6 under
+2001::/16 and the first sixteen /16s of 2400::/12, 2600::/12, 2800::/12,
+2a00::/12 and 2c00::/12). Blocks of the small VRFs lie in private space
+(10.0.0.0/8 for 80% of them, 172.16.0.0/12 for 15%, 192.168.0.0/16 for 5%,
+and fd00::/8 for IPv6).
+
+Inside a block, routes sit in windows, so that neighbouring prefixes are
+adjacent. A block has one window plus one more per 12 expected routes on
+average (Poisson), each starting at a random slot. A slot is a /24 (IPv4) or
+a /48 (IPv6). A route picks a window and lies a random distance from its
+start, exponential with a mean of 6 slots, aligned down to its length.
+Routes longer than a slot lie in that slot, close to its start (exponential
+with a mean of 3 units of their own size). Routes longer than /64 lie in one
+/64 in the same way.
+
+Half of the IPv4 /16 routes and 40% of the IPv6 /32 routes are the aggregate
+of a block, and the others are standalone blocks elsewhere. Half of the
+routes between block and slot length (/17 to /23, /33 to /47) lie in a window
+and cover the routes near them. The other half lie anywhere in their block.
+Routes shorter than a block cover one of the VRF's blocks with probability
+0.2 and lie elsewhere in allocated space otherwise. Duplicate routes are
+redrawn with their VRF and length.
+
+Next hops and ECMP
+~~~~~~~~~~~~~~~~~~
+
+Each VRF has its own next hops, about the square root of its route count
+(2 to 512), numbered from 0 upward VRF by VRF. Within a VRF a next hop of
+rank r is chosen with a weight of about 1/r, so a few next hops carry most
+routes. Each VRF has one ECMP group per 4,000 routes (at most 64), the large
+VRFs at least one, and 30% of the small VRFs one. A group has 2 to 8 member
+next hops of its VRF.
+
+Every block has a home target, an ECMP group with probability 0.15 when its
+VRF has groups. A route in a block takes the home target with probability
+0.85, and otherwise a target drawn as above (a group with probability 0.1).
+Routes shorter than a block always draw their target. A VRF default takes
+the VRF's first next hop.
+
+Measured properties
+~~~~~~~~~~~~~~~~~~~
+
+``python3 dv/gen/routes.py build/gen/full_table_a.routes`` prints the
+statistics of a route list. For ``full_table_a`` it gives these values.
+
+=============================================  ==========  ==========
+Property                                       IPv4        IPv6
+=============================================  ==========  ==========
+Routes                                         1,048,576   262,144
+VRF defaults                                   294         315
+Mean prefix length                             23.18       45.09
+Routes in the largest VRF                      419,182     110,228
+Share of routes in the 8 largest VRFs          75.4%       79.5%
+VRFs with routes                               1,024       822
+Routes with an ECMP target                     11.6%       12.0%
+Blocks in use                                  49,127      50,200
+Routes that share their block with another     99.3%       89.8%
+Share of routes in the top 10% of blocks       42.5%       48.4%
+More-specifics of another route in the VRF     74.3%       68.5%
+=============================================  ==========  ==========
+
+The tables are more nested than the public IPv6 table (58.2%
+more-specifics), and the top 10% of blocks hold less than the 70% reported
+for allocations. The blocks here are /16s and /32s, which cannot hold as
+many routes as the largest allocations, so the two figures are not directly
+comparable.
+
+Route list
+~~~~~~~~~~
+
+The route list has one route per line, in decimal fields except the prefix.
+Lines that start with ``#`` are comments. A VRF default is a route of length
+0 with a zero prefix. The testbench reads a line with
+``$fscanf(fd, "%d %d %h %d %d %d", ...)``.
+
+=====  ==========  ===========================================================
+Field  Name        Contents
+=====  ==========  ===========================================================
+1      vrf         0 to 1,023
+2      family      0 for IPv4, 1 for IPv6
+3      prefix      8 hex digits (IPv4) or 32 hex digits (IPv6), bits beyond
+                   the length zero
+4      length      0 to 32 or 0 to 128
+5      ecmp        1 when the target is an ECMP group
+6      target      Next-hop index, or group number below 4,096
+=====  ==========  ===========================================================
+
+The generator also writes a group list beside the route list, with the same
+name and the extension ``.groups``. Each line holds a group number and one
+member next hop, in decimal.
+
+Churn traces
+------------
+
+.. code-block:: sh
+
+   python3 dv/gen/churn.py --routes build/gen/full_table_a.routes --seed churn_a \
+       --count 20000 --out build/gen/full_churn_a.cmds --final build/gen/full_churn_a.final.routes
+
+A trace is a sequence of route commands on the loaded table. Every command
+concerns an installed route of length /16 to /24 (IPv4) or /32 to /48
+(IPv6), picked uniformly, so large VRFs get most of the churn.
+
+=============  ======  ======================================================
+Command        Share   Construction
+=============  ======  ======================================================
+New add        40%     A prefix in the block of the picked route, within 8
+                       slots of it, with its length or a length drawn
+                       uniformly from the churn range. It takes the picked
+                       route's target with probability 0.7, and otherwise
+                       another target of the VRF. When the prefix is already
+                       installed, the add replaces it
+Replacing add  20%     The picked route with another target of its VRF
+Delete         40%     The picked route
+=============  ======  ======================================================
+
+The generator keeps the route set as the trace goes, so every delete removes
+a route that is installed at that point. A delete carries the target and
+length of the longest installed route in the same VRF that covers the
+deleted one, found by plain longest-prefix match. When only the VRF default
+or nothing covers it, the covering length is 0 and the covering target
+fields are 0, because an empty leaf carries no target. A delete whose route
+is completely hidden under longer routes finds no entry of its length, so
+its completion must have the no-change bit set. The trace marks these
+deletes. ``--final`` writes the route list after the last command.
+
+Each line is one command, and the testbench reads it with
+``$fscanf(fd, "%h %d %d %h %d %d %d %d %d", ...)``.
+
+=====  ============  =======================================================
+Field  Name          Contents
+=====  ============  =======================================================
+1      opcode        ``01`` route add, ``02`` route delete (hex)
+2      vrf           0 to 1,023
+3      family        0 for IPv4, 1 for IPv6
+4      prefix        8 or 32 hex digits
+5      length        Prefix length
+6      ecmp          Add: target ECMP flag. Delete: covering ECMP flag
+7      target        Add: target index. Delete: covering target index
+8      cover_length  Delete: covering length. Add: 0
+9      no_change     Delete: 1 when the completion must report no change.
+                     Add: 0
+=====  ============  =======================================================
+
+Key streams
+-----------
+
+.. code-block:: sh
+
+   python3 dv/gen/keys.py --routes build/gen/full_table_a.routes --seed keys_a \
+       --count 200000 --out build/gen/full_keys_a.keys --expect build/gen/full_keys_a.expect
+
+A key stream mixes IPv4 (60%) and IPv6 (40%) keys of three kinds.
+
+==========  ======  ==========================================================
+Kind        Share   Construction
+==========  ======  ==========================================================
+Route hit   70%     A route chosen either in a uniformly chosen VRF or at a
+                    uniformly chosen length (half each), so every length of
+                    the table and every VRF is reached. The destination is in
+                    the route with random host bits, its first address (10%)
+                    or its last address (10%)
+Default     15%     A random destination in a VRF with a default, retried up
+                    to 8 times until no route covers it
+Miss        15%     A random destination in a VRF without a default, retried
+                    in the same way
+==========  ======  ==========================================================
+
+The key file has one 400-bit key per line as 100 hex digits, in the key
+format of the interface specification. The source address, ports, protocol
+(6, 17, 1, 47, 50 or 58), DSCP, priority and packet length (64 to 9,000) are
+random, and the reserved bits are zero. ``--expect`` writes the expected
+route result of each key as five decimal fields: status, length, ECMP flag,
+target and default flag. For an ECMP target the result names the group, and
+the testbench resolves the bucket.
+
+Trie encoding model
+-------------------
+
+``make encoding`` measures the full-size table with these two commands:
+
+.. code-block:: sh
+
+   python3 dv/gen/table.py --seed full_table_a --out build/gen/full_table_a.routes
+   python3 dv/gen/encode.py --routes build/gen/full_table_a.routes
+
+The model builds the trie of each family for all VRFs at once, level by
+level, with NumPy. A node of level l exists for every VRF and value of the
+top 8 l address bits under which a route longer than 8 l lies. This is the
+state that the collapse rule leaves after any sequence of commands, because
+a node without such a route is one leaf of length 8 l or less. At every
+level the model expands the nodes to 256 entries, paints the routes that end
+at the level, shortest first, over the leaf pushed down from the parent
+entry, then records the leaf under each child entry as the child's pushed
+leaf and replaces it with the child pointer. A node of up to 8 runs is sparse, and
+a node of more runs is dense and takes a run block of ``2 ** ceil(log2(runs))``
+words. IPv4 and IPv6 nodes share the pools of each level.
+
+The report lists per level the nodes, dense and sparse nodes, the largest run
+count, the runs of dense nodes, the run words in whole buddy blocks, the node
+words (the 2,048-entry root table at level 0), and the suggested NODE_DEPTH
+and RUN_DEPTH. A suggested depth is the smallest power of two that holds
+1.25 times the count, at least 256 nodes and 1,024 run words. The totals are
+per lane copy, with run words of 26 bits, node words of 278 bits and root
+entries of 297 bits. The last line is PASS when the run memory is at most 85%
+of 56 Mbit (49,912,217 bits) and MISS otherwise. The script exits with 0 on
+PASS, 2 on MISS and 1 on an error.
+
+Results
+~~~~~~~
+
+``make encoding`` gives these counts for ``full_table_a``.
+
+=====  =======  ======  =======  ====  ==========  =========  ==========  ==========  =========
+Level  Nodes    Dense   Sparse   Max   Dense runs  Run words  Node words  NODE_DEPTH  RUN_DEPTH
+                                 runs
+=====  =======  ======  =======  ====  ==========  =========  ==========  ==========  =========
+0      1,846    1,035   811      225   14,893      20,880     2,048       2,048       32,768
+1      9,374    3,062   6,312    166   104,163     158,288    9,374       16,384      262,144
+2      55,688   36,274  19,414   245   1,254,673   1,788,208  55,688      131,072     4,194,304
+3      106,510  798     105,712  17    7,697       12,784     106,510     262,144     16,384
+4      27,473   7,718   19,755   68    117,276     170,048    27,473      65,536      262,144
+5      66,052   10,604  55,448   30    115,754     173,600    66,052      131,072     262,144
+6      23,938   0       23,938   6     0           0          23,938      32,768      1,024
+7      15,856   0       15,856   6     0           0          15,856      32,768      1,024
+8      4,941    0       4,941    2     0           0          4,941       8,192       1,024
+9      4,941    0       4,941    2     0           0          4,941       8,192       1,024
+10     4,941    0       4,941    2     0           0          4,941       8,192       1,024
+11     4,941    0       4,941    4     0           0          4,941       8,192       1,024
+12     4,397    0       4,397    2     0           0          4,397       8,192       1,024
+13     4,397    0       4,397    3     0           0          4,397       8,192       1,024
+14     3,894    0       3,894    4     0           0          3,894       8,192       1,024
+15     3,343    0       3,343    4     0           0          3,343       8,192       1,024
+Total  342,532  59,491  283,041        1,614,456   2,323,808
+=====  =======  ======  =======  ====  ==========  =========  ==========  ==========  =========
+
+================================================  ===============  ===================
+Per lane copy                                     Bits             Share of 56 Mbit
+================================================  ===============  ===================
+Run memory used (whole buddy blocks)              60,419,008       102.9%
+Run memory target (85% of 56 Mbit)                49,912,217       85.0%
+Run memory without buddy rounding                 41,975,856       71.5%
+Node memory used (root table 608,256)             95,318,964
+Total memory used                                 155,737,972
+Node pools at the suggested depths                205,572,096
+Run pools at the suggested depths                 131,043,328
+================================================  ===============  ===================
+
+The run-memory target is missed. IPv4 takes 1,862,032 run words and IPv6
+461,776. Level 2, which holds mostly IPv4 /16 nodes, takes 77% of the run
+words, and buddy rounding adds 44% to the runs of the dense nodes. Node
+memory is larger than run memory, because most nodes are sparse. The largest
+groups are the IPv4 /24 nodes of level 3 and the IPv6 /40 nodes of level 5,
+which hold one or a few longer routes each.
+
+The suggested depths are powers of two per level, so their sums exceed what
+the tables use by far, and the run pools at those depths do not fit in
+56 Mbit. The run base of a dense node has 21 bits, so a level can address at
+most 2,097,152 run words. Level 2 needs 1,788,208, which leaves 17% headroom,
+and its suggested depth of 4,194,304 is beyond the field. The report prints a
+note for such a level.
+
+The second seed ``full_table_b`` gives 2,322,528 run words, 60,385,728 bits
+(102.8%), also a miss.
+
+Sensitivity
+~~~~~~~~~~~
+
+The fit depends on the placement model, for which no public figure exists.
+The runs below change one option of the generator on seed ``full_table_a``
+and encode the result as above.
+
+==========================  =========  ===============  ================  ======
+Generator option            Run words  Run memory bits  Share of 56 Mbit  Result
+==========================  =========  ===============  ================  ======
+None (model above)          2,323,808  60,419,008       102.9%            MISS
+``--window-spread 3``       2,019,072  52,495,872       89.4%             MISS
+``--window-spread 12``      2,592,240  67,398,240       114.8%            MISS
+``--block-sigma 2.0``       2,060,704  53,578,304       91.2%             MISS
+``--home-share 0.95``       2,255,072  58,631,872       99.8%             MISS
+``--home-share 0.7``        2,407,968  62,607,168       106.6%            MISS
+==========================  =========  ===============  ================  ======
+
+With ``--block-sigma 2.0`` the top 10% of blocks hold 58.0% of the IPv4
+routes and 64.1% of the IPv6 routes, closer to the figure reported for
+allocations. No variation of one option reaches the target.
+
+Table images
+------------
+
+.. code-block:: sh
+
+   python3 dv/gen/encode.py --routes build/gen/medium_table_a.routes \
+       --image build/gen/medium_table_a.image
+
+With ``--image`` the encoder also writes the table in the image format of
+the Trie format specification. Nodes get indices from 0 upward per level,
+IPv4 nodes first, and the level-0 node of {family, VRF} is its root entry.
+Dense nodes get run blocks from a simple allocator that places the blocks of
+each level largest first, one after another, so that every block is aligned
+to its size without gaps. The image holds an ``R`` record for every one of
+the 2,048 root entries, an ``N`` record per node of levels 1 to 15, a ``U``
+record per run word in use, and an ``H`` record per next hop that a route, a
+default or a group member uses. The next-hop data are a hash of
+the index and the seed name ``next_hop_data_a`` (``--data-seed``). The image
+holds no ECMP buckets, so a test that loads it adds the members of the group
+list with ECMP commands. Writing an image is meant for small and medium
+tables. A full-size image also works and takes under half a minute.
+
+Self-check
+----------
+
+.. code-block:: sh
+
+   python3 dv/gen/check_image.py dv/tests/cases/*.routes build/gen/small_table_a.routes \
+       build/gen/medium_table_a.routes
+
+The self-check encodes each route list into an image under ``build/gen``
+(or reads the image given with ``--image``) and parses it back. It walks the
+image the way a lookup does: the root entry, then per level the sparse run
+starts or the dense popcount and the run word, until a leaf. It compares the
+result with plain longest-prefix match over the route list for 20,000
+destinations per table (``--count``), 60% of them inside a route (including
+its first and last address), 20% random in a VRF with routes and 20% random
+in any VRF. It also checks that every dense node has more than 8 runs, a set
+bitmap bit 0 and an aligned run block, that sparse starts increase and the
+unused bits are zero, that every next hop has an ``H`` record, and the node
+counts stated in a route list as ``# expect nodes <level> <count>`` or
+``# expect dense <level> <count>``. It ends with ``N passed, M failed`` and
+exits with 1 when anything failed.
+
+The committed cases cover the corners of the format.
+
+==========================  ===================================================
+Case                        Contents
+==========================  ===================================================
+``collapse_rule``           Two /17 halves of a /16 with one next hop, a /16
+                            with an equal /24 and with equal /17 halves, and
+                            the IPv6 equivalent. Every such node must remain
+``default_routes``          A VRF with only a default, a default with two /1
+                            routes, an IPv6 default with ::1/128 (a node at
+                            every level), and a /1 without a default
+``run_limits``              Nodes of 8 runs (sparse), 9, 256 and 18 runs
+                            (dense), next hop 65,535 and group 4,095
+``nested_lengths``          Prefixes nested across every level boundary in
+                            VRF 1,023, with a default
+==========================  ===================================================
+
+Run times
+---------
+
+Times measured with the scripts limited to two cores, for the full size
+unless noted.
+
+===========================================================  ==========
+Step                                                         Time
+===========================================================  ==========
+Table generation                                             13 s
+Encoding model                                               9 s
+Churn trace of 20,000 commands                               22 s
+Key stream of 200,000 keys                                   30 s
+Self-check of the cases and the small and medium tables      6 s
+Self-check of the full-size table and its churned version    51 s
+===========================================================  ==========

@@ -1,0 +1,231 @@
+#!/usr/bin/env python3
+# Table image self-check
+
+import argparse
+import os
+import sys
+import time
+
+from encode import CHILD, Image, LEVELS, SPARSE_RUNS, encode_table, write_image
+from routes import ADDRESS_BITS, VRF_COUNT, Reference, read_routes, rng_from_name, say, split_hex
+
+BUILD = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "build", "gen")
+NODE_INDEX_MASK = (1 << 18) - 1
+RUN_MASK = (1 << 26) - 1
+
+
+class ImageFile:
+    def __init__(self, path):
+        self.roots = {}
+        self.nodes = {}
+        self.runs = {}
+        self.next_hops = {}
+        with open(path) as source:
+            for number, line in enumerate(source, 1):
+                fields = line.split()
+                if not fields or fields[0].startswith("#"):
+                    continue
+                values = [int(field, 16) for field in fields[1:]]
+                if fields[0] == "R":
+                    self.roots[(values[0], values[1])] = (values[2], values[3])
+                elif fields[0] == "N":
+                    self.nodes[(values[0], values[1])] = values[2]
+                elif fields[0] == "U":
+                    self.runs[(values[0], values[1])] = values[2]
+                elif fields[0] == "H":
+                    self.next_hops[values[0]] = values[1]
+                else:
+                    raise ValueError(f"{path}:{number}: unknown record {fields[0]}")
+
+    def node_faults(self):
+        faults = []
+        words = [(0, key, word) for key, (word, extension) in self.roots.items() if extension >> 18 & 1]
+        words += [(level, index, word) for (level, index), word in self.nodes.items()]
+        for level, index, word in words:
+            if word >> 277 & 1:
+                if word >> 267 & 0x3FF:
+                    faults.append(f"level {level} node {index}: sparse bits 276:267 set")
+                last = word >> 264 & 7
+                starts = [0] + [word >> (208 + 8 * (slot - 1)) & 0xFF for slot in range(1, last + 1)]
+                if starts != sorted(set(starts)):
+                    faults.append(f"level {level} node {index}: sparse starts not increasing")
+                continue
+            bitmap = word & ((1 << 256) - 1)
+            runs = bin(bitmap).count("1")
+            base = word >> 256 & ((1 << 21) - 1)
+            size = 1 << (runs - 1).bit_length()
+            if not bitmap & 1:
+                faults.append(f"level {level} node {index}: bitmap bit 0 clear")
+            if runs <= SPARSE_RUNS:
+                faults.append(f"level {level} node {index}: dense node of {runs} runs")
+            if base % size:
+                faults.append(f"level {level} node {index}: run block {base:x} not aligned to {size}")
+        return faults
+
+    def select(self, level, word, key_byte):
+        if word >> 277 & 1:
+            last = word >> 264 & 7
+            chosen = 0
+            for slot in range(1, last + 1):
+                if word >> (208 + 8 * (slot - 1)) & 0xFF <= key_byte:
+                    chosen = slot
+            return word >> (26 * chosen) & RUN_MASK
+        bitmap = word & ((1 << 256) - 1)
+        base = word >> 256 & ((1 << 21) - 1)
+        offset = bin(bitmap & ((2 << key_byte) - 1)).count("1") - 1
+        return self.runs[(level, base + offset)]
+
+    def lookup(self, family, vrf, address):
+        node_word, extension = self.roots.get((family, vrf), (0, 0))
+        leaf = 0
+        if extension >> 18 & 1:
+            bits = ADDRESS_BITS[family]
+            level = 0
+            word = node_word
+            while True:
+                key_byte = address >> (bits - 8 * (level + 1)) & 0xFF
+                run = self.select(level, word, key_byte)
+                if not run & CHILD:
+                    leaf = run
+                    break
+                if level == LEVELS[family] - 1:
+                    break
+                level += 1
+                word = self.nodes[(level, run & NODE_INDEX_MASK)]
+
+        length = leaf >> 17 & 0xFF
+        if length:
+            return (1, length, leaf >> 16 & 1, leaf & 0xFFFF, 0)
+        if extension >> 17 & 1:
+            return (1, 0, extension >> 16 & 1, extension & 0xFFFF, 1)
+        return (0, 0, 0, 0, 0)
+
+
+def expectations(routes_path):
+    # Read "# expect nodes <level> <count>" and "# expect dense <level> <count>"
+    found = []
+    with open(routes_path) as source:
+        for line in source:
+            fields = line.split()
+            if len(fields) == 5 and fields[:2] == ["#", "expect"]:
+                found.append((fields[2], int(fields[3]), int(fields[4])))
+    return found
+
+
+def structure_faults(image, expected):
+    faults = []
+    for kind, level, count in expected:
+        if level == 0:
+            words = [word for word, extension in image.roots.values() if extension >> 18 & 1]
+        else:
+            words = [word for (node_level, _), word in image.nodes.items() if node_level == level]
+        if kind == "dense":
+            words = [word for word in words if not word >> 277 & 1]
+        if len(words) != count:
+            faults.append(f"level {level}: {len(words)} {kind} nodes, expected {count}")
+    return faults
+
+
+def sample_keys(rng, table, count):
+    routed = []
+    for family in (0, 1):
+        routes = table[family]
+        prefixes = [int(text, 16) for text in split_hex(routes["prefix"])]
+        routed += [(family, vrf, length, prefix) for vrf, length, prefix in
+                   zip(routes["vrf"].tolist(), routes["length"].tolist(), prefixes)]
+
+    keys = []
+    for _ in range(count):
+        family = int(rng.integers(0, 2))
+        bits = ADDRESS_BITS[family]
+        address = int.from_bytes(rng.bytes(16), "big") >> (128 - bits)
+        choice = rng.random()
+        if routed and choice < 0.6:
+            family, vrf, length, prefix = routed[int(rng.integers(0, len(routed)))]
+            bits = ADDRESS_BITS[family]
+            host = int.from_bytes(rng.bytes(16), "big") >> (128 - bits + length) if length < bits else 0
+            edge = rng.random()
+            if edge < 0.1:
+                host = 0
+            elif edge < 0.2 and length < bits:
+                host = (1 << (bits - length)) - 1
+            address = prefix | host
+        elif routed and choice < 0.8:
+            vrf = routed[int(rng.integers(0, len(routed)))][1]
+        else:
+            vrf = int(rng.integers(0, VRF_COUNT))
+        keys.append((family, vrf, address))
+    return keys
+
+
+def check(routes_path, image_path, count, seed):
+    started = time.time()
+    table = read_routes(routes_path)
+    if image_path is None:
+        image_path = os.path.normpath(os.path.join(BUILD, os.path.splitext(os.path.basename(routes_path))[0] + ".image"))
+        os.makedirs(BUILD, exist_ok=True)
+        image = Image()
+        encode_table(table, image, started)
+        write_image(image_path, table, image, routes_path, "next_hop_data_a")
+        say(f"wrote {image_path}")
+
+    image = ImageFile(image_path)
+    reference = Reference(table)
+    failed = 0
+    for fault in image.node_faults() + structure_faults(image, expectations(routes_path)):
+        failed += 1
+        say(f"  FAIL {fault}")
+
+    rng = rng_from_name(seed)
+    keys = sample_keys(rng, table, count)
+    passed = 0
+    for family, vrf, address in keys:
+        expected = reference.lookup(family, vrf, address)
+        try:
+            got = image.lookup(family, vrf, address)
+        except KeyError as error:
+            got = f"missing record {error}"
+        if got == expected:
+            passed += 1
+            continue
+        failed += 1
+        if failed <= 10:
+            say(f"  FAIL family {family} vrf {vrf} address {address:x}: image {got}, reference {expected}")
+
+    direct = {target for family in (0, 1) for target, ecmp in
+              zip(table[family]["target"].tolist(), table[family]["ecmp"].tolist()) if not ecmp}
+    missing = direct - set(image.next_hops)
+    if missing:
+        failed += 1
+        say(f"  FAIL {len(missing)} next hops have no H record")
+    say(f"{routes_path}: {passed} passed, {failed} failed ({time.time() - started:.1f} s)")
+    return passed, failed
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Compare lookups over a table image with the route list.")
+    parser.add_argument("routes", nargs="+", help="route list files")
+    parser.add_argument("--image", help="image of a single route list, encoded when left out")
+    parser.add_argument("--count", type=int, default=20000, help="lookups per table")
+    parser.add_argument("--seed", default="image_check_a", help="seed name of the lookup keys")
+    args = parser.parse_args()
+    if args.image and len(args.routes) != 1:
+        print("error: --image takes one route list", file=sys.stderr)
+        return 1
+
+    total_passed = 0
+    total_failed = 0
+    for routes_path in args.routes:
+        try:
+            passed, failed = check(routes_path, args.image, args.count, args.seed)
+        except (OSError, ValueError) as error:
+            say(f"{routes_path}: FAIL {error}")
+            passed, failed = 0, 1
+        total_passed += passed
+        total_failed += failed
+    say(f"{total_passed} passed, {total_failed} failed")
+    return 1 if total_failed or not total_passed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
