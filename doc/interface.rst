@@ -139,10 +139,12 @@ cycle t + 86, when the lane's result queue is empty. The latency is the
 same for both lanes and both families. Each lane returns its results in
 the order of its keys. The two lanes are independent.
 
-Each lane has a result queue of 128 entries. ``key_tready`` is high only
-while a queue slot is reserved for the key, so a key is never dropped. When
-the result sink holds ``tready`` low, the queue fills and ``key_tready``
-drops. With the sink ready in every cycle and keys offered in every cycle,
+Each lane has a result queue of 128 entries and a two-entry intake buffer.
+A key leaves the intake buffer only when a queue slot is reserved for it,
+so a key is never dropped. When the result sink holds ``tready`` low, the
+queue fills, then the intake buffer, and ``key_tready`` drops. A lane with
+a stalled result port therefore accepts 130 keys beyond the results it has
+returned. With the sink ready in every cycle and keys offered in every cycle,
 each lane accepts a key and presents a result in every cycle. ``tready`` of
 a key port never depends on its ``tvalid`` in the same cycle.
 
@@ -197,6 +199,8 @@ Opcode   Command            Beats  Fields
 
 A route target with the ECMP flag set names group ``index[11:0]``, and
 ``index`` must be below 4,096. Prefix bits beyond the length are ignored.
+When a delete's covering length is 0, its covering target fields are
+ignored.
 
 Completion format
 ~~~~~~~~~~~~~~~~~
