@@ -45,15 +45,18 @@ package gr_pkg;
   localparam int unsigned KEY_RSVD_W = 68;
   localparam int unsigned RES_RSVD_W = 4;
   // Pool depths per level
-  // Level 0 has no node pool: its nodes are the root entries. The values
-  // come from the encoding model of the generated full-size table.
+  // Level 0 has no node pool: its nodes are the root entries. The depths
+  // follow the encoding model of the generated full-size table. The run
+  // pools add up to 56 Mbit per copy, and level 2 gets what the others
+  // leave, which is less than the full-size table needs. Run depths are
+  // whole multiples of 64 blocks of 256 words, or below 16,384 words.
   localparam int unsigned NODE_DEPTH[LEVELS] = '{
-      2048, 65536, 131072, 131072, 65536, 65536, 65536, 16384,
-      4096, 4096, 4096, 4096, 4096, 4096, 4096, 4096
+      2048, 16384, 65536, 131072, 32768, 131072, 32768, 16384,
+      8192, 8192, 8192, 8192, 8192, 8192, 8192, 8192
   };
   localparam int unsigned RUN_DEPTH[LEVELS] = '{
-      65536, 262144, 524288, 131072, 131072, 262144, 262144, 131072,
-      32768, 32768, 32768, 32768, 32768, 32768, 32768, 32768
+      32768, 163840, 1638400, 16384, 180224, 180224, 4096, 4096,
+      4096, 4096, 4096, 4096, 4096, 4096, 4096, 4096
   };
 `endif
 

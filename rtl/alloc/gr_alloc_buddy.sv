@@ -1,0 +1,414 @@
+// Run block buddy allocator
+
+module gr_alloc_buddy #(
+    parameter int unsigned DEPTH     = 32768,
+    parameter int unsigned MAX_ORDER = 8,
+    parameter int unsigned RESERVE   = 512,
+    parameter int unsigned ADDR_W    = 21,
+    parameter int unsigned ORDER_W   = 4
+) (
+    input  logic               clk,
+    input  logic               rst,
+    output logic               init_done,
+    input  logic               alloc_valid,
+    output logic               alloc_ready,
+    input  logic [ORDER_W-1:0] alloc_order,
+    input  logic               alloc_reserve,
+    output logic               done,
+    output logic               done_ok,
+    output logic [ ADDR_W-1:0] done_base,
+    input  logic               free_valid,
+    output logic               free_ready,
+    input  logic [ ADDR_W-1:0] free_base,
+    input  logic [ORDER_W-1:0] free_order,
+    output logic [   ADDR_W:0] used,
+    output logic               busy
+);
+
+  // Memory is split into chunks of one largest block, and every buddy pair
+  // lies inside one chunk. A chunk map holds the free bits of all orders.
+  localparam int unsigned ORDERS = MAX_ORDER + 1;
+  localparam int unsigned CHUNK = 1 << MAX_ORDER;
+  localparam int unsigned CHUNKS = DEPTH / CHUNK;
+  localparam int unsigned CHUNK_AW = (CHUNKS > 1) ? $clog2(CHUNKS) : 1;
+  localparam int unsigned OFFSET_W = (MAX_ORDER > 0) ? MAX_ORDER : 1;
+  localparam int unsigned MAP_W = 2 * CHUNK - 1;
+
+  // Availability words hold one bit per chunk and order, and a summary
+  // flop per word and order says which words have any bit set.
+  localparam int unsigned AVAIL_W = (CHUNKS < 64) ? CHUNKS : 64;
+  localparam int unsigned AVAIL_WORDS = CHUNKS / AVAIL_W;
+  localparam int unsigned AVAIL_AW = (AVAIL_WORDS > 1) ? $clog2(AVAIL_WORDS) : 1;
+  localparam int unsigned SLOT_W = (AVAIL_W > 1) ? $clog2(AVAIL_W) : 1;
+  localparam int unsigned CNT_W = ADDR_W + 1;
+  localparam int unsigned FIFO_DEPTH = 4;
+
+  typedef logic [ORDERS-1:0][AVAIL_W-1:0] avail_t;
+
+  typedef enum logic [3:0] {
+    ST_INIT,
+    ST_IDLE,
+    ST_PICK,
+    ST_AVAIL,
+    ST_SELECT,
+    ST_CHUNK,
+    ST_FIND,
+    ST_SPLIT,
+    ST_FREE_WAIT,
+    ST_MERGE,
+    ST_UPDATE,
+    ST_WRITE
+  } state_e;
+
+  // Bit position of order `order`, block `index` in the chunk map
+  function automatic int unsigned map_bit(input int unsigned order, input int unsigned index);
+    return 2 * CHUNK - 2 * (CHUNK >> order) + index;
+  endfunction
+
+  state_e                                             state_q;
+  logic                                               is_alloc_q;
+  logic                                               reserve_q;
+  logic   [             ORDER_W-1:0]                  order_q;
+  logic   [             ORDER_W-1:0]                  found_q;
+  logic   [            AVAIL_AW-1:0]                  word_q;
+  logic   [              SLOT_W-1:0]                  slot_q;
+  logic   [            OFFSET_W-1:0]                  offset_q;
+  logic   [               MAP_W-1:0]                  map_q;
+  avail_t                                             avail_q;
+  logic   [              ORDERS-1:0][AVAIL_WORDS-1:0] summary_q;
+  logic   [            CHUNK_AW-1:0]                  sweep_q;
+  logic   [               CNT_W-1:0]                  used_q;
+
+  logic   [               MAP_W-1:0]                  map_rdata;
+  avail_t                                             avail_rdata;
+  logic                                               map_re;
+  logic   [            CHUNK_AW-1:0]                  map_raddr;
+  logic                                               map_we;
+  logic   [            CHUNK_AW-1:0]                  map_waddr;
+  logic   [               MAP_W-1:0]                  map_wdata;
+  logic                                               avail_re;
+  logic   [            AVAIL_AW-1:0]                  avail_raddr;
+  logic                                               avail_we;
+  logic   [            AVAIL_AW-1:0]                  avail_waddr;
+  avail_t                                             avail_wdata;
+
+  logic                                               fifo_valid;
+  logic                                               fifo_pop;
+  logic   [      ADDR_W+ORDER_W-1:0]                  fifo_data;
+  // Only the queue's valid flag is used, so its count is left unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic   [$clog2(FIFO_DEPTH+1)-1:0]                  fifo_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic   [              ADDR_W-1:0]                  head_base;
+  logic   [             ORDER_W-1:0]                  head_order;
+  logic                                               take_alloc;
+  logic                                               take_free;
+
+  logic                                               pick_found;
+  logic   [             ORDER_W-1:0]                  pick_order;
+  logic   [            AVAIL_AW-1:0]                  pick_word;
+  logic                                               pick_ok;
+  logic   [               CNT_W-1:0]                  free_words;
+  logic   [              SLOT_W-1:0]                  select_slot;
+  logic   [            OFFSET_W-1:0]                  find_offset;
+  logic   [               MAP_W-1:0]                  split_map;
+  logic   [               MAP_W-1:0]                  merge_map;
+  logic   [             ORDER_W-1:0]                  merge_order;
+  logic   [            OFFSET_W-1:0]                  buddy_free;
+  avail_t                                             update_avail;
+  logic   [               MAP_W-1:0]                  init_map;
+  avail_t                                             init_avail;
+  logic   [            CHUNK_AW-1:0]                  chunk_index;
+  logic   [               CNT_W-1:0]                  block_words;
+
+  // Queue frees so that reclamation does not wait on an allocation
+  gr_fifo #(
+      .WIDTH(ADDR_W + ORDER_W),
+      .DEPTH(FIFO_DEPTH)
+  ) u_free_fifo (
+      .clk      (clk),
+      .rst      (rst),
+      .in_valid (free_valid),
+      .in_ready (free_ready),
+      .in_data  ({free_base, free_order}),
+      .out_valid(fifo_valid),
+      .out_ready(fifo_pop),
+      .out_data (fifo_data),
+      .count    (fifo_count)
+  );
+
+  assign head_base = fifo_data[ORDER_W+:ADDR_W];
+  assign head_order = fifo_data[ORDER_W-1:0];
+  assign init_done = (state_q != ST_INIT);
+  assign alloc_ready = (state_q == ST_IDLE);
+  assign take_alloc = alloc_valid && alloc_ready;
+  assign take_free = (state_q == ST_IDLE) && !alloc_valid && fifo_valid;
+  assign fifo_pop = take_free;
+  assign used = used_q;
+  assign busy = (state_q != ST_IDLE) || fifo_valid;
+  assign free_words = CNT_W'(DEPTH) - used_q;
+  assign block_words = CNT_W'(1) << order_q;
+  assign chunk_index = CHUNK_AW'({word_q, slot_q});
+
+  gr_ram_1r1w #(
+      .WIDTH(MAP_W),
+      .DEPTH(CHUNKS)
+  ) u_map (
+      .clk  (clk),
+      .we   (map_we),
+      .waddr(map_waddr),
+      .wdata(map_wdata),
+      .re   (map_re),
+      .raddr(map_raddr),
+      .rdata(map_rdata)
+  );
+
+  gr_ram_1r1w #(
+      .WIDTH(ORDERS * AVAIL_W),
+      .DEPTH(AVAIL_WORDS)
+  ) u_avail (
+      .clk  (clk),
+      .we   (avail_we),
+      .waddr(avail_waddr),
+      .wdata(avail_wdata),
+      .re   (avail_re),
+      .raddr(avail_raddr),
+      .rdata(avail_rdata)
+  );
+
+  // Build the reset images of a chunk map and an availability word
+  always_comb begin
+    init_map = '0;
+    init_map[map_bit(MAX_ORDER, 0)] = 1'b1;
+    init_avail = '0;
+    init_avail[MAX_ORDER] = '1;
+  end
+
+  // Pick the smallest order at or above the request that has a free block
+  always_comb begin
+    pick_found = 1'b0;
+    pick_order = '0;
+    pick_word  = '0;
+    for (int order = MAX_ORDER; order >= 0; order--) begin
+      if ((32'(order) >= 32'(order_q)) && (summary_q[order] != '0)) begin
+        pick_found = 1'b1;
+        pick_order = ORDER_W'(order);
+      end
+    end
+    for (int word = AVAIL_WORDS - 1; word >= 0; word--) begin
+      if (summary_q[pick_order][word]) begin
+        pick_word = AVAIL_AW'(word);
+      end
+    end
+    pick_ok = pick_found && (32'(order_q) <= MAX_ORDER) &&
+        (reserve_q || (free_words >= block_words + CNT_W'(RESERVE)));
+  end
+
+  // Find the first chunk and the first block of the chosen order
+  always_comb begin
+    select_slot = '0;
+    for (int slot = AVAIL_W - 1; slot >= 0; slot--) begin
+      if (avail_q[found_q][slot]) begin
+        select_slot = SLOT_W'(slot);
+      end
+    end
+    find_offset = '0;
+    for (int order = 0; order <= MAX_ORDER; order++) begin
+      for (int index = (CHUNK >> order) - 1; index >= 0; index--) begin
+        if ((32'(found_q) == 32'(order)) && map_q[map_bit(order, index)]) begin
+          find_offset = OFFSET_W'(index << order);
+        end
+      end
+    end
+  end
+
+  // Split the found block down to the requested order
+  always_comb begin
+    split_map = map_q;
+    split_map[map_bit(32'(found_q), 32'(offset_q)>>found_q)] = 1'b0;
+    for (int order = 0; order < MAX_ORDER; order++) begin
+      if ((32'(order) >= 32'(order_q)) && (32'(order) < 32'(found_q))) begin
+        split_map[map_bit(order, (32'(offset_q)>>order)|1)] = 1'b1;
+      end
+    end
+  end
+
+  // Merge the freed block with free buddies up to the chunk size
+  // The block's index at every order is its offset shifted down, so all
+  // buddy bits are read in parallel and only a prefix AND is serial.
+  always_comb begin
+    logic merging;
+    merge_map = map_q;
+    merge_order = order_q;
+    merging = 1'b1;
+    for (int order = 0; order < MAX_ORDER; order++) begin
+      buddy_free[order] = map_q[map_bit(order, (32'(offset_q)>>order)^1)];
+    end
+    for (int order = 0; order < MAX_ORDER; order++) begin
+      if (32'(order) >= 32'(order_q)) begin
+        merging = merging && buddy_free[order];
+        if (merging) begin
+          merge_map[map_bit(order, (32'(offset_q)>>order)^1)] = 1'b0;
+          merge_order = ORDER_W'(order + 1);
+        end
+      end
+    end
+    merge_map[map_bit(32'(merge_order), 32'(offset_q)>>merge_order)] = 1'b1;
+  end
+
+  // Refresh the chunk's availability bits from its new map
+  always_comb begin
+    update_avail = avail_q;
+    for (int order = 0; order <= MAX_ORDER; order++) begin
+      update_avail[order][slot_q] = 1'b0;
+      for (int index = 0; index < (CHUNK >> order); index++) begin
+        if (map_q[map_bit(order, index)]) begin
+          update_avail[order][slot_q] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Drive the RAM ports
+  always_comb begin
+    map_re = 1'b0;
+    map_raddr = chunk_index;
+    map_we = 1'b0;
+    map_waddr = chunk_index;
+    map_wdata = map_q;
+    avail_re = 1'b0;
+    avail_raddr = word_q;
+    avail_we = 1'b0;
+    avail_waddr = word_q;
+    avail_wdata = avail_q;
+    case (state_q)
+      ST_INIT: begin
+        map_we = 1'b1;
+        map_waddr = sweep_q;
+        map_wdata = init_map;
+        avail_we = (32'(sweep_q) < AVAIL_WORDS);
+        avail_waddr = AVAIL_AW'(sweep_q);
+        avail_wdata = init_avail;
+      end
+      ST_IDLE: begin
+        map_re = take_free;
+        map_raddr = CHUNK_AW'(head_base >> MAX_ORDER);
+        avail_re = take_free;
+        avail_raddr = AVAIL_AW'(32'(head_base) >> (MAX_ORDER + SLOT_W));
+      end
+      ST_PICK: begin
+        avail_re = pick_ok;
+        avail_raddr = pick_word;
+      end
+      ST_SELECT: begin
+        map_re = 1'b1;
+        map_raddr = CHUNK_AW'({word_q, select_slot});
+      end
+      ST_WRITE: begin
+        map_we   = 1'b1;
+        avail_we = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  // Sequence one allocation or one free at a time
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      state_q <= ST_INIT;
+      sweep_q <= '0;
+      used_q <= '0;
+      done <= 1'b0;
+      done_ok <= 1'b0;
+      done_base <= '0;
+      for (int order = 0; order <= MAX_ORDER; order++) begin
+        summary_q[order] <= (order == MAX_ORDER) ? '1 : '0;
+      end
+    end else begin
+      done <= 1'b0;
+      case (state_q)
+        ST_INIT: begin
+          sweep_q <= sweep_q + 1'b1;
+          if (32'(sweep_q) == CHUNKS - 1) begin
+            state_q <= ST_IDLE;
+          end
+        end
+        ST_IDLE: begin
+          if (take_alloc) begin
+            is_alloc_q <= 1'b1;
+            order_q <= alloc_order;
+            reserve_q <= alloc_reserve;
+            state_q <= ST_PICK;
+          end else if (take_free) begin
+            is_alloc_q <= 1'b0;
+            order_q <= head_order;
+            offset_q <= OFFSET_W'(head_base);
+            word_q <= AVAIL_AW'(32'(head_base) >> (MAX_ORDER + SLOT_W));
+            slot_q <= SLOT_W'(head_base >> MAX_ORDER);
+            state_q <= ST_FREE_WAIT;
+          end
+        end
+        ST_PICK: begin
+          found_q <= pick_order;
+          word_q  <= pick_word;
+          if (pick_ok) begin
+            state_q <= ST_AVAIL;
+          end else begin
+            done <= 1'b1;
+            done_ok <= 1'b0;
+            state_q <= ST_IDLE;
+          end
+        end
+        ST_AVAIL: begin
+          avail_q <= avail_rdata;
+          state_q <= ST_SELECT;
+        end
+        ST_SELECT: begin
+          slot_q  <= select_slot;
+          state_q <= ST_CHUNK;
+        end
+        ST_CHUNK: begin
+          map_q   <= map_rdata;
+          state_q <= ST_FIND;
+        end
+        ST_FIND: begin
+          offset_q <= find_offset;
+          state_q  <= ST_SPLIT;
+        end
+        ST_SPLIT: begin
+          map_q   <= split_map;
+          state_q <= ST_UPDATE;
+        end
+        ST_FREE_WAIT: begin
+          map_q   <= map_rdata;
+          avail_q <= avail_rdata;
+          state_q <= ST_MERGE;
+        end
+        ST_MERGE: begin
+          map_q   <= merge_map;
+          state_q <= ST_UPDATE;
+        end
+        ST_UPDATE: begin
+          avail_q <= update_avail;
+          state_q <= ST_WRITE;
+        end
+        ST_WRITE: begin
+          for (int order = 0; order <= MAX_ORDER; order++) begin
+            summary_q[order][word_q] <= (avail_q[order] != '0);
+          end
+          if (is_alloc_q) begin
+            used_q <= used_q + block_words;
+            done <= 1'b1;
+            done_ok <= 1'b1;
+            done_base <= ADDR_W'({chunk_index, offset_q});
+          end else begin
+            used_q <= used_q - block_words;
+          end
+          state_q <= ST_IDLE;
+        end
+        default: state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+endmodule
