@@ -337,6 +337,18 @@ Bucket write (group, bucket, m)
    member. Otherwise the one bucket gets m, and the member count becomes
    the number of distinct next hops in the 128 buckets.
 
+ACL commands
+~~~~~~~~~~~~
+
+The ACL commands belong to the route-ACL build, which is not available
+yet, and complete as unsupported in the route build. Their rules are fixed
+already. Rule inserts and deletes are staged and become visible together
+at a commit. An ACL discard command drops every staged change instead: it
+returns staged inserts to free slots and staged deletes to live rules, it
+needs no free slot to do so, and it completes before any further change is
+staged. A change that fails on the staging bound therefore never forces
+you to commit a partial change.
+
 What a lookup sees during an update
 -----------------------------------
 

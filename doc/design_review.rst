@@ -1,0 +1,187 @@
+Design review
+=============
+
+The plan of Grenoble-FIB was reviewed before design work by reviewers who
+had only the requirements and the plan. Each finding below comes with the
+case that fails, its severity, the fix that the design carries or the
+reason for none, and the test or run that covers it. Findings D-1 to D-13
+come from the first review, R-1 to R-6 from a second reading of the plan,
+and M-1 from the protocol models. Tests named here are the make targets
+and unit testbenches listed in the README. A finding on the route-ACL
+build, which is not built yet, keeps its rule in the specification and its
+case in the test plan.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D-1
+     - 10.1.0.0/17 and 10.1.128.0/17 to one next hop make a level-2 node
+       uniform. If it collapsed into its parent as a /17 leaf, a later
+       delete of 10.1.128.0/17 would meet a leaf above level 2, change
+       nothing, and the /17 would keep forwarding.
+     - High
+     - A node collapses only when its single leaf is no longer than 8
+       times its level. At level 0 only an all-empty node collapses and
+       the root's node-valid bit is cleared.
+     - gr_build unit test (collapse cases), top-level route test, encoding
+       model case collapse_rule.routes
+   * - D-2
+     - A /23 hidden under two /24s and a /23 never added leave identical
+       tables, so a block without a route store cannot report not-found.
+     - Low
+     - A route delete that changes nothing succeeds with the no-change
+       flag.
+     - gr_build unit test, top-level route test, churn trace flags
+   * - D-3
+     - A lookup that read a leaf before a delete reads the next hop after
+       software has rewritten it, and returns an adjacency that was never
+       valid.
+     - High
+     - A command that changes what lookups see completes only after every
+       lookup admitted before its last table write has made its last table
+       read. The command block holds each such completion for the pipeline
+       depth (85 cycles).
+     - gr_cmd unit test (drain measured at 86 cycles to the port),
+       top-level next-hop reuse test
+   * - D-4
+     - Rules sharing one hashed ACL key fill two buckets and the stash at
+       low load.
+     - High
+     - Route-ACL build, not built yet. The tuple selects exact or wildcard
+       protocol and ports, and the per-key limit is specified.
+     - Test plan only
+   * - D-5
+     - ACL generation tags flip visibility when the generation wraps.
+     - High
+     - Route-ACL build, not built yet. Staged slots are rewritten to a
+       plain state after each commit.
+     - Test plan only
+   * - D-6
+     - A paused result port held lookups of an old epoch and stopped every
+       update.
+     - Medium
+     - A lookup releases its epoch at its last table read, the next-hop
+       read, before the result queue.
+     - Lookup unit tests (release cycle), top-level paused-lane test
+   * - D-7
+     - A large delete filled limbo with current-epoch blocks and the
+       rebuilder waited for ever.
+     - High
+     - The epoch advances in the publish cycle, replaced blocks carry the
+       closed epoch, and a rebuild over the replaced-block bound fails
+       before it publishes.
+     - Message model, gr_alloc unit test (bounds, limbo_delay)
+   * - D-8
+     - A cuckoo path that visits a slot twice overwrites a moved rule.
+     - High
+     - Route-ACL build, not built yet. The path search never reuses a
+       slot.
+     - Test plan only
+   * - D-9
+     - After reset, ECMP member commands count stale bucket contents as
+       members.
+     - High
+     - A member count per group, cleared by the initialization sweep. A
+       group without members misses.
+     - gr_nhop_upd unit test, top-level ECMP test after reset
+   * - D-10
+     - Run memory does not fit with dense nodes only.
+     - High
+     - Sparse nodes of up to eight runs use no run memory. The encoding
+       model measures the fit.
+     - make encoding. The target is still missed (102.9% of 56 Mbit
+       against 85%) and is listed as a known issue
+   * - D-11
+     - 32,768 ACL rules fill the tables only at 100% load.
+     - High
+     - Route-ACL build, not built yet. 144 buckets per way.
+     - Test plan only
+   * - D-12
+     - A /24 in a node of 256 runs, or a /32 change over 64 /48s, is far
+       over the command budget at one run word per cycle.
+     - Medium
+     - Run reads and writes move eight words per cycle, and sparse nodes
+       are edited on their run lists.
+     - gr_build unit test (cycles per command), top-level churn
+       measurement
+   * - D-13
+     - Node memory is not in any budget.
+     - Medium
+     - The encoding model reports node and total memory beside the run
+       memory.
+     - make encoding (95.3 Mbit of node words per lane copy for the
+       generated table)
+   * - R-1
+     - A /3 added to an empty VRF, then 262,144 routes below it, then the
+       /3 deleted. Leaf pushing has put the /3 into nearly every node, so
+       the delete must copy them all before its one publish. It fails with
+       the too-large or pool-full error on every retry, and so does adding
+       the /3 after the load.
+     - High
+     - Not fixed. Publishing such a change as a series of bounded shadow
+       subtrees needs a change of the rebuilder.
+     - Listed as a known issue. The gr_build unit test covers the
+       too-large error on a small table
+   * - R-2
+     - A lookup reads the root entry with no default, a /0 is added, and a
+       delete of the /128 it would match publishes before the lookup
+       reaches the leaf. The lookup finds an empty leaf and returns a
+       miss, an answer that never held.
+     - High
+     - After a write to a VRF default, the rebuilder holds its next
+       publish for the pipeline depth.
+     - Pipeline model (its no-hold variant finds the case), top-level
+       route test that adds a /0 and deletes a /128 at once
+   * - R-3
+     - After an add hits pool-full on a level, every delete on that level
+       also fails, because its shadow copy needs a node that is not there.
+     - High
+     - Each level keeps a delete reserve (4 nodes and 512 run words) that
+       adds cannot take, refilled first from reclaimed memory.
+     - gr_alloc unit test (node_exhaust, run_exhaust), gr_build unit test
+       (delete after pool-full)
+   * - R-4
+     - A staged ACL change that hits the staging bound cannot be
+       abandoned, so the next commit removes a deny rule without its
+       replacement.
+     - High
+     - Route-ACL build, not built yet. The specification adds an ACL
+       discard command that returns staged inserts to free and staged
+       deletes to live, needs no free entry and ends before more staging
+       is accepted.
+     - Test plan only
+   * - R-5
+     - A bucket write to a group without members either leaves the group
+       missing for ever or exposes 127 stale buckets, and a later member
+       add then drops the written members.
+     - Medium
+     - A bucket write to an empty group fills all 128 buckets and sets one
+       member. Any other bucket write recounts the distinct members.
+     - gr_nhop_upd unit test, top-level ECMP test
+   * - R-6
+     - The CRC input has a fixed length, so a different seed only XORs a
+       constant into the hash. Two routers in series then pick the same
+       bucket bit for every flow, and one link stays idle.
+     - Medium
+     - The CRC is rotated by a programmable amount (HASH_ROTATE) before
+       the bucket bits are taken, and the specification tells users to
+       give successive routers windows that do not overlap.
+     - gr_lkfe unit test (every rotation against a bit-serial model)
+   * - M-1
+     - A large delete leaves many blocks in limbo, then seven quick
+       changes wrap the epoch onto their tag. They look current, are never
+       reclaimed, and a rebuilder waiting for limbo waits for ever.
+     - High
+     - A publish is granted only when no limbo entry carries the next
+       epoch's tag.
+     - Message model (its variant without the check fails liveness),
+       gr_alloc unit test (limbo_delay, epoch_wrap)
