@@ -61,6 +61,10 @@ def prepare(folder):
     for name in COPIED:
         shutil.copytree(BUILD / "source" / name, folder / name, symlinks=True)
 
+    # Create the build folders, because Verilator makes only the last level of --Mdir
+    for name in ("cmd", "nhopupd"):
+        (folder / "build" / name).mkdir(parents=True)
+
     # Cap the Verilator jobs of the copied test scripts to share the machine
     for script in list(folder.glob("dv/unit/*/run.sh")) + list(folder.glob("dv/unit/*/Makefile")):
         script.write_text(script.read_text().replace("-j 4", "-j 2"))
