@@ -177,14 +177,14 @@ def main():
     outcomes = [outcome for _, outcome, _ in results]
     survivors = [row for row, outcome, _ in results if outcome == "survived"]
     unwaived = [row["id"] for row in survivors if not row["status"].startswith("waived")]
-    print(f"{outcomes.count('killed')} killed, {outcomes.count('survived')} survived")
-    print(f"{outcomes.count('build error')} build errors, {outcomes.count('time-out')} time-outs, "
-          f"{outcomes.count('line gone')} lines gone, {len(selected) - len(runnable)} not run")
     if unwaived:
         print(f"mutants: unwaived survivors: {' '.join(unwaived)}")
     failed = unwaived or len(runnable) < len(selected) or any(
         outcome in ("build error", "time-out", "line gone") for outcome in outcomes)
     print("mutants: " + ("failed" if failed else "passed"))
+    print(f"{outcomes.count('killed')} killed, {outcomes.count('survived')} survived, "
+          f"{outcomes.count('build error')} build errors, {outcomes.count('time-out')} time-outs, "
+          f"{outcomes.count('line gone')} lines gone, {len(selected) - len(runnable)} not run")
     return 1 if failed else 0
 
 
