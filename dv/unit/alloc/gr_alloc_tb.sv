@@ -8,6 +8,8 @@ module gr_alloc_tb;
 
   localparam longint WATCHDOG_CYCLES = 4_000_000;
   localparam int unsigned WAIT_LIMIT = 200_000;
+  // Cycles from a publish request to its grant when nothing holds it back
+  localparam longint PROMPT_GRANT = 8;
   localparam int unsigned RETIRE_BOUND = 1024;
   localparam int unsigned PENDING_BOUND = 1024;
   localparam int unsigned NODE_RESERVE = 4;
@@ -833,6 +835,10 @@ module gr_alloc_tb;
     bit ok;
     int result;
     longint big_grant;
+    longint requested;
+    int big_tag;
+    int next_epoch;
+    bit prompt;
     level = 14;
     begin_test("limbo_delay", errors_start);
     do_reset();
@@ -872,12 +878,25 @@ module gr_alloc_tb;
     abort_command();
 
     // Quick publishes that wrap the epoch onto the large batch's tag
+    big_tag = grant_epoch[$];
     for (int command = 0; command < 9; command++) begin
       cmd_start(1'b0);
       alloc_node(LEVELS - 1, ok, result);
       if (!ok) fail("allocation at another level failed");
       retire_random();
+
+      // Expect a prompt grant when the next epoch is free of lookups and limbo
+      next_epoch = (publishes + 1) % EPOCHS;
+      prompt = (model_inflight(next_epoch) == 0) && (next_epoch != big_tag);
+      requested = cycle;
       publish();
+      if (prompt && (grant_cycle[$] - requested > PROMPT_GRANT)) begin
+        fail($sformatf(
+             "publish into free epoch %0d granted after %0d cycles",
+             next_epoch,
+             grant_cycle[$] - requested
+             ));
+      end
     end
 
     // Retry once limbo has drained
@@ -887,7 +906,7 @@ module gr_alloc_tb;
     if (!ok) fail("retry after limbo drained failed");
     publish();
     if (oldest_admit() <= big_grant) begin
-      fail("test ended errors_start the delayed lane drained");
+      fail("test ended before the delayed lane drained");
     end
     release_all();
     lane_delay[1] = 0;
