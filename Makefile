@@ -7,11 +7,15 @@ VERILATOR ?= verilator
 ROUTE_F := rtl/gr_fib_route.f
 RUMUR_CFLAGS := -O2 -mcx16
 
-.PHONY: all ci lint elab test model encoding clean
+RESULTS := $(BUILD)/results
+UNIT_TESTS := cmd nhop_upd lookup walk alloc
+MUTANT_UNITS := alloc cmd lkfe nhop pool walk
+
+.PHONY: all ci lint elab test mutants model encoding clean
 
 all: lint elab test
 
-ci: lint elab test
+ci: lint elab test mutants
 
 # Verilator -Wall and slang on each shipped build
 lint:
@@ -29,6 +33,38 @@ elab:
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys > /dev/null
 	@grep -E "Found and reported 0 problems" $(BUILD)/elab/yosys.log
 	@echo "elab: passed"
+
+# Unit and top-level tests
+# Each test leaves its log and its exit status in $(RESULTS). A test listed in
+# dv/known_failures.txt is reported but does not fail the run.
+test: $(addprefix test-,$(UNIT_TESTS))
+	@python3 dv/summary.py $(RESULTS) dv/known_failures.txt $(UNIT_TESTS)
+
+define run_test
+	@mkdir -p $(RESULTS) $(BUILD)/$(2)
+	@echo "test $(1): started"
+	@set -o pipefail; ( $(3) ) > $(RESULTS)/$(1).log 2>&1; echo $$? > $(RESULTS)/$(1).status
+	@echo "test $(1): $$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(RESULTS)/$(1).log | tail -n 1), exit $$(cat $(RESULTS)/$(1).status)"
+endef
+
+test-cmd:
+	$(call run_test,cmd,cmd,$(MAKE) -C dv/unit/cmd test BUILD=$(abspath $(BUILD))/cmd)
+
+test-nhop_upd:
+	$(call run_test,nhop_upd,nhopupd,$(MAKE) -C dv/unit/nhop_upd test BUILD=$(abspath $(BUILD))/nhopupd)
+
+test-lookup:
+	$(call run_test,lookup,lookup,BUILD_DIR=$(abspath $(BUILD))/lookup dv/unit/lookup/run.sh)
+
+test-walk:
+	$(call run_test,walk,walk,dv/unit/walk/run.sh)
+
+test-alloc:
+	$(call run_test,alloc,alloc,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) --Mdir $(BUILD)/alloc/obj --top-module gr_alloc_tb -f dv/unit/alloc/gr_alloc_tb.f -o gr_alloc_tb && $(BUILD)/alloc/obj/gr_alloc_tb +verilator+rand+reset+2 +verilator+error+limit+1000000)
+
+# Deliberate one-line faults of the units whose own tests pass
+mutants:
+	python3 dv/mutants/run.py $(MUTANT_UNITS)
 
 # Protocol models, outside CI
 model:
