@@ -29,6 +29,8 @@ rtl/cmd/gr_cmd_decode.sv
 rtl/cmd/gr_cmd_drain.sv
 rtl/cmd/gr_csr.sv
 rtl/build/gr_build.sv
+rtl/build/gr_build_collect.sv
+rtl/build/gr_build_fetch.sv
 rtl/build/gr_build_index.sv
 rtl/build/gr_build_runbuf.sv
 rtl/alloc/gr_alloc.sv

@@ -1,0 +1,204 @@
+// Route rebuilder checker
+
+module gr_build_chk
+  import gr_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst,
+    input logic                  init_done,
+    input logic                  cmd_valid,
+    input logic                  cmd_ready,
+    input cmd_t                  cmd_data,
+    input logic                  cpl_valid,
+    input logic                  cpl_ready,
+    input cpl_t                  cpl_data,
+    input logic [   LEVEL_W-1:0] wr_level,
+    input logic                  node_en,
+    input logic                  node_we,
+    input logic [   NODE_AW-1:0] node_addr,
+    input logic                  run_en,
+    input logic                  run_we,
+    input logic [RUN_ROW_AW-1:0] run_row,
+    input logic [ RUN_BANKS-1:0] run_wmask,
+    input logic                  publish_req,
+    input logic                  publish_grant,
+    input logic                  node_ack,
+    input logic                  node_ok,
+    input logic [   NODE_AW-1:0] node_index,
+    input logic [   LEVEL_W-1:0] node_level,
+    input logic                  run_ack,
+    input logic                  run_ok,
+    input logic [    RUN_AW-1:0] run_base,
+    input logic [   LEVEL_W-1:0] run_level,
+    input logic [   ORDER_W-1:0] run_order
+);
+
+  logic         node_write;
+  logic         run_write;
+  logic         any_read;
+  logic         cmd_accept;
+  logic         cpl_accept;
+  logic         dflt_cmd;
+  logic   [1:0] outstanding;
+  int           live_writes;
+  longint       cycle;
+  longint       dflt_write_cycle;
+  bit           fresh_node       [longint];
+  int           fresh_run        [longint];
+
+  assign node_write = node_en && node_we;
+  assign run_write  = run_en && run_we;
+  assign any_read   = (node_en && !node_we) || (run_en && !run_we);
+  assign cmd_accept = cmd_valid && cmd_ready;
+  assign cpl_accept = cpl_valid && cpl_ready;
+
+  // Command and completion handshakes hold until taken
+  a_cmd_stable :
+  assert property (@(posedge clk) disable iff (rst)
+                   cmd_valid && !cmd_ready |=> cmd_valid && $stable(
+      cmd_data
+  ));
+
+  a_cpl_stable :
+  assert property (@(posedge clk) disable iff (rst)
+                   cpl_valid && !cpl_ready |=> cpl_valid && $stable(
+      cpl_data
+  ));
+
+  // One completion per command
+  a_cpl_owed :
+  assert property (@(posedge clk) disable iff (rst) cpl_valid |-> outstanding == 2'd1);
+
+  a_one_cmd :
+  assert property (@(posedge clk) disable iff (rst) cmd_accept |-> outstanding == 2'd0);
+
+  // Publish handshake
+  a_grant_requested :
+  assert property (@(posedge clk) disable iff (rst) publish_grant |-> publish_req);
+
+  a_req_held :
+  assert property (@(posedge clk) disable iff (rst) publish_req && !publish_grant |=> publish_req);
+
+  // No control read and write on one level in one cycle
+  a_read_write :
+  assert property (@(posedge clk) disable iff (rst) !(any_read && (node_write || run_write)));
+
+  // Nothing is written before initialization
+  a_write_init :
+  assert property (@(posedge clk) disable iff (rst) (node_write || run_write) |-> init_done);
+
+  a_cmd_init :
+  assert property (@(posedge clk) disable iff (rst) cmd_ready |-> init_done);
+
+  // Track the command, the blocks it owns and its live writes
+  always_ff @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst) begin
+      outstanding <= '0;
+      live_writes <= 0;
+      dflt_write_cycle <= -longint'(DRAIN_CYCLES);
+      fresh_node.delete();
+      fresh_run.delete();
+    end else begin
+      if (cmd_accept) begin
+        outstanding <= outstanding + 1'b1;
+        live_writes <= 0;
+        dflt_cmd <= (cmd_data.len == '0);
+        fresh_node.delete();
+        fresh_run.delete();
+      end else if (cpl_accept) begin
+        outstanding <= outstanding - 1'b1;
+      end
+      // Associative arrays take blocking writes, and nothing reads them in this cycle.
+      /* verilator lint_off BLKSEQ */
+      if (node_ack && node_ok) begin
+        fresh_node[(longint'(node_level)<<32)|longint'(node_index)] = 1'b1;
+      end
+      if (run_ack && run_ok) begin
+        fresh_run[(longint'(run_level)<<32)|longint'(run_base)] = int'(run_order);
+      end
+      /* verilator lint_on BLKSEQ */
+      if (node_write || run_write) begin
+        check_write();
+      end
+    end
+  end
+
+  // Classify a write as fresh or live
+  task automatic check_write();
+    bit fresh;
+    fresh = 1'b0;
+    if (node_write && wr_level != '0) begin
+      fresh = fresh_node.exists((longint'(wr_level) << 32) | longint'(node_addr));
+    end
+    if (run_write) begin
+      fresh = 1'b1;
+      for (int bank = 0; bank < RUN_BANKS; bank++) begin
+        if (run_wmask[bank]) begin
+          longint addr;
+          bit in_block;
+          addr = longint'(run_row) * RUN_BANKS + longint'(bank);
+          in_block = 1'b0;
+          foreach (fresh_run[key]) begin
+            if ((key >> 32) == longint'(wr_level) && addr >= (key & 64'hFFFF_FFFF) &&
+                addr < (key & 64'hFFFF_FFFF) + (longint'(1) << fresh_run[key])) begin
+              in_block = 1'b1;
+            end
+          end
+          fresh = fresh && in_block;
+        end
+      end
+    end
+    if (!fresh) begin
+      live_writes <= live_writes + 1;
+      a_one_live_write :
+      assert (live_writes == 0)
+      else $error("second write to live memory in one command");
+      if (dflt_cmd) begin
+        dflt_write_cycle <= cycle;
+        a_default_root :
+        assert (node_write && wr_level == '0)
+        else $error("default command wrote outside the root table");
+      end else begin
+        a_publish_grant :
+        assert (publish_req && publish_grant)
+        else $error("live write outside the publish grant cycle");
+        a_default_drain :
+        assert (cycle - dflt_write_cycle >= longint'(DRAIN_CYCLES))
+        else $error("publish %0d cycles after a default write", cycle - dflt_write_cycle);
+      end
+    end
+  endtask
+
+endmodule
+
+bind gr_build gr_build_chk u_chk (
+    .clk          (clk),
+    .rst          (rst),
+    .init_done    (csr.init_done),
+    .cmd_valid    (cmd.cmd_valid),
+    .cmd_ready    (cmd.cmd_ready),
+    .cmd_data     (cmd.cmd_data),
+    .cpl_valid    (cmd.cpl_valid),
+    .cpl_ready    (cmd.cpl_ready),
+    .cpl_data     (cmd.cpl_data),
+    .wr_level     (drv_level),
+    .node_en      (drv_node_en),
+    .node_we      (drv_node_we),
+    .node_addr    (drv_node_addr),
+    .run_en       (drv_run_en),
+    .run_we       (drv_run_we),
+    .run_row      (drv_run_row),
+    .run_wmask    (drv_run_wmask),
+    .publish_req  (alloc.publish_req),
+    .publish_grant(alloc.publish_grant),
+    .node_ack     (alloc.node_ack),
+    .node_ok      (alloc.node_ok),
+    .node_index   (alloc.node_index),
+    .node_level   (alloc.node_level),
+    .run_ack      (alloc.run_ack),
+    .run_ok       (alloc.run_ok),
+    .run_base     (alloc.run_base),
+    .run_level    (alloc.run_level),
+    .run_order    (alloc.run_order)
+);

@@ -1,0 +1,690 @@
+// Rebuilder test cases, included in the testbench module
+
+cpl_t last_cpl;
+
+function automatic bit root_valid(int vrf, bit family);
+  root_ext_t ext;
+  ext = u_pool.get_root(longint'(root_of(vrf, family)));
+  return ext.node_valid;
+endfunction
+
+// Nodes reachable from one root
+function automatic int count_nodes(int level, node_t node);
+  int total;
+  total = 1;
+  for (int entry = 0; entry < FANOUT; entry++) begin
+    run_t run;
+    if (node_is_sparse(node)) begin
+      int index;
+      index = 0;
+      for (int candidate = 1; candidate <= int'(sparse_last(node)); candidate++) begin
+        if (int'(sparse_start(node, candidate)) <= entry) index = candidate;
+      end
+      run = sparse_run(node, index);
+    end else begin
+      int count;
+      count = 0;
+      for (int bit_index = 0; bit_index <= entry; bit_index++) begin
+        count += int'(dense_bitmap(node)[bit_index]);
+      end
+      run = u_pool.get_run(level, longint'(dense_base(node)) + longint'(count) - 1);
+    end
+    if (run.child) begin
+      total += count_nodes(level + 1, u_pool.get_node(level + 1, longint'(run_as_child(run))));
+    end
+  end
+  return total;
+endfunction
+
+function automatic int vrf_nodes(int vrf, bit family);
+  if (!root_valid(vrf, family)) return 0;
+  return count_nodes(0, u_pool.get_node(0, longint'(root_of(vrf, family))));
+endfunction
+
+// Send a command and keep its completion
+task automatic raw_cmd(input opcode_e opcode, input int vrf, input bit family, input int len,
+                       input addr_t prefix, input target_t target, input int cover_len);
+  send(opcode, vrf, family, len, prefix, target, cover_len, last_cpl);
+endtask
+
+function automatic int total_nodes();
+  int total;
+  total = 0;
+  for (int level = 0; level < LEVELS; level++) total += level_nodes(level);
+  return total;
+endfunction
+
+function automatic int total_runs();
+  int total;
+  total = 0;
+  for (int level = 0; level < LEVELS; level++) total += level_runs(level);
+  return total;
+endfunction
+
+// Lookup results at a fixed probe set
+function automatic void snapshot(int vrf, bit family, ref lookup_res_t results[$],
+                                 ref addr_t probes[$]);
+  results.delete();
+  foreach (probes[item]) results.push_back(trie_lookup(vrf, family, probes[item]));
+endfunction
+
+function automatic void compare_snapshot(int vrf, bit family, ref lookup_res_t baseline[$],
+                                         ref addr_t probes[$]);
+  foreach (probes[item]) begin
+    lookup_res_t now;
+    now = trie_lookup(vrf, family, probes[item]);
+    if (!same_result(now, baseline[item])) begin
+      test_errors++;
+      if (test_errors < 10) $display("  image changed at %h", probes[item]);
+    end
+  end
+endfunction
+
+// Wait for limbo to drain so occupancy is stable
+task automatic drain_limbo();
+  int quiet;
+  quiet = 0;
+  while (quiet < 8) begin
+    @(negedge clk);
+    quiet = alloc_if.limbo_empty ? quiet + 1 : 0;
+  end
+endtask
+
+task automatic t_levels_v4();
+  int vrf;
+  addr_t prefixes[$];
+  int lens[$];
+  vrf = 1;
+  begin_test("levels_v4");
+  prefixes = '{v4(10, 0, 0, 0), v4(10, 1, 0, 0), v4(10, 1, 2, 0), v4(10, 1, 2, 3),
+               v4(10, 1, 2, 128), v4(10, 16, 0, 0), v4(10, 1, 64, 0), v4(10, 1, 2, 16),
+               v4(192, 168, 0, 0), v4(128, 0, 0, 0)};
+  lens = '{8, 16, 24, 32, 25, 12, 18, 28, 16, 1};
+  foreach (prefixes[item]) begin
+    add_route(vrf, 0, lens[item], prefixes[item], nh(item + 1));
+    check_vrf(vrf, 0, -1);
+  end
+  add_route(vrf, 0, 24, v4(10, 1, 2, 0), nh(77));
+  check_vrf(vrf, 0, -1);
+  audit_all();
+  foreach (prefixes[item]) begin
+    int pick;
+    pick = (item * 7) % prefixes.size();
+    del_route(vrf, 0, lens[pick], prefixes[pick], 0);
+    check_vrf(vrf, 0, -1);
+    foreach (prefixes[other]) check_prefix(vrf, 0, lens[other], prefixes[other]);
+  end
+  drain_limbo();
+  audit_all();
+  if (root_valid(vrf, 0)) begin
+    test_errors++;
+    $display("  root still valid after every route was deleted");
+  end
+  if (total_nodes() != 0 || total_runs() != 0) begin
+    test_errors++;
+    $display("  %0d nodes and %0d run words left", total_nodes(), total_runs());
+  end
+  end_test("levels_v4");
+endtask
+
+task automatic t_levels_v6();
+  int vrf;
+  addr_t prefixes[$];
+  int lens[$];
+  vrf = 2;
+  begin_test("levels_v6");
+  prefixes = '{v6(16'h2001, 16'h0db8, 0), v6(16'h2001, 16'h0db8, 16'h0001),
+               v6(16'h2001, 16'h0db8, 16'h0001, 16'h0002), v6(16'h2001, 0, 0),
+               {16'h2001, 16'h0db8, 16'h0001, 16'h0002, 64'h0000_0000_0000_0001},
+               {16'h2001, 16'h0db8, 16'h0001, 16'h0002, 64'h0000_0000_0000_0000},
+               v6(16'h2001, 16'h0db8, 16'h0001, 16'h0300), v6(16'h2000, 0, 0),
+               {16'h2001, 16'h0db8, 16'h0001, 16'h0002, 64'h1234_5678_0000_0000},
+               v6(16'hfe80, 0, 0)};
+  lens = '{32, 48, 64, 16, 128, 127, 56, 3, 100, 10};
+  foreach (prefixes[item]) begin
+    add_route(vrf, 1, lens[item], prefixes[item], nh(100 + item));
+    check_vrf(vrf, 1, -1);
+  end
+  audit_all();
+  foreach (prefixes[item]) begin
+    int pick;
+    pick = (item * 3) % prefixes.size();
+    del_route(vrf, 1, lens[pick], prefixes[pick], 0);
+    check_vrf(vrf, 1, -1);
+    foreach (prefixes[other]) check_prefix(vrf, 1, lens[other], prefixes[other]);
+  end
+  drain_limbo();
+  audit_all();
+  end_test("levels_v6");
+endtask
+
+task automatic t_default();
+  int vrf;
+  vrf = 3;
+  begin_test("vrf_default");
+  del_route(vrf, 0, 0, '0, 1);
+  add_route(vrf, 0, 0, '0, nh(9));
+  check_vrf(vrf, 0, -1);
+  add_route(vrf, 0, 0, '0, nh(10));
+  check_vrf(vrf, 0, -1);
+  add_route(vrf, 0, 8, v4(10, 0, 0, 0), nh(11));
+  add_route(vrf, 0, 24, v4(10, 2, 3, 0), nh(12));
+  add_route(vrf, 1, 0, '0, nh(13));
+  add_route(vrf, 1, 128, '1, nh(14));
+  check_vrf(vrf, 0, -1);
+  check_vrf(vrf, 1, -1);
+  del_route(vrf, 0, 0, '0, 0);
+  check_vrf(vrf, 0, -1);
+  del_route(vrf, 0, 8, v4(10, 0, 0, 0), 0);
+  check_vrf(vrf, 0, -1);
+  del_route(vrf, 1, 128, '1, 0);
+  check_vrf(vrf, 1, -1);
+  del_route(vrf, 1, 0, '0, 0);
+  check_vrf(vrf, 1, -1);
+  del_route(vrf, 1, 0, '0, 1);
+  audit_all();
+  end_test("vrf_default");
+endtask
+
+task automatic t_root_swap();
+  int vrf;
+  vrf = 4;
+  begin_test("root_swap");
+  add_route(vrf, 0, 24, v4(10, 1, 2, 0), nh(1));
+  add_route(vrf, 0, 1, v4(0, 0, 0, 0), nh(2));
+  check_vrf(vrf, 0, -1);
+  add_route(vrf, 0, 1, v4(128, 0, 0, 0), nh(3));
+  check_vrf(vrf, 0, -1);
+  for (int item = 0; item < 12; item++) begin
+    add_route(vrf, 0, 8, v4(20 * item + 3, 0, 0, 0), nh(20 + item));
+  end
+  check_vrf(vrf, 0, -1);
+  audit_all();
+  if (node_is_sparse(u_pool.get_node(0, longint'(root_of(vrf, 0))))) begin
+    test_errors++;
+    $display("  root node should be dense");
+  end
+  for (int item = 0; item < 12; item++) begin
+    del_route(vrf, 0, 8, v4(20 * item + 3, 0, 0, 0), 0);
+    check_vrf(vrf, 0, -1);
+  end
+  del_route(vrf, 0, 1, v4(0, 0, 0, 0), 0);
+  del_route(vrf, 0, 1, v4(128, 0, 0, 0), 0);
+  check_vrf(vrf, 0, -1);
+  del_route(vrf, 0, 24, v4(10, 1, 2, 0), 0);
+  check_vrf(vrf, 0, -1);
+  if (root_valid(vrf, 0)) begin
+    test_errors++;
+    $display("  root still valid after every route was deleted");
+  end
+  drain_limbo();
+  audit_all();
+  end_test("root_swap");
+endtask
+
+task automatic t_collapse();
+  int vrf;
+  vrf = 5;
+  begin_test("collapse");
+  add_route(vrf, 0, 17, v4(10, 1, 0, 0), nh(5));
+  add_route(vrf, 0, 17, v4(10, 1, 128, 0), nh(5));
+  check_vrf(vrf, 0, -1);
+  audit_all();
+  del_route(vrf, 0, 17, v4(10, 1, 128, 0), 0);
+  check_vrf(vrf, 0, -1);
+  check_addr(vrf, 0, v4(10, 1, 200, 1));
+  del_route(vrf, 0, 17, v4(10, 1, 0, 0), 0);
+  check_vrf(vrf, 0, -1);
+  if (root_valid(vrf, 0)) begin
+    test_errors++;
+    $display("  empty root did not collapse");
+  end
+  add_route(vrf, 0, 8, v4(10, 0, 0, 0), nh(6));
+  add_route(vrf, 0, 24, v4(10, 1, 2, 0), nh(7));
+  del_route(vrf, 0, 24, v4(10, 1, 2, 0), 0);
+  check_vrf(vrf, 0, -1);
+  drain_limbo();
+  audit_all();
+  if (vrf_nodes(vrf, 0) != 1) begin
+    test_errors++;
+    $display("  nodes under a uniform /8 did not collapse");
+  end
+  end_test("collapse");
+endtask
+
+task automatic t_no_change();
+  int vrf;
+  int writes;
+  vrf = 6;
+  begin_test("no_change");
+  add_route(vrf, 0, 24, v4(10, 1, 2, 0), nh(1));
+  writes = u_pool.writes;
+  del_route(vrf, 0, 24, v4(10, 1, 3, 0), 1);
+  del_route(vrf, 0, 32, v4(10, 1, 2, 5), 1);
+  del_route(vrf, 0, 8, v4(11, 0, 0, 0), 1);
+  del_route(vrf, 0, 23, v4(10, 1, 2, 0), 1);
+  del_route(vrf + 1, 1, 48, v6(16'h2001, 16'h0db8, 16'h0001), 1);
+  add_route(vrf, 0, 24, v4(10, 1, 2, 0), nh(1));
+  if (u_pool.writes != writes) begin
+    test_errors++;
+    $display("  %0d table writes by commands that change nothing", u_pool.writes - writes);
+  end
+  check_vrf(vrf, 0, -1);
+  end_test("no_change");
+endtask
+
+task automatic t_push();
+  int vrf;
+  vrf = 7;
+  begin_test("push_into_children");
+  for (int item = 0; item < 20; item++) begin
+    add_route(vrf, 0, 24, v4(10, item * 11 % 256, item * 37 % 256, 0), nh(200 + item));
+    add_route(vrf, 0, 32, v4(10, item * 11 % 256, item * 37 % 256, item), nh(300 + item));
+  end
+  add_route(vrf, 0, 12, v4(10, 32, 0, 0), nh(9));
+  add_route(vrf, 0, 8, v4(10, 0, 0, 0), nh(1));
+  check_vrf(vrf, 0, -1);
+  $display("  push of a /8 over %0d routes took %0d cycles", route_list.size(), last_cycles);
+  add_route(vrf, 0, 8, v4(10, 0, 0, 0), nh(2));
+  check_vrf(vrf, 0, -1);
+  del_route(vrf, 0, 8, v4(10, 0, 0, 0), 0);
+  $display("  delete of the /8 took %0d cycles", last_cycles);
+  check_vrf(vrf, 0, -1);
+  add_route(vrf, 0, 0, '0, nh(3));
+  add_route(vrf, 0, 8, v4(10, 0, 0, 0), nh(4));
+  del_route(vrf, 0, 12, v4(10, 32, 0, 0), 0);
+  check_vrf(vrf, 0, -1);
+  del_route(vrf, 0, 8, v4(10, 0, 0, 0), 0);
+  check_vrf(vrf, 0, -1);
+  drain_limbo();
+  audit_all();
+  end_test("push_into_children");
+endtask
+
+task automatic t_dense_sparse();
+  int vrf;
+  vrf = 8;
+  begin_test("dense_sparse");
+  for (int item = 0; item < 12; item++) begin
+    add_route(vrf, 0, 24, v4(10, 1, item * 2, 0), nh(item + 1));
+  end
+  check_vrf(vrf, 0, -1);
+  audit_all();
+  for (int item = 0; item < 10; item++) begin
+    del_route(vrf, 0, 24, v4(10, 1, item * 2, 0), 0);
+    check_vrf(vrf, 0, -1);
+  end
+  for (int item = 0; item < 10; item++) begin
+    add_route(vrf, 0, 24, v4(10, 1, item * 2, 0), nh(item + 50));
+    check_vrf(vrf, 0, -1);
+  end
+  add_route(vrf, 0, 16, v4(10, 1, 0, 0), nh(99));
+  check_vrf(vrf, 0, -1);
+  drain_limbo();
+  audit_all();
+  end_test("dense_sparse");
+endtask
+
+`ifdef GR_TB_ALLOC_MODEL
+task automatic t_pool_full();
+  int vrf;
+  int nodes;
+  int runs;
+  addr_t probes[$];
+  lookup_res_t baseline[$];
+  vrf = 9;
+  begin_test("pool_full");
+  for (int item = 0; item < 10; item++) begin
+    add_route(vrf, 0, 24, v4(10, 1, item * 2, 0), nh(item + 1));
+  end
+  add_route(vrf, 0, 32, v4(10, 1, 4, 9), nh(40));
+  drain_limbo();
+  for (int item = 0; item < 200; item++) probes.push_back(v4(10, 1, item % 24, item));
+  snapshot(vrf, 0, baseline, probes);
+  nodes = total_nodes();
+  runs = total_runs();
+
+  // Node pool of level 3 is full
+  u_alloc.node_limit[3] = u_alloc.node_used[3];
+  raw_cmd(OP_ROUTE_ADD, vrf, 0, 32, v4(10, 1, 6, 1), nh(41), 0);
+  if (last_cpl.code != ERR_POOL_FULL || last_cpl.level != 3) begin
+    test_errors++;
+    $display("  expected pool full at level 3, got code %0d level %0d", last_cpl.code,
+             last_cpl.level);
+  end
+  compare_snapshot(vrf, 0, baseline, probes);
+  if (total_nodes() != nodes || total_runs() != runs) begin
+    test_errors++;
+    $display("  occupancy changed by a failed add");
+  end
+
+  // A delete still works after the failed add
+  del_route(vrf, 0, 24, v4(10, 1, 0, 0), 0);
+  check_vrf(vrf, 0, -1);
+  u_alloc.node_limit[3] = 1 << 30;
+
+  // Run pool of level 2 is full while the node turns dense
+  drain_limbo();
+  snapshot(vrf, 0, baseline, probes);
+  nodes = total_nodes();
+  runs = total_runs();
+  u_alloc.run_limit[2] = u_alloc.run_used[2];
+  raw_cmd(OP_ROUTE_ADD, vrf, 0, 24, v4(10, 1, 0, 0), nh(1), 0);
+  if (last_cpl.code != ERR_POOL_FULL || last_cpl.level != 2) begin
+    test_errors++;
+    $display("  expected pool full at level 2, got code %0d level %0d", last_cpl.code,
+             last_cpl.level);
+  end
+  compare_snapshot(vrf, 0, baseline, probes);
+  if (total_nodes() != nodes || total_runs() != runs) begin
+    test_errors++;
+    $display("  occupancy changed by a failed add");
+  end
+  u_alloc.run_limit[2] = 1 << 30;
+  add_route(vrf, 0, 24, v4(10, 1, 0, 0), nh(1));
+  check_vrf(vrf, 0, -1);
+  drain_limbo();
+  audit_all();
+  end_test("pool_full");
+endtask
+
+task automatic t_limbo_retry();
+  int vrf;
+  vrf = 11;
+  begin_test("limbo_retry");
+  u_alloc.limbo_cycles = 300;
+  add_route(vrf, 0, 24, v4(10, 1, 2, 0), nh(1));
+  add_route(vrf, 0, 24, v4(10, 2, 2, 0), nh(1));
+  drain_limbo();
+  add_route(vrf, 0, 24, v4(10, 1, 3, 0), nh(2));
+  u_alloc.node_limit[2] = u_alloc.node_used[2];
+  add_route(vrf, 0, 24, v4(10, 2, 3, 0), nh(3));
+  check_vrf(vrf, 0, -1);
+  if (last_cycles < 100) begin
+    test_errors++;
+    $display("  add did not wait for limbo (%0d cycles)", last_cycles);
+  end
+  u_alloc.node_limit[2] = u_alloc.node_used[2] - 1;
+  raw_cmd(OP_ROUTE_ADD, vrf, 0, 24, v4(10, 2, 4, 0), nh(4), 0);
+  if (last_cpl.code != ERR_POOL_FULL) begin
+    test_errors++;
+    $display("  expected pool full after the retry, got %0d", last_cpl.code);
+  end
+  u_alloc.node_limit[2] = 1 << 30;
+  u_alloc.limbo_cycles = 40;
+  check_vrf(vrf, 0, -1);
+  drain_limbo();
+  audit_all();
+  end_test("limbo_retry");
+endtask
+
+task automatic t_too_large();
+  int vrf;
+  int nodes;
+  int runs;
+  addr_t probes[$];
+  lookup_res_t baseline[$];
+  vrf = 12;
+  begin_test("too_large");
+  add_route(vrf, 0, 8, v4(10, 0, 0, 0), nh(1));
+  for (int item = 0; item < 6; item++) begin
+    add_route(vrf, 0, 32, v4(10, item, item, item), nh(10 + item));
+  end
+  drain_limbo();
+  for (int item = 0; item < 100; item++) probes.push_back(v4(10, item % 8, item % 8, item % 8));
+  snapshot(vrf, 0, baseline, probes);
+  nodes = total_nodes();
+  runs = total_runs();
+  u_alloc.retire_bound = 4;
+  raw_cmd(OP_ROUTE_DEL, vrf, 0, 8, v4(10, 0, 0, 0), '0, 0);
+  if (last_cpl.code != ERR_TOO_LARGE) begin
+    test_errors++;
+    $display("  expected too large, got code %0d", last_cpl.code);
+  end
+  compare_snapshot(vrf, 0, baseline, probes);
+  if (total_nodes() != nodes || total_runs() != runs) begin
+    test_errors++;
+    $display("  occupancy changed by a failed delete");
+  end
+  u_alloc.retire_bound = 1 << 30;
+  del_route(vrf, 0, 8, v4(10, 0, 0, 0), 0);
+  check_vrf(vrf, 0, -1);
+  drain_limbo();
+  audit_all();
+  end_test("too_large");
+endtask
+`else
+
+// Delete over more nodes than the replaced-block list holds
+task automatic t_too_large();
+  int vrf;
+  int nodes;
+  int runs;
+  addr_t probes[$];
+  lookup_res_t baseline[$];
+  vrf = 12;
+  begin_test("too_large");
+  add_route(vrf, 0, 8, v4(10, 0, 0, 0), nh(1));
+  for (int second = 0; second < 256; second++) begin
+    for (int third = 0; third < 4; third++) begin
+      add_route(vrf, 0, 32, v4(10, second, third * 50, second), nh(second * 4 + third));
+    end
+  end
+  $display("  %0d routes under 10.0.0.0/8", route_list.size());
+  drain_limbo();
+  for (int item = 0; item < 300; item++) probes.push_back(v4(10, item % 256, item % 200, item));
+  snapshot(vrf, 0, baseline, probes);
+  nodes = total_nodes();
+  runs = total_runs();
+  raw_cmd(OP_ROUTE_DEL, vrf, 0, 8, v4(10, 0, 0, 0), '0, 0);
+  $display("  delete of the /8 ended after %0d cycles with code %0d", last_cycles, last_cpl.code);
+  if (last_cpl.code != ERR_TOO_LARGE) begin
+    test_errors++;
+    $display("  expected too large, got code %0d", last_cpl.code);
+  end
+  drain_limbo();
+  compare_snapshot(vrf, 0, baseline, probes);
+  if (total_nodes() != nodes || total_runs() != runs) begin
+    test_errors++;
+    $display("  occupancy changed by a failed delete: %0d/%0d nodes, %0d/%0d words", nodes,
+             total_nodes(), runs, total_runs());
+  end
+  audit_all();
+  end_test("too_large");
+endtask
+`endif
+
+// Random prefix near a few clusters
+function automatic addr_t cluster_prefix(bit family);
+  addr_t addr;
+  addr = random_addr(family);
+  if (family) begin
+    addr[127:112] = 16'h2001;
+    addr[111:96] = 16'(16'h0db8 + $urandom_range(3));
+    addr[95:88] = 8'($urandom_range(15));
+  end else begin
+    addr[31:24] = 8'(10 + $urandom_range(3));
+    addr[23:16] = 8'($urandom_range(31));
+  end
+  return addr;
+endfunction
+
+function automatic int random_len(bit family);
+  int pick;
+  pick = $urandom_range(99);
+  if (family) begin
+    if (pick < 5) return $urandom_range(1, 31);
+    if (pick < 80) return $urandom_range(32, 48);
+    if (pick < 95) return $urandom_range(49, 64);
+    return $urandom_range(65, 128);
+  end
+  if (pick < 5) return $urandom_range(1, 15);
+  if (pick < 25) return $urandom_range(16, 20);
+  if (pick < 90) return $urandom_range(21, 24);
+  return $urandom_range(25, 32);
+endfunction
+
+task automatic random_mix(input int vrf, input int commands, input int check_every);
+  for (int item = 0; item < commands; item++) begin
+    bit family;
+    family = $urandom_range(1);
+    if (route_list.size() > 8 && $urandom_range(99) < 40) begin
+      route_key_t key;
+      key = route_list[$urandom_range(route_list.size() - 1)];
+      del_route(int'(key.vrf), key.family, int'(key.len), key.prefix);
+      check_prefix(int'(key.vrf), key.family, int'(key.len), key.prefix);
+    end else if ($urandom_range(99) < 2) begin
+      add_route(vrf, family, 0, '0, nh($urandom_range(1000)));
+    end else if ($urandom_range(99) < 2) begin
+      del_route(vrf, family, 0, '0);
+    end else begin
+      int len;
+      addr_t prefix;
+      len = random_len(family);
+      prefix = cluster_prefix(family);
+      add_route(vrf, family, len, prefix, nh($urandom_range(60000)));
+      check_prefix(vrf, family, len, prefix);
+    end
+    if (check_every > 0 && item % check_every == check_every - 1) begin
+      check_vrf(vrf, 0, 40);
+      check_vrf(vrf, 1, 40);
+    end
+  end
+endtask
+
+task automatic t_random(input int seed);
+  string name;
+  name = $sformatf("random_seed_%0d", seed);
+  begin_test(name);
+  void'($urandom(seed));
+  random_mix(20 + seed % 8, 400, 25);
+  drain_limbo();
+  audit_all();
+  check_vrf(20 + seed % 8, 0, -1);
+  check_vrf(20 + seed % 8, 1, -1);
+  $display("  %0d routes, %0d nodes audited", route_list.size(), audit_nodes);
+  end_test(name);
+endtask
+
+// Loaded table, then churn of /16 to /24 and /32 to /48 changes
+task automatic t_churn();
+  int vrf;
+  longint total;
+  int count;
+  int worst;
+  real average;
+  vrf = 30;
+  begin_test("churn_cycles");
+  void'($urandom(7));
+  for (int item = 0; item < 1500; item++) begin
+    bit family;
+    family = ($urandom_range(3) == 0);
+    add_route(vrf, family, random_len(family), cluster_prefix(family), nh($urandom_range(60000)));
+  end
+  $display("  loaded %0d routes", route_list.size());
+  total = 0;
+  count = 0;
+  worst = 0;
+  for (int item = 0; item < 600; item++) begin
+    bit family;
+    family = ($urandom_range(3) == 0);
+    if ($urandom_range(1) == 0) begin
+      int len;
+      len = family ? $urandom_range(32, 48) : $urandom_range(16, 24);
+      add_route(vrf, family, len, cluster_prefix(family), nh($urandom_range(60000)));
+    end else begin
+      route_key_t key;
+      int tries;
+      tries = 0;
+      do begin
+        key = route_list[$urandom_range(route_list.size() - 1)];
+        tries++;
+      end while (tries < 50 && (key.family != family ||
+                 (family ? (key.len < 32 || key.len > 48) : (key.len < 16 || key.len > 24))));
+      del_route(int'(key.vrf), key.family, int'(key.len), key.prefix);
+    end
+    total += last_cycles;
+    count++;
+    if (last_cycles > worst) worst = last_cycles;
+    if (item % 100 == 99) $display("  %0d churn commands, %0.1f cycles each", count,
+                                   real'(total) / count);
+  end
+  average = real'(total) / count;
+  $display("  churn: %0d commands, %0.1f cycles per command, worst %0d", count, average, worst);
+  check_vrf(vrf, 0, 200);
+  check_vrf(vrf, 1, 200);
+  drain_limbo();
+  audit_all();
+  end_test("churn_cycles");
+  begin_test("churn_budget");
+  if (average > 960.0) begin
+    test_errors++;
+    $display("  %0.1f cycles per command is over the 960-cycle budget", average);
+  end
+  end_test("churn_budget");
+endtask
+
+// Reset in the middle of a long rebuild, then use the block at once
+task automatic t_reset_mid_command();
+  cmd_t command;
+  cpl_t cpl;
+  int vrf;
+  vrf = 13;
+  begin_test("reset_mid_command");
+  for (int item = 0; item < 16; item++) begin
+    add_route(vrf, 0, 24, v4(10, item * 9, item, 0), nh(item + 1));
+  end
+  command = '0;
+  command.opcode = OP_ROUTE_ADD;
+  command.tag = 16'h5a5a;
+  command.vrf = VRF_W'(vrf);
+  command.len = 8;
+  command.target = nh(3);
+  command.prefix = v4(10, 0, 0, 0);
+  @(negedge clk);
+  cmd_if.cmd_valid = 1'b1;
+  cmd_if.cmd_data = command;
+  while (!cmd_if.cmd_ready) @(negedge clk);
+  @(negedge clk);
+  cmd_if.cmd_valid = 1'b0;
+  repeat (60) @(negedge clk);
+  rst = 1'b1;
+  @(negedge clk);
+  if (cmd_if.cmd_ready || cmd_if.cpl_valid) begin
+    test_errors++;
+    $display("  ready or completion during reset");
+  end
+  reset_dut();
+  repeat (20) @(negedge clk);
+  if (cmd_if.cpl_valid) begin
+    test_errors++;
+    $display("  completion of the command that reset discarded");
+  end
+  add_route(vrf, 0, 16, v4(10, 9, 0, 0), nh(5));
+  add_route(vrf, 0, 0, '0, nh(6));
+  add_route(vrf, 0, 24, v4(10, 9, 1, 0), nh(7));
+  check_vrf(vrf, 0, -1);
+  drain_limbo();
+  audit_all();
+  end_test("reset_mid_command");
+endtask
+
+task automatic run_tests();
+  reset_dut();
+  t_levels_v4();
+  t_levels_v6();
+  t_default();
+  t_root_swap();
+  t_collapse();
+  t_no_change();
+  t_push();
+  t_dense_sparse();
+`ifdef GR_TB_ALLOC_MODEL
+  t_pool_full();
+  t_limbo_retry();
+`endif
+  t_too_large();
+  t_reset_mid_command();
+  for (int seed = 1; seed <= 3; seed++) t_random(seed);
+  t_churn();
+endtask

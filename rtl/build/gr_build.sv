@@ -1,0 +1,936 @@
+// Route rebuilder
+
+module gr_build
+  import gr_pkg::*;
+(
+    input logic                clk,
+    input logic                rst,
+          gr_cmd_if.engine     cmd,
+          gr_pool_ctl_if.build ctl  [LEVELS],
+          gr_alloc_if.build    alloc,
+          gr_csr_if.build      csr
+);
+
+  localparam int unsigned CNT_W = STRIDE + 1;
+  localparam int unsigned ROW_W = STRIDE - RUN_BANK_W;
+  localparam int unsigned STRIDE_SHIFT = $clog2(STRIDE);
+  localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
+  localparam int unsigned LEN_EXT_W = LEN_W + LEVEL_W + 1;
+
+  typedef enum logic [4:0] {
+    ST_IDLE,
+    ST_DFLT_READ,
+    ST_DFLT_DATA,
+    ST_DFLT_WRITE,
+    ST_NODE_READ,
+    ST_NODE_DATA,
+    ST_WALK_INDEX,
+    ST_WALK_RUN_READ,
+    ST_WALK_RUN_DATA,
+    ST_WALK_STEP,
+    ST_NODE_INIT,
+    ST_STREAM_START,
+    ST_STREAM,
+    ST_DESCEND,
+    ST_RESUME,
+    ST_NODE_END,
+    ST_RUN_REQ,
+    ST_RUN_WAIT,
+    ST_RUN_COPY,
+    ST_NODE_REQ,
+    ST_NODE_WAIT,
+    ST_NODE_WRITE,
+    ST_RETIRE_NODE,
+    ST_RETIRE_RUN,
+    ST_RETURN,
+    ST_PUBLISH,
+    ST_ABORT,
+    ST_CPL
+  } state_e;
+
+  typedef enum logic [1:0] {
+    RES_SAME,
+    RES_RUN,
+    RES_ROOT
+  } result_e;
+
+  typedef enum logic {
+    PUB_ROOT,
+    PUB_INPLACE
+  } publish_e;
+
+  // Command state
+  state_e                                    state;
+  opcode_e                                   cmd_opcode;
+  logic      [     TAG_W-1:0]                cmd_tag;
+  logic      [     VRF_W-1:0]                cmd_vrf;
+  logic                                      cmd_family;
+  logic      [     LEN_W-1:0]                cmd_len;
+  target_t                                   cmd_target;
+  logic      [     LEN_W-1:0]                cmd_cover_len;
+  logic                                      is_add;
+  logic      [   LEVEL_W-1:0]                depth_q;
+  logic      [    STRIDE-1:0]                range_mask_q;
+  logic      [    STRIDE-1:0]                key_byte_q      [LEVELS];
+  logic      [   LEVEL_W-1:0]                cur;
+  root_ext_t                                 root_ext_q;
+  logic      [   NODE_AW-1:0]                root_addr;
+  run_t                                      add_run;
+  run_t                                      cover_run;
+  logic      [   DRAIN_W-1:0]                drain_count;
+
+  // Per-level path state
+  node_t                                     lv_node         [LEVELS];
+  logic      [   NODE_AW-1:0]                lv_index        [LEVELS];
+  logic      [    LEVELS-1:0]                lv_virtual;
+  run_t                                      lv_fill         [LEVELS];
+  logic      [    STRIDE-1:0]                lv_path_idx     [LEVELS];
+  run_t                                      lv_path_old     [LEVELS];
+  logic      [    STRIDE-1:0]                lv_desc_entry   [LEVELS];
+  logic      [    STRIDE-1:0]                lv_desc_idx     [LEVELS];
+  run_t                                      lv_desc_old     [LEVELS];
+
+  // Walk
+  node_t                                     walk_node_q;
+  logic      [    STRIDE-1:0]                walk_entry_q;
+  logic      [    STRIDE-1:0]                walk_index;
+  logic      [    STRIDE-1:0]                walk_index_q;
+  logic                                      walk_wait_q;
+  run_t                                      walk_old_q;
+  logic      [RUN_BANK_W-1:0]                walk_bank_q;
+
+  // Stream
+  node_t                                     stream_node;
+  logic                                      stream_virtual;
+  run_t                                      stream_fill;
+  logic      [     CNT_W-1:0]                fetch_entry;
+  logic      [    STRIDE-1:0]                fetch_idx;
+  logic      [    STRIDE-1:0]                fetch_idx_next;
+  logic      [    RUN_AW-1:0]                fetch_addr;
+  logic                                      fetch_go;
+  logic      [     CNT_W-1:0]                fetch_end;
+  logic      [    STRIDE-1:0]                range_low;
+  logic      [     CNT_W-1:0]                range_high;
+  logic      [    STRIDE-1:0]                range_span;
+  logic      [     CNT_W-1:0]                s1_end;
+  logic      [     CNT_W-1:0]                s2_end;
+  logic                                      s1_valid;
+  logic      [    STRIDE-1:0]                s1_entry;
+  logic      [    STRIDE-1:0]                s1_idx;
+  logic      [RUN_BANK_W-1:0]                s1_bank;
+  logic                                      s2_valid;
+  logic      [    STRIDE-1:0]                s2_entry;
+  logic      [    STRIDE-1:0]                s2_idx;
+  run_t                                      s2_old;
+  logic                                      s2_apply;
+  logic                                      s2_descend;
+  run_t                                      s2_new;
+  logic                                      mode_path;
+  logic                                      mode_range;
+  logic                                      mode_full;
+  logic                                      node_collapse;
+
+  // Commit of one rebuilt entry
+  logic                                      commit_en;
+  logic      [    STRIDE-1:0]                commit_entry;
+  logic      [    STRIDE-1:0]                commit_idx;
+  logic      [     CNT_W-1:0]                commit_end;
+  logic                                      commit_last;
+  run_t                                      commit_old;
+  run_t                                      commit_new;
+
+  // Rebuilt node of the current level
+  logic      [     CNT_W-1:0]                node_count;
+  logic      [           1:0]                node_changes;
+  logic                                      node_nonptr;
+  logic      [    STRIDE-1:0]                node_ptr_idx;
+  run_t                                      node_ptr_new;
+  logic      [     CNT_W-1:0]                node_old_count;
+  run_t                                      node_first;
+  node_t                                     node_sparse;
+  node_t                                     node_dense;
+
+  // Result passed to the parent
+  result_e                                   res_kind;
+  run_t                                      res_run;
+  run_t                                      sub_run;
+
+  // New node
+  node_t                                     new_node_q;
+  logic      [   NODE_AW-1:0]                new_index_q;
+  logic      [    RUN_AW-1:0]                new_base_q;
+  logic                                      retry_q;
+  logic      [       ROW_W:0]                copy_row;
+  logic      [       ROW_W:0]                copy_rows;
+  logic                                      cp1_valid;
+  logic      [     ROW_W-1:0]                cp1_row;
+  logic                                      cp2_valid;
+  logic      [     ROW_W-1:0]                cp2_row;
+  run_t      [ RUN_BANKS-1:0]                cp2_data;
+  run_t      [ RUN_BANKS-1:0]                buf_rdata;
+  logic                                      buf_rd_en;
+
+  // Publish
+  publish_e                                  pub_kind;
+  logic      [   LEVEL_W-1:0]                pub_level;
+  logic      [    STRIDE-1:0]                pub_idx;
+  run_t                                      pub_run;
+  logic                                      pub_node_valid;
+  logic                                      pub_req_q;
+  logic                                      pub_write;
+  node_t                                     pub_node;
+  logic      [    RUN_AW-1:0]                pub_addr;
+
+  // Completion
+  error_e                                    cpl_code_q;
+  logic                                      cpl_no_change_q;
+  logic      [   LEVEL_W-1:0]                cpl_level_q;
+  logic                                      cpl_valid_q;
+
+  // Allocator outputs
+  logic                                      start_q;
+  logic                                      abort_q;
+  logic                                      retire_valid;
+  blk_t                                      retire_blk;
+
+  // Control port, before the per-level fan-out
+  logic      [   LEVEL_W-1:0]                drv_level;
+  logic                                      drv_node_en;
+  logic                                      drv_node_we;
+  logic      [   NODE_AW-1:0]                drv_node_addr;
+  node_t                                     drv_node_wdata;
+  root_ext_t                                 drv_root_wdata;
+  logic                                      drv_run_en;
+  logic                                      drv_run_we;
+  logic      [RUN_ROW_AW-1:0]                drv_run_row;
+  logic      [ RUN_BANKS-1:0]                drv_run_wmask;
+  run_t      [ RUN_BANKS-1:0]                drv_run_wdata;
+  node_t     [    LEVELS-1:0]                node_rdata_all;
+  root_ext_t                                 root_rdata;
+  run_t      [    LEVELS-1:0][RUN_BANKS-1:0] run_rdata_all;
+  node_t                                     node_rdata;
+  run_t      [ RUN_BANKS-1:0]                run_rdata;
+
+  // Block order of a run count
+  function automatic logic [ORDER_W-1:0] order_of(input logic [CNT_W-1:0] count);
+    logic [ORDER_W-1:0] order;
+    order = ORDER_W'(MAX_ORDER);
+    for (int unsigned candidate = MAX_ORDER; candidate > 0; candidate--) begin
+      if ((CNT_W + 1)'(1 << (candidate - 1)) >= (CNT_W + 1)'(count)) begin
+        order = ORDER_W'(candidate - 1);
+      end
+    end
+    return order;
+  endfunction
+
+  // Gather the control copies
+  for (genvar level = 0; level < LEVELS; level++) begin : g_ctl
+    assign ctl[level].node_en = drv_node_en && (drv_level == LEVEL_W'(level));
+    assign ctl[level].node_we = drv_node_we;
+    assign ctl[level].node_addr = drv_node_addr;
+    assign ctl[level].node_wdata = drv_node_wdata;
+    assign ctl[level].root_wdata = drv_root_wdata;
+    assign ctl[level].run_en = drv_run_en && (drv_level == LEVEL_W'(level));
+    assign ctl[level].run_we = drv_run_we;
+    assign ctl[level].run_row = drv_run_row;
+    assign ctl[level].run_wmask = drv_run_wmask;
+    assign ctl[level].run_wdata = drv_run_wdata;
+    assign node_rdata_all[level] = ctl[level].node_rdata;
+    assign run_rdata_all[level] = ctl[level].run_rdata;
+  end
+
+  assign node_rdata = node_rdata_all[cur];
+  assign root_rdata = ctl[0].root_rdata;
+  assign run_rdata = run_rdata_all[cur];
+
+  // Decode the command
+  assign is_add = (cmd_opcode == OP_ROUTE_ADD);
+  assign root_addr = NODE_AW'({cmd_family, cmd_vrf});
+  assign add_run = run_leaf(cmd_len, cmd_target);
+  assign cover_run = (cmd_cover_len == '0) ? run_leaf('0, '0) : run_leaf(cmd_cover_len, cmd_target);
+
+  assign mode_path = (cur < depth_q);
+  assign mode_range = (cur == depth_q);
+  assign mode_full = (cur > depth_q);
+
+  // Collapse a uniform node only into an entry as short as its leaf
+  assign node_collapse = (node_count == CNT_W'(1)) && !node_first.child &&
+      ((cur == '0) ? (run_as_leaf(
+      node_first
+  ).len == '0) : (LEN_EXT_W'(run_as_leaf(
+      node_first
+  ).len) <= LEN_EXT_W'(cur) * LEN_EXT_W'(STRIDE)));
+
+  // Command handshakes
+  assign cmd.cmd_ready = (state == ST_IDLE) && csr.init_done && !rst;
+  assign cmd.cpl_valid = cpl_valid_q;
+  always_comb begin
+    cmd.cpl_data = '0;
+    cmd.cpl_data.tag = cmd_tag;
+    cmd.cpl_data.opcode = cmd_opcode;
+    cmd.cpl_data.code = cpl_code_q;
+    cmd.cpl_data.no_change = cpl_no_change_q;
+    cmd.cpl_data.level = 4'(cpl_level_q);
+  end
+
+  // Allocator handshakes
+  assign alloc.start = start_q;
+  assign alloc.add_cmd = (state != ST_IDLE) && is_add;
+  assign alloc.node_req = (state == ST_NODE_REQ);
+  assign alloc.node_level = cur;
+  assign alloc.run_req = (state == ST_RUN_REQ);
+  assign alloc.run_level = cur;
+  assign alloc.run_order = order_of(node_count);
+  assign alloc.retire_valid = retire_valid;
+  assign alloc.retire_blk = retire_blk;
+  assign alloc.publish_req = pub_req_q;
+  assign alloc.abort = abort_q;
+
+  // Select the block to retire
+  always_comb begin
+    retire_valid = 1'b0;
+    retire_blk = '0;
+    retire_blk.level = cur;
+    if (state == ST_RETIRE_NODE) begin
+      retire_valid = !lv_virtual[cur] && (cur != '0);
+      retire_blk.kind = BLK_NODE;
+      retire_blk.addr = RUN_AW'(lv_index[cur]);
+    end else if (state == ST_RETIRE_RUN) begin
+      retire_valid = !lv_virtual[cur] && !node_is_sparse(lv_node[cur]);
+      retire_blk.kind = BLK_RUN;
+      retire_blk.order = order_of(node_old_count);
+      retire_blk.addr = dense_base(lv_node[cur]);
+    end
+  end
+
+  // Find the run index of the path entry
+  gr_build_index u_index (
+      .clk  (clk),
+      .node (walk_node_q),
+      .entry(walk_entry_q),
+      .index(walk_index)
+  );
+
+  // Collect the rebuilt runs of every level
+  gr_build_collect u_collect (
+      .clk         (clk),
+      .level       (cur),
+      .init        (state == ST_NODE_INIT),
+      .commit_en   (commit_en),
+      .commit_entry(commit_entry),
+      .commit_end  (commit_end),
+      .commit_idx  (commit_idx),
+      .commit_old  (commit_old),
+      .commit_new  (commit_new),
+      .commit_last (commit_last),
+      .base        (alloc.run_base),
+      .rd_en       (buf_rd_en),
+      .rd_row      (copy_row[ROW_W-1:0]),
+      .rd_data     (buf_rdata),
+      .count       (node_count),
+      .changes     (node_changes),
+      .nonptr      (node_nonptr),
+      .ptr_idx     (node_ptr_idx),
+      .ptr_new     (node_ptr_new),
+      .old_count   (node_old_count),
+      .first       (node_first),
+      .sparse_node (node_sparse),
+      .dense_node  (node_dense)
+  );
+
+  assign buf_rd_en  = (state == ST_RUN_COPY) && (copy_row < copy_rows);
+
+  // Fetch a segment every cycle until the last entry
+  assign fetch_go   = (state == ST_STREAM) && !fetch_entry[STRIDE];
+
+  // Find the run index and the end of the next segment
+  assign range_low  = key_byte_q[depth_q] & range_mask_q;
+  assign range_span = ~range_mask_q;
+  assign range_high = CNT_W'(range_low) + CNT_W'(range_span) + 1'b1;
+
+  gr_build_fetch u_fetch (
+      .node      (stream_node),
+      .fill_only (stream_virtual),
+      .entry_in  (fetch_entry[STRIDE-1:0]),
+      .idx       (fetch_idx),
+      .mode_range(mode_range),
+      .mode_path (mode_path),
+      .range_low (range_low),
+      .range_high(range_high),
+      .path_entry(key_byte_q[cur]),
+      .idx_next  (fetch_idx_next),
+      .seg_end   (fetch_end),
+      .addr      (fetch_addr)
+  );
+
+  // Apply the change to the oldest entry of the stream
+  always_comb begin
+    logic [LEN_W-1:0] old_len;
+    old_len = run_as_leaf(s2_old).len;
+    s2_apply = mode_full || (mode_path && (s2_entry == key_byte_q[cur])) ||
+        (mode_range && (((s2_entry ^ key_byte_q[cur]) & range_mask_q) == '0));
+    s2_descend = s2_valid && s2_apply && !mode_path && s2_old.child;
+    s2_new = s2_old;
+    if (s2_apply) begin
+      if (mode_path) begin
+        s2_new = sub_run;
+      end else if (!s2_old.child) begin
+        if (is_add && (old_len <= cmd_len)) begin
+          s2_new = add_run;
+        end else if (!is_add && (old_len == cmd_len)) begin
+          s2_new = cover_run;
+        end
+      end
+    end
+  end
+
+  // Commit from the stream or from a returning child
+  always_comb begin
+    commit_en = 1'b0;
+    commit_entry = s2_entry;
+    commit_idx = s2_idx;
+    commit_end = s2_end;
+    commit_old = s2_old;
+    commit_new = s2_new;
+    if (state == ST_STREAM) begin
+      commit_en = s2_valid && !s2_descend;
+    end else if (state == ST_RESUME) begin
+      commit_en = 1'b1;
+      commit_entry = lv_desc_entry[cur];
+      commit_idx = lv_desc_idx[cur];
+      commit_end = CNT_W'(lv_desc_entry[cur]) + 1'b1;
+      commit_old = lv_desc_old[cur];
+      commit_new = (res_kind == RES_SAME) ? lv_desc_old[cur] : res_run;
+    end
+    commit_last = (commit_end == CNT_W'(FANOUT));
+  end
+
+  // Publish write contents
+  always_comb begin
+    node_t node;
+    logic [RUN_AW-1:0] addr;
+    node = lv_node[pub_level];
+    addr = dense_base(node) + RUN_AW'(pub_idx);
+    pub_addr = addr;
+    pub_node = node;
+    pub_node[SPARSE_RUN_LSB+int'(pub_idx[SPARSE_CNT_W-1:0])*RUN_W+:RUN_W] = pub_run;
+  end
+
+  assign pub_write = pub_req_q && alloc.publish_grant;
+
+  // Drive the control port
+  always_comb begin
+    drv_level = cur;
+    drv_node_en = 1'b0;
+    drv_node_we = 1'b0;
+    drv_node_addr = (cur == '0) ? root_addr : lv_index[cur];
+    drv_node_wdata = new_node_q;
+    drv_root_wdata = root_ext_q;
+    drv_run_en = 1'b0;
+    drv_run_we = 1'b0;
+    drv_run_row = '0;
+    drv_run_wmask = '0;
+    drv_run_wdata = '0;
+    unique case (state)
+      ST_DFLT_READ, ST_NODE_READ: begin
+        drv_node_en = 1'b1;
+      end
+      ST_DFLT_WRITE: begin
+        drv_level = '0;
+        drv_node_en = 1'b1;
+        drv_node_we = 1'b1;
+        drv_node_addr = root_addr;
+        drv_node_wdata = lv_node[0];
+      end
+      ST_WALK_RUN_READ: begin
+        drv_run_en  = !node_is_sparse(walk_node_q);
+        drv_run_row = RUN_ROW_AW'((dense_base(walk_node_q) + RUN_AW'(walk_index)) >> RUN_BANK_W);
+      end
+      ST_STREAM: begin
+        drv_run_en  = fetch_go && !stream_virtual && !node_is_sparse(stream_node);
+        drv_run_row = RUN_ROW_AW'(fetch_addr >> RUN_BANK_W);
+      end
+      ST_RUN_COPY: begin
+        drv_run_en = cp2_valid;
+        drv_run_we = 1'b1;
+        drv_run_row = RUN_ROW_AW'(new_base_q >> RUN_BANK_W) + RUN_ROW_AW'(cp2_row);
+        drv_run_wdata = cp2_data;
+        for (int bank = 0; bank < RUN_BANKS; bank++) begin
+          drv_run_wmask[bank] = ({1'b0, cp2_row, RUN_BANK_W'(bank)} < node_count);
+        end
+      end
+      ST_NODE_WRITE: begin
+        drv_node_en   = 1'b1;
+        drv_node_we   = 1'b1;
+        drv_node_addr = new_index_q;
+      end
+      ST_PUBLISH: begin
+        drv_level = pub_level;
+        drv_node_addr = (pub_level == '0) ? root_addr : lv_index[pub_level];
+        if (pub_kind == PUB_ROOT) begin
+          drv_node_en = pub_write;
+          drv_node_we = 1'b1;
+          drv_node_wdata = pub_node_valid ? new_node_q : '0;
+          drv_root_wdata.node_valid = pub_node_valid;
+        end else if (node_is_sparse(lv_node[pub_level])) begin
+          drv_node_en = pub_write;
+          drv_node_we = 1'b1;
+          drv_node_wdata = pub_node;
+        end else begin
+          drv_run_en = pub_write;
+          drv_run_we = 1'b1;
+          drv_run_row = RUN_ROW_AW'(pub_addr >> RUN_BANK_W);
+          drv_run_wmask = RUN_BANKS'(1) << pub_addr[RUN_BANK_W-1:0];
+          drv_run_wdata = {RUN_BANKS{pub_run}};
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Control state
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      state <= ST_IDLE;
+      start_q <= 1'b0;
+      pub_req_q <= 1'b0;
+      abort_q <= 1'b0;
+      cpl_valid_q <= 1'b0;
+      drain_count <= '0;
+      retry_q <= 1'b0;
+      cur <= '0;
+    end else begin
+      start_q <= 1'b0;
+      if (drain_count != '0) begin
+        drain_count <= drain_count - 1'b1;
+      end
+
+      unique case (state)
+        // Accept a command
+        ST_IDLE: begin
+          if (cmd.cmd_valid && cmd.cmd_ready) begin
+            cur <= '0;
+            retry_q <= 1'b0;
+            cpl_code_q <= ERR_NONE;
+            cpl_no_change_q <= 1'b0;
+            cpl_level_q <= '0;
+            if (cmd.cmd_data.len == '0) begin
+              state <= ST_DFLT_READ;
+            end else begin
+              start_q <= 1'b1;
+              state   <= ST_NODE_READ;
+            end
+          end
+        end
+
+        // Change the VRF default
+        ST_DFLT_READ: state <= ST_DFLT_DATA;
+        ST_DFLT_DATA: begin
+          if (!is_add && !root_rdata.dflt_valid) begin
+            cpl_no_change_q <= 1'b1;
+            cpl_valid_q <= 1'b1;
+            state <= ST_CPL;
+          end else begin
+            state <= ST_DFLT_WRITE;
+          end
+        end
+        ST_DFLT_WRITE: begin
+          drain_count <= DRAIN_W'(DRAIN_CYCLES);
+          cpl_valid_q <= 1'b1;
+          state <= ST_CPL;
+        end
+
+        // Read a node on the path or below it
+        ST_NODE_READ: state <= ST_NODE_DATA;
+        ST_NODE_DATA: begin
+          if (cur == '0 && !root_rdata.node_valid) begin
+            walk_old_q <= run_leaf('0, '0);
+            state <= (depth_q == '0) ? ST_NODE_INIT : ST_WALK_STEP;
+          end else if (cur < depth_q) begin
+            state <= ST_WALK_INDEX;
+          end else begin
+            state <= ST_NODE_INIT;
+          end
+        end
+
+        // Follow the path entry
+        ST_WALK_INDEX: begin
+          if (walk_wait_q) begin
+            state <= ST_WALK_RUN_READ;
+          end
+        end
+        ST_WALK_RUN_READ: begin
+          if (node_is_sparse(walk_node_q)) begin
+            walk_old_q <= sparse_run(walk_node_q, int'(walk_index[SPARSE_CNT_W-1:0]));
+            state <= ST_WALK_STEP;
+          end else begin
+            state <= ST_WALK_RUN_DATA;
+          end
+        end
+        ST_WALK_RUN_DATA: begin
+          walk_old_q <= run_rdata[walk_bank_q];
+          state <= ST_WALK_STEP;
+        end
+        ST_WALK_STEP: begin
+          if (walk_old_q.child) begin
+            cur   <= cur + 1'b1;
+            state <= ST_NODE_READ;
+          end else if (!is_add) begin
+            cpl_no_change_q <= 1'b1;
+            cpl_valid_q <= 1'b1;
+            state <= ST_CPL;
+          end else begin
+            cur   <= depth_q;
+            state <= ST_NODE_INIT;
+          end
+        end
+
+        // Stream one node
+        ST_NODE_INIT: state <= ST_STREAM_START;
+        ST_STREAM_START: state <= ST_STREAM;
+        ST_STREAM: begin
+          if (s2_descend) begin
+            state <= ST_DESCEND;
+          end else if (commit_en && commit_last) begin
+            state <= ST_NODE_END;
+          end
+        end
+        ST_DESCEND: begin
+          cur   <= cur + 1'b1;
+          state <= ST_NODE_READ;
+        end
+        ST_RESUME: begin
+          state <= commit_last ? ST_NODE_END : ST_STREAM_START;
+        end
+
+        // Decide what the node becomes
+        ST_NODE_END: begin
+          if (node_changes == 2'd0) begin
+            state <= ST_RETURN;
+          end else if (mode_range && (node_changes == 2'd1) && !node_nonptr &&
+                       !lv_virtual[cur]) begin
+            state <= ST_PUBLISH;
+          end else if (node_collapse) begin
+            state <= ST_RETIRE_NODE;
+          end else if (node_count > CNT_W'(SPARSE_RUNS)) begin
+            state <= ST_RUN_REQ;
+          end else begin
+            state <= (cur == '0) ? ST_RETIRE_NODE : ST_NODE_REQ;
+          end
+        end
+
+        // Allocate and fill a run block
+        ST_RUN_REQ: begin
+          if (alloc.run_ack) begin
+            if (alloc.run_ok) begin
+              retry_q <= 1'b0;
+              state   <= ST_RUN_COPY;
+            end else if (alloc.retire_full) begin
+              cpl_code_q <= ERR_TOO_LARGE;
+              abort_q    <= 1'b1;
+              state      <= ST_ABORT;
+            end else if (!retry_q && !alloc.limbo_empty) begin
+              retry_q <= 1'b1;
+              state   <= ST_RUN_WAIT;
+            end else begin
+              cpl_code_q  <= ERR_POOL_FULL;
+              cpl_level_q <= cur;
+              abort_q     <= 1'b1;
+              state       <= ST_ABORT;
+            end
+          end
+        end
+        ST_RUN_WAIT: begin
+          if (alloc.limbo_empty) begin
+            state <= ST_RUN_REQ;
+          end
+        end
+        ST_RUN_COPY: begin
+          if (cp2_valid && ((ROW_W + 1)'(cp2_row) == copy_rows - 1'b1)) begin
+            state <= (cur == '0) ? ST_RETIRE_NODE : ST_NODE_REQ;
+          end
+        end
+
+        // Allocate and write the node word
+        ST_NODE_REQ: begin
+          if (alloc.node_ack) begin
+            if (alloc.node_ok) begin
+              retry_q <= 1'b0;
+              state   <= ST_NODE_WRITE;
+            end else if (alloc.retire_full) begin
+              cpl_code_q <= ERR_TOO_LARGE;
+              abort_q    <= 1'b1;
+              state      <= ST_ABORT;
+            end else if (!retry_q && !alloc.limbo_empty) begin
+              retry_q <= 1'b1;
+              state   <= ST_NODE_WAIT;
+            end else begin
+              cpl_code_q  <= ERR_POOL_FULL;
+              cpl_level_q <= cur;
+              abort_q     <= 1'b1;
+              state       <= ST_ABORT;
+            end
+          end
+        end
+        ST_NODE_WAIT: begin
+          if (alloc.limbo_empty) begin
+            state <= ST_NODE_REQ;
+          end
+        end
+        ST_NODE_WRITE: state <= ST_RETIRE_NODE;
+
+        // Hand the replaced blocks to the allocator
+        ST_RETIRE_NODE, ST_RETIRE_RUN: begin
+          if (retire_valid && !alloc.retire_ready && alloc.retire_full) begin
+            cpl_code_q <= ERR_TOO_LARGE;
+            abort_q <= 1'b1;
+            state <= ST_ABORT;
+          end else if (!retire_valid || alloc.retire_ready) begin
+            state <= (state == ST_RETIRE_NODE) ? ST_RETIRE_RUN : ST_RETURN;
+          end
+        end
+
+        // Pass the result up
+        ST_RETURN: begin
+          if (mode_full) begin
+            cur   <= cur - 1'b1;
+            state <= ST_RESUME;
+          end else if (res_kind == RES_SAME) begin
+            cpl_no_change_q <= !is_add;
+            cpl_valid_q <= 1'b1;
+            state <= ST_CPL;
+          end else if (cur == '0) begin
+            state <= ST_PUBLISH;
+          end else if (res_run.child && !lv_virtual[cur-1'b1] && lv_path_old[cur-1'b1].child) begin
+            state <= ST_PUBLISH;
+          end else begin
+            cur   <= cur - 1'b1;
+            state <= ST_NODE_INIT;
+          end
+        end
+
+        // Make the new subtree visible
+        ST_PUBLISH: begin
+          if (pub_req_q) begin
+            if (alloc.publish_grant) begin
+              pub_req_q <= 1'b0;
+              cpl_valid_q <= 1'b1;
+              state <= ST_CPL;
+            end
+          end else if (drain_count == '0) begin
+            pub_req_q <= 1'b1;
+          end
+        end
+
+        // Roll back and fail
+        ST_ABORT: begin
+          if (alloc.abort_done) begin
+            abort_q <= 1'b0;
+            cpl_valid_q <= 1'b1;
+            state <= ST_CPL;
+          end
+        end
+
+        ST_CPL: begin
+          if (cmd.cpl_ready) begin
+            cpl_valid_q <= 1'b0;
+            state <= ST_IDLE;
+          end
+        end
+
+        default: state <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // Command fields and completion defaults
+  always_ff @(posedge clk) begin
+    if (state == ST_IDLE && cmd.cmd_valid && cmd.cmd_ready) begin
+      cmd_opcode <= cmd.cmd_data.opcode;
+      cmd_tag <= cmd.cmd_data.tag;
+      cmd_vrf <= cmd.cmd_data.vrf;
+      cmd_family <= cmd.cmd_data.family;
+      cmd_len <= cmd.cmd_data.len;
+      cmd_target <= cmd.cmd_data.target;
+      cmd_cover_len <= cmd.cmd_data.cover_len;
+      depth_q <= LEVEL_W'((cmd.cmd_data.len - 1'b1) >> STRIDE_SHIFT);
+      range_mask_q <= {STRIDE{1'b1}} << (STRIDE'(~cmd.cmd_data.len + 1'b1) & STRIDE'(STRIDE - 1));
+      for (int level = 0; level < LEVELS; level++) begin
+        key_byte_q[level] <= level_slice(cmd.cmd_data.prefix, cmd.cmd_data.family, level);
+      end
+    end
+  end
+
+  // Path capture
+  always_ff @(posedge clk) begin
+    walk_wait_q <= (state == ST_WALK_INDEX) && !walk_wait_q;
+    if (state == ST_WALK_RUN_READ) begin
+      walk_index_q <= walk_index;
+      walk_bank_q  <= RUN_BANK_W'(dense_base(walk_node_q) + RUN_AW'(walk_index));
+    end
+
+    unique case (state)
+      ST_DFLT_DATA: begin
+        lv_node[0] <= node_rdata_all[0];
+        root_ext_q <= root_rdata;
+        if (is_add) begin
+          root_ext_q.dflt_valid  <= 1'b1;
+          root_ext_q.dflt_target <= cmd_target;
+        end else begin
+          root_ext_q.dflt_valid  <= 1'b0;
+          root_ext_q.dflt_target <= '0;
+        end
+      end
+      ST_NODE_DATA: begin
+        lv_node[cur] <= node_rdata;
+        walk_node_q <= node_rdata;
+        walk_entry_q <= key_byte_q[cur];
+        lv_virtual[cur] <= 1'b0;
+        if (cur == '0) begin
+          root_ext_q <= root_rdata;
+          lv_virtual[0] <= !root_rdata.node_valid;
+          lv_fill[0] <= run_leaf('0, '0);
+        end
+      end
+      ST_WALK_STEP: begin
+        lv_path_idx[cur] <= walk_index_q;
+        lv_path_old[cur] <= walk_old_q;
+        if (walk_old_q.child && cur != LEVEL_W'(LEVELS - 1)) begin
+          lv_index[cur+1'b1] <= run_as_child(walk_old_q);
+        end
+        for (int level = 0; level < LEVELS; level++) begin
+          if (LEVEL_W'(level) > cur && LEVEL_W'(level) <= depth_q && !walk_old_q.child) begin
+            lv_virtual[level] <= 1'b1;
+            lv_fill[level] <= walk_old_q;
+          end
+        end
+      end
+      ST_DESCEND: begin
+        if (cur != LEVEL_W'(LEVELS - 1)) begin
+          lv_index[cur+1'b1] <= run_as_child(lv_desc_old[cur]);
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Stream pipeline
+  always_ff @(posedge clk) begin
+    unique case (state)
+      ST_NODE_INIT: begin
+        fetch_entry <= '0;
+        fetch_idx   <= '0;
+      end
+      ST_RESUME: begin
+        fetch_entry <= commit_end;
+        fetch_idx   <= commit_idx;
+      end
+      ST_STREAM: begin
+        if (fetch_go) begin
+          fetch_entry <= fetch_end;
+          fetch_idx   <= fetch_idx_next;
+        end
+      end
+      default: begin
+      end
+    endcase
+
+    if (state == ST_STREAM_START) begin
+      stream_node <= lv_node[cur];
+      stream_virtual <= lv_virtual[cur];
+      stream_fill <= lv_fill[cur];
+    end
+
+    s1_valid <= fetch_go && !s2_descend;
+    s1_entry <= fetch_entry[STRIDE-1:0];
+    s1_idx   <= fetch_idx_next;
+    s1_end   <= fetch_end;
+    s1_bank  <= fetch_addr[RUN_BANK_W-1:0];
+
+    s2_valid <= (state == ST_STREAM) && s1_valid && !s2_descend;
+    s2_entry <= s1_entry;
+    s2_idx   <= s1_idx;
+    s2_end   <= s1_end;
+    if (stream_virtual) begin
+      s2_old <= stream_fill;
+    end else if (node_is_sparse(stream_node)) begin
+      s2_old <= sparse_run(stream_node, int'(s1_idx[SPARSE_CNT_W-1:0]));
+    end else begin
+      s2_old <= run_rdata[s1_bank];
+    end
+
+    if (s2_descend && state == ST_STREAM) begin
+      lv_desc_entry[cur] <= s2_entry;
+      lv_desc_idx[cur]   <= s2_idx;
+      lv_desc_old[cur]   <= s2_old;
+    end
+  end
+
+  // Result, new node and publish setup
+  always_ff @(posedge clk) begin
+    unique case (state)
+      ST_NODE_END: begin
+        res_kind <= RES_SAME;
+        pub_kind <= PUB_INPLACE;
+        pub_level <= cur;
+        pub_idx <= node_ptr_idx;
+        pub_run <= node_ptr_new;
+        new_node_q <= node_sparse;
+        if (node_changes != 2'd0) begin
+          res_kind <= (cur == '0 && !node_collapse) ? RES_ROOT : RES_RUN;
+          res_run  <= node_first;
+        end
+      end
+      ST_RUN_REQ: begin
+        if (alloc.run_ack && alloc.run_ok) begin
+          new_base_q <= alloc.run_base;
+          new_node_q <= node_dense;
+        end
+      end
+      ST_NODE_REQ: begin
+        if (alloc.node_ack && alloc.node_ok) begin
+          new_index_q <= alloc.node_index;
+        end
+      end
+      ST_NODE_WRITE: begin
+        res_run <= run_child(new_index_q);
+      end
+      ST_RETURN: begin
+        pub_kind  <= PUB_INPLACE;
+        pub_level <= cur - 1'b1;
+        pub_idx   <= lv_path_idx[cur-1'b1];
+        pub_run   <= res_run;
+        sub_run   <= res_run;
+        if (cur == '0) begin
+          pub_kind <= PUB_ROOT;
+          pub_level <= '0;
+          pub_node_valid <= (res_kind == RES_ROOT);
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Copy the buffered runs to the new block
+  always_ff @(posedge clk) begin
+    if (state != ST_RUN_COPY) begin
+      copy_row  <= '0;
+      copy_rows <= (ROW_W + 1)'((node_count + CNT_W'(RUN_BANKS - 1)) >> RUN_BANK_W);
+      cp1_valid <= 1'b0;
+      cp2_valid <= 1'b0;
+    end else begin
+      if (buf_rd_en) begin
+        copy_row <= copy_row + 1'b1;
+      end
+      cp1_valid <= buf_rd_en;
+      cp1_row   <= copy_row[ROW_W-1:0];
+      cp2_valid <= cp1_valid;
+      cp2_row   <= cp1_row;
+      cp2_data  <= buf_rdata;
+    end
+  end
+
+endmodule
