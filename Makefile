@@ -8,7 +8,7 @@ ROUTE_F := rtl/gr_fib_route.f
 RUMUR_CFLAGS := -O2 -mcx16
 
 RESULTS := $(BUILD)/results
-UNIT_TESTS := cmd nhop_upd lookup walk alloc
+UNIT_TESTS := cmd nhop_upd lookup walk alloc build
 MUTANT_UNITS := alloc cmd lkfe nhop pool walk
 
 .PHONY: all ci lint elab test mutants model encoding clean
@@ -61,6 +61,9 @@ test-walk:
 
 test-alloc:
 	$(call run_test,alloc,alloc,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) --Mdir $(BUILD)/alloc/obj --top-module gr_alloc_tb -f dv/unit/alloc/gr_alloc_tb.f -o gr_alloc_tb && $(BUILD)/alloc/obj/gr_alloc_tb +verilator+rand+reset+2 +verilator+error+limit+1000000)
+
+test-build:
+	$(call run_test,build,build,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) --Mdir $(BUILD)/build/obj --top-module tb_build -Idv/unit/build -f dv/unit/build/tb_build.f -o tb_build && $(BUILD)/build/obj/tb_build +verilator+rand+reset+2)
 
 # Deliberate one-line faults of the units whose own tests pass
 mutants:
