@@ -8,14 +8,14 @@ ROUTE_F := rtl/gr_fib_route.f
 RUMUR_CFLAGS := -O2 -mcx16
 
 RESULTS := $(BUILD)/results
-UNIT_TESTS := cmd nhop_upd lookup walk alloc build
-MUTANT_UNITS := alloc cmd lkfe nhop pool walk
+UNIT_TESTS := cmd nhop_upd lookup walk alloc build build_model
+MUTANT_UNITS := alloc cmd lkfe nhop pool walk build
 
-.PHONY: all ci lint elab test mutants model encoding clean
+.PHONY: all ci lint elab test mutants formal model encoding clean
 
 all: lint elab test
 
-ci: lint elab test mutants
+ci: lint elab test formal mutants
 
 # Verilator -Wall and slang on each shipped build
 lint:
@@ -65,9 +65,28 @@ test-alloc:
 test-build:
 	$(call run_test,build,build,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) --Mdir $(BUILD)/build/obj --top-module tb_build -Idv/unit/build -f dv/unit/build/tb_build.f -o tb_build && $(BUILD)/build/obj/tb_build +verilator+rand+reset+2)
 
+# Pool exhaustion and the limbo retry need pools small enough to fill
+test-build_model:
+	$(call run_test,build_model,build,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) -DGR_TB_ALLOC_MODEL --Mdir $(BUILD)/build/obj_model --top-module tb_build -Idv/unit/build -f dv/unit/build/tb_build.f -o tb_build && $(BUILD)/build/obj_model/tb_build +verilator+rand+reset+2)
+
 # Deliberate one-line faults of the units whose own tests pass
 mutants:
 	python3 dv/mutants/run.py $(MUTANT_UNITS)
+
+# SymbiYosys proofs at the small parameter set
+FORMAL_JOBS := gr_order:lane0 gr_order:lane1 gr_order:cover gr_credit:lane0 \
+	gr_credit:lane1 gr_credit:ready gr_epoch: gr_alloc:prove gr_alloc:cover \
+	gr_overlap:prove gr_overlap:cover
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@status=0; for job in $(FORMAL_JOBS); do \
+	  file=$${job%%:*}; task=$${job#*:}; name=$$file$${task:+_$$task}; \
+	  echo "formal: $$name started"; \
+	  if TMPDIR=/tmp timeout 900 sby -f -d $(BUILD)/formal/$$name formal/$$file.sby $$task \
+	      > $(BUILD)/formal/$$name.log 2>&1; then echo "formal: $$name PASS"; \
+	  else echo "formal: $$name $$(grep -oE 'DONE \([A-Z]+' $(BUILD)/formal/$$name.log | tail -1 | cut -c7-)"; status=1; fi; \
+	done; exit $$status
 
 # Protocol models, outside CI
 model:

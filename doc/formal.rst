@@ -1,0 +1,205 @@
+Formal proofs
+=============
+
+The lookup path, the result credits and the epoch reclamation are proved
+with SymbiYosys on the small parameter set that the package selects with
+the define ``GR_FORMAL_CFG``. At that size the trie has stride 2, 4-bit
+addresses, two levels (one for IPv4), one VRF bit, node pools of 4 entries
+and run pools of 32 words per level. The result queues keep their full
+depth of 128 entries, and the allocator keeps its full retire, pending and
+limbo lists. Yosys reads the RTL and the harnesses through ``read_slang``.
+
+Each proof has a harness in ``formal/`` that drives the design from free
+inputs, states its assumptions with ``assume`` and checks with immediate
+assertions. The same properties are written as concurrent assertions in
+checkers that the Verilator testbenches can bind, so that every run of the
+tests checks them too.
+
+Running the proofs
+------------------
+
+Run every proof from the repository root with ``make formal``. The target
+runs each task of each ``.sby`` file below into ``build/formal/`` and fails
+unless every task ends in PASS. To run one task, give its file and task
+name, for example::
+
+   sby -f -d build/formal/gr_order_lane0 formal/gr_order.sby lane0
+
+Set ``TMPDIR=/tmp`` before you run the ``abc`` engines.
+
+=================  ==========  ====================================  =============================  =================  ========
+File               Task        Checks                                Engine and depth               Result             Run time
+=================  ==========  ====================================  =============================  =================  ========
+gr_order.sby       lane0       Order, loss, duplication, latency     smtbmc yices, k-induction 6    PASS, unbounded    9 s
+gr_order.sby       lane1       As lane0, on lane 1                   smtbmc yices, k-induction 6    PASS, unbounded    9 s
+gr_order.sby       cover       Watched key returns through the RAM   smtbmc yices, cover 32         PASS               2 s
+gr_credit.sby      lane0       Queue bounds and credit balance       smtbmc yices, k-induction 6    PASS, unbounded    2 s
+gr_credit.sby      lane1       As lane0, on lane 1                   smtbmc yices, k-induction 6    PASS, unbounded    1 s
+gr_credit.sby      ready       Key ready only with intake room       smtbmc yices, k-induction 6    PASS, unbounded    1 s
+gr_epoch.sby       (none)      Epoch counters match the tags         smtbmc yices, k-induction 6    PASS, unbounded    8 s
+gr_alloc.sby       prove       Publish rule and block ownership      smtbmc bitwuzla, BMC 34        PASS, 34 cycles    356 s
+gr_alloc.sby       cover       Block reclaimed and handed out again  smtbmc bitwuzla, cover 40      PASS               217 s
+gr_overlap.sby     prove       Old or new longest match              smtbmc yices, BMC 32           PASS, 32 cycles    9 s
+gr_overlap.sby     cover       Both answers seen across the write    smtbmc yices, cover 32         PASS               7 s
+=================  ==========  ====================================  =============================  =================  ========
+
+A k-induction proof holds for every reachable state. A BMC result holds
+only for the stated number of cycles after reset. A cover task passes when
+every cover statement is reached, which shows that the assumptions of its
+proof still leave the interesting cases open.
+
+Lookup order
+------------
+
+The harness ``gr_order_harness`` contains the key intake, both walk stages
+of both lanes, the pools of both levels, the resolve stages and the result
+queues (``gr_lookup_path``). One accepted key is picked freely and its
+priority bit 0 is remembered, because the route build returns the key
+priority as the traffic class. The harness counts the results owed on the
+lane and the results ahead of the watched key. The proof shows that:
+
+* ``res_tvalid`` is never high while no result is owed;
+* the result that the watched key's turn brings has its traffic class;
+* a key that finds the lane empty returns exactly ``LATENCY`` cycles after
+  it is accepted, and no result is presented before that.
+
+Because every key can be the watched one and the other keys carry free
+data, no key is lost, duplicated or reordered. The k-induction is
+strengthened with the bookkeeping of the path: the tokens between intake
+and queue equal the valid stage bits, the credits plus the tokens in flight
+plus the queue occupancy equal 128, the RAM pointers agree with the RAM
+count, and the watched key sits at the position that its count gives (head
+slot, pending RAM read, RAM word, stage or skid buffer).
+
+The harness assumes a key source that holds ``tvalid`` and the key until
+``tready``, and a reset in the first cycle. The result sink, the second
+key lane, the pool write ports, the next-hop command port, the hash
+settings and the initialization flag are free in every cycle, so the proof
+covers any table contents and any result backpressure. Resets after the
+first cycle are free as well.
+
+The proof leaves out the table contents of the result. That a key which
+waits behind a stalled sink eventually returns is a liveness property and
+is not proved. It follows from the invariants above and from the fact that
+the stages never stall, but no engine checked it.
+
+Credits and queue
+-----------------
+
+The harness ``gr_credit_harness`` uses the same path and the same
+assumptions. It proves for each lane that the queue occupancy never
+exceeds 128, that the RAM is never written while it holds 128 entries,
+that the two head slots and a pending read never exceed two entries, and
+that credits, tokens in flight and queue entries always add up to 128.
+
+The task ``ready`` checks that ``key_tready`` is high only while the
+two-entry intake buffer has room. With the credit balance above, a lane
+therefore holds at most 130 keys beyond the results it has returned, as the
+interface specification states.
+
+Epoch counters
+--------------
+
+The harness ``gr_epoch_harness`` adds the epoch counters of the allocator
+(``gr_alloc_epoch``) to the lookup path, with the real admit and release
+signals of both lanes and a free epoch advance. For a freely chosen epoch
+it proves that the in-flight count equals the number of stage tokens of
+that epoch up to the next-hop read, so the counter never underflows and
+never passes 255.
+
+Reclamation
+-----------
+
+The harness ``gr_alloc_harness`` drives ``gr_alloc`` alone. A model of the
+lookup pipeline, three stages deep on each lane, tags every admitted lookup
+with the current epoch and releases it at its end. The rebuilder side is
+free within these rules:
+
+* a node or run request is held with its level and order until its
+  acknowledge, and only one is open at a time;
+* a publish request is held until its grant and an abort until its done,
+  and neither is open together with a request;
+* a retired block is one that an earlier acknowledge handed out and that a
+  publish or a new command made part of the tree;
+* no request is made while the shadow table below is full.
+
+A shadow table of four slots records each block handed out, with its state
+(pending, live, retired or in limbo), its epoch tag and the number of
+cycles until every lookup admitted up to its publish has made its last
+read. The proof checks that:
+
+* a publish is granted only while no lookup of the next epoch is in flight
+  and no block in limbo carries the next epoch's tag;
+* no block is handed out that overlaps a block in the table;
+* no live or retired block is returned to the free structures;
+* no block leaves limbo before the lookups that could hold it have left.
+
+This is a bounded proof of 34 cycles after reset. The cover task shows a
+block that is allocated, retired, published, reclaimed and handed out
+again within 20 cycles, so the bound spans at least one full reuse. The
+proof leaves out lookups that stay longer than three cycles, more than four
+blocks at once, and the ordering of the rebuilder's writes into the pools.
+
+Lookup during a publish
+-----------------------
+
+The harness ``gr_overlap_harness`` installs one IPv6 table in VRF 0 after
+the root sweep, with the VRF default to next hop 1 and 11/2 to next hop 2,
+and a level-1 node that holds 1111/4 to next hop 3. At a freely chosen
+cycle one write of the root entry through the pool write port either adds
+1111/4 (leaf replaced by a child pointer) or deletes it (the reverse). The
+watched key's result must equal the longest match before or after the
+write, and a key accepted in or after the write cycle must see the new
+table. The comparison covers the status, the default flag, the length and
+the next-hop index. Keys are offered on lane 0 only, every result is
+taken at once and there is no reset after the first cycle, because order,
+backpressure and reset are covered above.
+
+This is a bounded proof of 32 cycles, which lets keys accepted in the
+first eight cycles after the table is installed return. The cover task
+shows a key that was in flight across the write returning the old answer
+and another returning the new one. The proof leaves out ECMP routes, the
+next-hop data, dense nodes and updates that write more than the root
+entry.
+
+What is not proved
+------------------
+
+No proof contains the rebuilder (``gr_build``), the command path or the
+whole ``gr_fib``, so the publish that a real route command makes, the hold
+after a VRF default write and the completion rule are left to simulation.
+The reclamation proof uses a model of the pipeline instead of the real
+one, and the epoch proof ties the real pipeline to the counters. No proof
+covers the ACL tables, which are not built yet, or progress of a key that
+waits behind a stalled result port.
+
+Simulation checkers
+-------------------
+
+The file ``formal/gr_lookup_sva.sv`` holds ``gr_lookup_sva`` and a bind
+into ``gr_fib``. It checks the order, latency, queue and credit properties
+on both lanes, keeping the priority of every key in flight rather than one
+watched key. The file ``formal/gr_epoch_sva.sv`` binds ``gr_epoch_sva``
+into ``gr_alloc_epoch`` to check the epoch counters, and
+``formal/gr_alloc_sva.sv`` binds ``gr_alloc_sva`` into ``gr_alloc``, which
+follows every block that is handed out in an associative array. Its checks
+report one cycle after the event. Compile the three files after the RTL
+with ``--assert``. No checker restates the overlap proof, because its
+table is particular to the harness. The top-level testbench compares every
+result with its reference model instead.
+
+The traffic class check assumes the route build, where no rule remarks
+the class.
+
+Findings
+--------
+
+``key_tready`` is high without a free queue slot
+   Hold ``res0_tready`` low from reset and offer a key on lane 0 in every
+   cycle. At step 130 of the trace one credit is left and a key waits in
+   the intake buffer to take it, yet ``key0_tready`` is high, so two more
+   keys are accepted without a queue slot. No key is lost, because the
+   extra keys wait in the intake buffer for credits. The specification
+   first said that ``key_tready`` is high only while a queue slot is
+   reserved for the key. It now describes the two-entry intake buffer, and
+   the property checks that buffer instead.

@@ -1,0 +1,317 @@
+// Lookup and publish overlap proof
+
+module gr_overlap_harness
+  import gr_pkg::*;
+#(
+    parameter int unsigned LANE = 0
+) (
+    input logic             clk,
+    input logic             rst,
+    input logic [     31:0] hash_seed,
+    input logic [      4:0] hash_rotate,
+    input logic [LANES-1:0] key_tvalid,
+    input key_t [LANES-1:0] key_tdata,
+    input logic [LANES-1:0] res_tready,
+    input logic             add_route,
+    input logic             publish_pick,
+    input logic             watch_pick
+);
+
+  // Table: the VRF default to next hop 1 and 11/2 to next hop 2. The update
+  // adds or deletes 1111/4 to next hop 3 with one write of the root entry,
+  // which holds a leaf for 11/2 before the add and a child pointer after it.
+  localparam int unsigned CHILD = 1;
+  localparam logic [NODE_AW-1:0] ROOT_ADDR = NODE_AW'({FAMILY_V6, VRF_W'(0)});
+  localparam logic [NH_W-1:0] DEFAULT_HOP = NH_W'(1);
+  localparam logic [NH_W-1:0] SHORT_HOP = NH_W'(2);
+  localparam logic [NH_W-1:0] LONG_HOP = NH_W'(3);
+  localparam int unsigned COUNT_W = 9;
+
+  typedef struct packed {
+    status_e          status;
+    logic             is_default;
+    logic [LEN_W-1:0] len;
+    logic [NH_W-1:0]  nh_index;
+  } answer_t;
+
+  logic                                    started = 1'b0;
+  logic      [  LANES-1:0]                 key_tready;
+  logic      [  LANES-1:0]                 res_tvalid;
+  result_t   [  LANES-1:0]                 res_tdata;
+  logic      [EPOCH_W-1:0]                 epoch;
+
+  logic      [ LEVELS-1:0]                 pool_node_en;
+  logic      [ LEVELS-1:0]                 pool_node_we;
+  logic      [ LEVELS-1:0][   NODE_AW-1:0] pool_node_addr;
+  node_t     [ LEVELS-1:0]                 pool_node_wdata;
+  root_ext_t [ LEVELS-1:0]                 pool_root_wdata;
+  logic      [ LEVELS-1:0]                 pool_run_en;
+  logic      [ LEVELS-1:0]                 pool_run_we;
+  logic      [ LEVELS-1:0][RUN_ROW_AW-1:0] pool_run_row;
+  logic      [ LEVELS-1:0][ RUN_BANKS-1:0] pool_run_wmask;
+  run_t      [ LEVELS-1:0][ RUN_BANKS-1:0] pool_run_wdata;
+
+  node_t                                   root_leaf;
+  node_t                                   root_child;
+  node_t                                   child_node;
+  root_ext_t                               root_ext;
+  logic                                    add_route_q;
+  logic                                    setup;
+  logic                                    setup_done_q;
+  logic                                    publish;
+  logic                                    published_q;
+
+  logic                                    key_fire;
+  logic                                    res_fire;
+  logic                                    watch_start;
+  logic                                    watch_taken_q;
+  logic                                    watch_pending_q;
+  logic                                    watched_late_q;
+  logic      [ ADDR_W-1:0]                 watched_dst_q;
+  logic      [COUNT_W-1:0]                 outstanding_q;
+  logic      [COUNT_W-1:0]                 ahead_q;
+  answer_t                                 seen;
+  answer_t                                 answer_old;
+  answer_t                                 answer_new;
+
+  function automatic node_t sparse_node(input run_t first, input logic [STRIDE-1:0] second_start,
+                                        input run_t second);
+    node_t node;
+    node = '0;
+    node[NODE_FMT_BIT] = NODE_SPARSE;
+    node[SPARSE_RUN_LSB+:RUN_W] = first;
+    node[SPARSE_RUN_LSB+RUN_W+:RUN_W] = second;
+    node[SPARSE_START_LSB+:STRIDE] = second_start;
+    node[SPARSE_LAST_LSB+:SPARSE_CNT_W] = SPARSE_CNT_W'(1);
+    return node;
+  endfunction
+
+  function automatic answer_t longest_match(input logic [ADDR_W-1:0] dst, input logic with_long);
+    answer_t answer;
+    answer = '{status: STATUS_HIT, is_default: 1'b1, len: '0, nh_index: DEFAULT_HOP};
+    if (dst[ADDR_W-1-:2] == 2'b11) begin
+      answer = '{status: STATUS_HIT, is_default: 1'b0, len: LEN_W'(2), nh_index: SHORT_HOP};
+    end
+    if (with_long && (dst == 4'b1111)) begin
+      answer = '{status: STATUS_HIT, is_default: 1'b0, len: LEN_W'(4), nh_index: LONG_HOP};
+    end
+    return answer;
+  endfunction
+
+  gr_lookup_path #(
+      .PROBE_LANE(LANE)
+  ) u_path (
+      .clk               (clk),
+      .rst               (rst),
+      .init_done         (setup_done_q),
+      .hash_seed         (hash_seed),
+      .hash_rotate       (hash_rotate),
+      .key_tvalid        (key_tvalid),
+      .key_tready        (key_tready),
+      .key_tdata         (key_tdata),
+      .res_tvalid        (res_tvalid),
+      .res_tready        (res_tready),
+      .res_tdata         (res_tdata),
+      .epoch_advance     (1'b0),
+      .epoch             (epoch),
+      .pool_node_en      (pool_node_en),
+      .pool_node_we      (pool_node_we),
+      .pool_node_addr    (pool_node_addr),
+      .pool_node_wdata   (pool_node_wdata),
+      .pool_root_wdata   (pool_root_wdata),
+      .pool_run_en       (pool_run_en),
+      .pool_run_we       (pool_run_we),
+      .pool_run_row      (pool_run_row),
+      .pool_run_wmask    (pool_run_wmask),
+      .pool_run_wdata    (pool_run_wdata),
+      .nhop_cmd_valid    (1'b0),
+      .nhop_cmd_ready    (),
+      .nhop_cmd_data     ('0),
+      .nhop_cpl_valid    (),
+      .nhop_cpl_ready    (1'b1),
+      .probe_stage_valid (),
+      .probe_stage_bit   (),
+      .probe_main_valid  (),
+      .probe_skid_valid  (),
+      .probe_main_bit    (),
+      .probe_skid_bit    (),
+      .probe_credits     (),
+      .probe_admit       (),
+      .probe_enqueue     (),
+      .probe_ram_write   (),
+      .probe_occupancy   (),
+      .probe_ram_count   (),
+      .probe_head_count  (),
+      .probe_read_pending(),
+      .probe_read_ptr    (),
+      .probe_write_ptr   (),
+      .probe_head_data   (),
+      .probe_ram_rdata   (),
+      .probe_ram_addr    ('0),
+      .probe_ram_word    (),
+      .probe_tag_valid   (),
+      .probe_tag         (),
+      .probe_inflight    ()
+  );
+
+  // Start in reset, then run without one
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started) begin
+      assume (rst);
+    end else begin
+      assume (!rst);
+    end
+  end
+
+  // Encode the root entry before and after the change, and the new node
+  assign root_leaf = sparse_node(
+      run_leaf('0, '0), 2'd3, run_leaf(LEN_W'(2), '{ecmp: 1'b0, index: SHORT_HOP})
+  );
+  assign root_child = sparse_node(run_leaf('0, '0), 2'd3, run_child(NODE_AW'(CHILD)));
+  assign child_node = sparse_node(
+      run_leaf(
+          LEN_W'(2), '{ecmp: 1'b0, index: SHORT_HOP}
+      ),
+      2'd3,
+      run_leaf(
+          LEN_W'(4), '{ecmp: 1'b0, index: LONG_HOP})
+  );
+  assign root_ext = '{
+          node_valid: 1'b1,
+          dflt_valid: 1'b1,
+          dflt_target: '{ecmp: 1'b0, index: DEFAULT_HOP}
+      };
+
+  // Pick the direction once
+  always_ff @(posedge clk) begin
+    add_route_q <= add_route;
+  end
+
+  always_comb begin
+    if (started) begin
+      assume (add_route == add_route_q);
+    end
+  end
+
+  // Install the table once the root sweep is over, then publish once
+  assign setup   = !rst && !setup_done_q && u_path.g_level[0].u_pool.init_done;
+  assign publish = !rst && setup_done_q && !published_q && publish_pick;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      setup_done_q <= 1'b0;
+      published_q  <= 1'b0;
+    end else begin
+      if (setup) begin
+        setup_done_q <= 1'b1;
+      end
+      if (publish) begin
+        published_q <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    pool_node_en    = '0;
+    pool_node_we    = '0;
+    pool_node_addr  = '0;
+    pool_node_wdata = '0;
+    pool_root_wdata = '0;
+    pool_run_en     = '0;
+    pool_run_we     = '0;
+    pool_run_row    = '0;
+    pool_run_wmask  = '0;
+    pool_run_wdata  = '0;
+    if (setup || publish) begin
+      pool_node_en[0]    = 1'b1;
+      pool_node_we[0]    = 1'b1;
+      pool_node_addr[0]  = ROOT_ADDR;
+      pool_root_wdata[0] = root_ext;
+      pool_node_wdata[0] = (add_route_q == publish) ? root_child : root_leaf;
+    end
+    if (setup) begin
+      pool_node_en[1]    = 1'b1;
+      pool_node_we[1]    = 1'b1;
+      pool_node_addr[1]  = NODE_AW'(CHILD);
+      pool_node_wdata[1] = child_node;
+    end
+  end
+
+  // Offer IPv6 keys of VRF 0 on one lane after the table is in place, and
+  // take every result
+  always_comb begin
+    if (started && !rst) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        assume (key_tdata[lane].family == FAMILY_V6);
+        assume (key_tdata[lane].vrf == '0);
+      end
+      assume (!key_tvalid[LANE] || setup_done_q);
+      assume (res_tready[LANE]);
+      assume (!key_tvalid[1-LANE]);
+    end
+  end
+
+  // Watch one key and find its result by counting
+  assign key_fire    = key_tvalid[LANE] && key_tready[LANE];
+  assign res_fire    = res_tvalid[LANE] && res_tready[LANE];
+  assign watch_start = key_fire && watch_pick && !watch_taken_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      outstanding_q   <= '0;
+      watch_taken_q   <= 1'b0;
+      watch_pending_q <= 1'b0;
+      ahead_q         <= '0;
+    end else begin
+      outstanding_q <= outstanding_q + COUNT_W'(key_fire) - COUNT_W'(res_fire);
+      if (watch_start) begin
+        watch_taken_q   <= 1'b1;
+        watch_pending_q <= 1'b1;
+        ahead_q         <= outstanding_q - COUNT_W'(res_fire);
+        watched_dst_q   <= key_tdata[LANE].dst;
+        watched_late_q  <= published_q || publish;
+      end else if (watch_pending_q && res_fire) begin
+        if (ahead_q == '0) begin
+          watch_pending_q <= 1'b0;
+        end else begin
+          ahead_q <= ahead_q - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Compare with the longest match before and after the change
+  assign answer_old = longest_match(watched_dst_q, !add_route_q);
+  assign answer_new = longest_match(watched_dst_q, add_route_q);
+  assign seen = '{
+          status: res_tdata[LANE].status,
+          is_default: res_tdata[LANE].is_default,
+          len: res_tdata[LANE].len,
+          nh_index: res_tdata[LANE].nh_index
+      };
+
+  always_comb begin
+    if (started && !rst && res_fire && watch_pending_q && (ahead_q == '0)) begin
+      result_old_or_new : assert ((seen == answer_old) || (seen == answer_new));
+      if (watched_late_q) begin
+        result_new_after_publish : assert (seen == answer_new);
+      end
+    end
+  end
+
+`ifdef GR_COVER
+  // Show results of both tables from keys in flight across the write
+  always_comb begin
+    if (started && !rst && res_fire && watch_pending_q && (ahead_q == '0) &&
+        (answer_old != answer_new)) begin
+      old_answer_seen : cover (!watched_late_q && published_q && (seen == answer_old));
+      new_answer_seen : cover (seen == answer_new);
+    end
+  end
+`endif
+
+endmodule
