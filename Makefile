@@ -15,7 +15,17 @@ MUTANT_UNITS := alloc cmd lkfe nhop pool walk build
 
 all: lint elab test
 
-ci: lint elab test formal mutants
+# Every step runs, and the run fails if any step failed
+ci:
+	@passed=0; failed=0; \
+	for step in lint elab "-j3 test" formal mutants; do \
+	  echo "ci: make $$step"; \
+	  if $(MAKE) --no-print-directory $$step; then passed=$$((passed + 1)); \
+	  else echo "ci: make $$step FAILED"; failed=$$((failed + 1)); fi; \
+	done; \
+	echo "ci: steps lint, elab, test, formal and mutants"; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
 
 # Verilator -Wall and slang on each shipped build
 lint:
