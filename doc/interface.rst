@@ -93,7 +93,8 @@ Bits       Field         Notes
 =========  ============  ==================================================
 
 For a miss and for a deny, bits 2, 7, 15:8, 31:16, 59:48 and 127:64 are
-zero.
+zero. The group field is also zero for a hit that did not go through a
+group.
 
 Lookup semantics
 ~~~~~~~~~~~~~~~~
@@ -123,6 +124,9 @@ shifted left by one and XORed with the polynomial when ``b`` differs from
 the register's bit 31 before the shift. There is no reflection and no
 final XOR. The CRC is then rotated right by HASH_ROTATE bits, and its low
 7 bits select the bucket.
+
+Every bit of both address fields enters the hash as presented, also for
+IPv4, so give IPv4 keys zero upper address bits if flows must hash alike.
 
 The CRC is linear in its input, so changing the seed only XORs a constant
 into the hash, and every flow moves by the same amount. If you chain two
@@ -154,7 +158,7 @@ Reset and initialization
 Reset discards every lookup, command and completion in flight. It does not
 clear the route tables. After reset ends, the block clears the VRF root
 table and the ECMP member counts and initializes its allocator, which takes
-about 4,100 cycles. Until then ``key0_tready``, ``key1_tready`` and
+about 6,400 cycles with the shipped pool sizes and never more than 6,500. Until then ``key0_tready``, ``key1_tready`` and
 ``cmd_tready`` stay low, and ``res*_tvalid`` and ``cpl_tvalid`` stay low.
 STATUS bit 0 goes high when initialization is done. The AXI4-Lite port
 answers from the first cycle after reset, also during initialization.
@@ -212,7 +216,7 @@ Bits       Field       Notes
 23:16      Opcode      From the command
 31:24      Code        Error code, 0 for success
 32         No change   A route delete found nothing to change
-36:33      Level       Level that ran out, for a pool-full error
+36:33      Level       Level that ran out for a pool-full error, else 0
 63:37      Reserved    0
 127:64     Data        0 in the route build
 =========  ==========  ====================================================
@@ -265,9 +269,10 @@ you need a next-hop write to be in place before a route that uses it is
 added, put a barrier between them.
 
 A command that changes what lookups see completes only after every lookup
-admitted before its last table write has made its last table read. Once
-the completion of a route delete has arrived, no lookup still in flight
-can return that route, so you can rewrite its next hop or group at once.
+admitted before its last table write has made its last table read. A
+result that still carries a deleted route can wait in a result queue after
+the completion, but it read its next hop before the completion, so you can
+rewrite that next hop or group at once.
 
 The completion queue holds 16 completions. When ``cpl_tready`` is low and
 the queue is full, the engines stop and ``cmd_tready`` eventually drops. No
@@ -282,7 +287,10 @@ delete removes one route. Because the block keeps no list of routes, you
 give the delete the target and length of the longest installed route that
 covers the deleted one (the covering length 0 means the VRF default, or
 nothing if the VRF has no default). A delete that finds no entry of its
-length completes successfully with the no-change bit set.
+length completes successfully with the no-change bit set. That is the case
+for a prefix that was never added, and also for an installed prefix whose
+every address is covered by longer installed routes, because no lookup can
+reach it.
 
 A length of 0 adds or deletes the VRF default. Deleting the default of a
 VRF that has none completes with the no-change bit set.
@@ -305,7 +313,8 @@ There are 4,096 groups of 128 buckets. Each group has a member count,
 which is 0 after initialization. The members of a group are the distinct
 next hops in its buckets while its count is above 0. Member order is the
 order in which the members first appear when the buckets are read from 0
-to 127. The commands change buckets as follows, and only as follows.
+to 127, taken before the command changes any bucket. The commands change
+buckets as follows, and only as follows.
 
 Member add (group, m)
    If the group is empty, all 128 buckets get m. If m is already a member,
@@ -424,5 +433,9 @@ Address        Name              Access  Contents
 Writing 1 to an IRQ_STATUS bit clears it. Blocks in use count blocks that
 are allocated or waiting in limbo.
 
-A hash seed or rotation written while keys flow applies to keys accepted
-from a few cycles after the write response.
+A HASH_SEED or HASH_ROTATE write applies to every key that leaves the
+intake buffer after the write response. A key that waits in the intake
+buffer at that time can use either value.
+
+Registers other than the read-only identity, build and size registers
+reset to 0. A write to an ACL_TUPLE register answers OKAY in both builds.
