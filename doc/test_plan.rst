@@ -1,0 +1,249 @@
+Grenoble-FIB top-level test plan
+================================
+
+The top-level testbench drives the route build of ``gr_fib`` (``ACL_EN =
+0``) through its ports only and checks every result, completion and
+register read against a transaction-level reference model. The model and
+the tests are written from the interface specification. Nothing in the
+testbench reads the design's package or its internal state, except the
+backdoor that loads a generated table image into the table RAMs.
+
+Every test runs from one binary and is picked with ``+test=<name>``. A run
+prints its progress and ends with the line ``N passed, M failed``, where N
+and M count single checks (one result, one completion, one register read,
+one port rule). The exit status is 1 when any check fails, when nothing was
+checked, or when the watchdog fires.
+
+Testbench
+---------
+
+The testbench top (``gr_fib_tb``) holds the instance ``dut``, a 10 ns
+clock, the reset and the plusargs below.
+
+======================  ==========================================================
+Plusarg                 Meaning
+======================  ==========================================================
+``+test=<name>``        Test to run (default ``registers``)
+``+seed=<n>``           Seed of every random stream (default 1)
+``+watchdog=<n>``       Cycles without a transfer on any port before the run fails
+                        (default 200,000)
+``+routes=<file>``      Route list for the lookup test, loaded into the model
+``+image=<file>``       Table image for the lookup test, loaded by the backdoor
+``+groups=<file>``      ECMP members for the lookup test, added by command
+``+keys=<n>``           Key count of the lookup and perf tests
+``+edges=<n>``          Routes whose edges get directed keys in the lookup test
+``+commands=<n>``       Command count of the random test
+``+load=<n>``           Routes loaded by command before the perf churn
+``+churn=<n>``          Churn commands in the perf test without a trace file
+``+table=<file>``       Route list that the perf test installs by command
+``+churn_file=<file>``  Churn trace that the perf test sends after the table
+``+routes_count=<n>``   Routes added by the fill test
+``+trace``              Print every command and completion as the model sees it
+``+print_limit=<n>``    Failures printed in full (default 40)
+``+finish``             End a passing run with ``$finish`` (needed for coverage)
+======================  ==========================================================
+
+Run every binary with ``+verilator+rand+reset+2`` so that the design starts
+from random state.
+
+Bus-functional models
+~~~~~~~~~~~~~~~~~~~~~
+
+Drivers change their outputs on the falling clock edge. Monitors sample on
+the rising edge, in the same way as the design, and feed the model in port
+order. Each model has its own seeded generator, so a seed gives the same
+stimulus whatever the thread order.
+
+==================  ==========================================================
+Model               Behaviour
+==================  ==========================================================
+Key source          One per lane. Valid rate in percent, or bursts with idle
+                    gaps of random length. Holds valid and data until ready
+Result sink         One per lane. Ready rate in percent, random long stalls
+                    (chance per mille and maximum length), and a pause switch
+Command source      Beats with TLAST, builders for every opcode, and raw
+                    commands of any beat count for framing errors
+Completion sink     As the result sink
+Register master     AXI4-Lite reads and writes with strobes and random
+                    channel delays. The test checks each response
+Watchdog            Fails the run when no port transfers for the set number
+                    of cycles
+==================  ==========================================================
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The model keeps the installed prefix list per VRF and family in a hash
+keyed by VRF, family, length and masked prefix. A lookup probes the
+populated lengths from the longest down, so it is plain longest-prefix match
+and shares nothing with the trie. It also keeps the next-hop data, the 128
+buckets and the member count of every group, the registers that software
+can predict, and the commands in flight.
+
+A delete reports no change when its route is absent, and also when longer
+routes cover every address of it, because its length then marks no trie
+entry. The model finds such a hidden route by splitting the prefix until
+every half is covered by an installed longer route or is found empty.
+
+The model decodes commands from the beats seen at the port. It predicts the
+completion of each command (opcode, frame and field checks in that order,
+the no-change flag, the ECMP member rules) and applies the change to its
+newest state when the last beat is accepted. The ECMP member add, remove
+and replace rules are coded as the specification states them, from the
+bucket counts.
+
+Every change is kept with its old value until no lookup in flight can
+still see it. For a result, every change whose completion had not left the
+port when the key was accepted is uncertain. Route changes of the key's VRF
+and family are undone newest first, giving one candidate match per prefix of
+the changes, and the result must equal one of them. For ECMP and next-hop
+data, the old and the new value of each entry are both accepted, except
+that a result which returns a route as it was before a completed change
+must carry data and buckets written before that completion. A change is
+certain for a key accepted in or after the cycle in which its completion left
+the port. Capacity errors (Too large, Pool full) cannot be predicted. Where
+a test allows them, the model withdraws the change when the completion
+arrives, and otherwise they fail the run.
+
+Completions are matched by tag, which the tests keep unique. Route
+commands must complete in order among themselves, and so must next-hop and
+ECMP commands. A barrier must complete after every earlier command and
+before every later one. Completions of bad opcode, bad frame and
+unsupported commands may come in any order otherwise.
+
+The tests also keep a second copy of the model (the plan) that is updated
+as commands are queued, not as they are sent. The plan supplies the
+covering target and length of each delete, and the model checks that the
+covering route given matches its own table.
+
+Port checker
+~~~~~~~~~~~~
+
+``gr_fib_chk`` is bound to every ``gr_fib`` and checks the following.
+
+* Every stream and AXI4-Lite channel holds valid and its payload until
+  ready.
+* No port transfers while ``rst`` is high.
+* No key or command transfer and no result or completion valid in the first
+  1,000 cycles after reset, and none before a STATUS read that still shows
+  initialization running.
+* A result is valid exactly 86 cycles after its key when the lane's earlier
+  results have all left, never earlier, and never without a key in flight.
+* At most 130 keys are in flight per lane, the 128 entries of the result
+  queue and the two of the intake buffer.
+
+Tests
+-----
+
+=============  ====================================================  ================================
+Test           What it checks                                        Stimulus
+=============  ====================================================  ================================
+``smoke``      One route change at a time with keys sent only after  Directed
+               its completion: a /16, a /24 below it and their
+               deletes in both orders, an IPv6 /32, the VRF default
+``fill``       A growing table in one VRF, every installed route     Random /16 to /24 and /32 to /48
+               probed after each batch of 50 adds                    routes on the fixed seed
+``registers``  Reset values, identity, strobes, unmapped addresses   Directed
+               (0 and SLVERR), ERR_LOG, ERR_COUNT, IRQ_STATUS
+               write-one-to-clear, ``irq`` against IRQ_ENABLE,
+               lookup and completion counters
+``lookup``     Longest match, defaults, ECMP and next-hop data on a  Generated medium table loaded by
+               loaded table. Keys at both ends of routes, random     the backdoor, its groups added
+               keys on both lanes at full rate, random and long      by command, random keys on the
+               result stalls, one lane stalled with its queue and    fixed seed
+               intake full (130 keys) while the other runs, bursty
+               sources. Latency per lane and family
+``route``      Add and delete with covering routes, /0 add and       Directed, with keys streaming on
+               delete in a loaded VRF, root swaps, a result stall    both lanes at the prefixes under
+               held across 24 swaps, deletes that change nothing,    change and random backpressure
+               the node collapse of 10.1.0.0/17 and 10.1.128.0/17,
+               a /8 delete with about 190 longer routes below it,
+               next-hop reuse right after a delete, a lane paused
+               while routes change, a /0 add followed at once by a
+               /128 delete in a VRF without a default
+``errors``     Every error code the route build can reach (1, 2, 3,  Directed, keys streaming at the
+               6, 10, 11, 12) with no effect on the tables, the      installed routes
+               order of the checks, ERR_LOG and ERR_COUNT, and the
+               stream back in step after discarded beats
+``ecmp``       Member commands right after initialization, bucket    Directed. One key per bucket,
+               write to an empty and a non-empty group, member add,  found by the flow hash, so every
+               remove and replace with every bucket checked through  bucket is checked after every
+               lookups, HASH_SEED and HASH_ROTATE, next-hop and      change
+               bucket writes under lookups, lookups through empty
+               and never populated groups
+``barrier``    Barrier ordering across the two engines, the command  Directed and random commands,
+               port stopping while completions are held, completion  completion sink paused and
+               backpressure                                          throttled
+``reset``      Reset with keys, commands and results in flight,      Three rounds at random points
+               then a key, a command and a register read offered in
+               the first cycle after reset. Only the register read
+               is answered before initialization. Tables and
+               registers return to their initial state
+``random``     Random route, next-hop, ECMP, barrier and malformed   Fixed seeds, backpressure on
+               commands with keys on both lanes                      every output
+``perf``       Measured targets (see below)                          Generated small table installed
+                                                                     by command, then its generated
+                                                                     churn trace, or a random table
+                                                                     and churn without the files
+``fanout``     28 IPv4 routes under 27 first bytes of one VRF,       Directed, a minimal failing
+               added one at a time, then every route probed          subset of the fill test (seed 1)
+``replay``     A command file in the churn trace format, sent one    Any trace, used to shrink
+               command at a time, then every route probed            failing cases
+=============  ====================================================  ================================
+
+Measured targets
+~~~~~~~~~~~~~~~~
+
+==========================================  =============  ==================================
+Target                                      Limit          Measured by
+==========================================  =============  ==================================
+Keys at two per clock with no bubble while  0 bubbles      ``make perf``: ``perf`` test, 200,000
+route commands run                                         keys over both lanes during churn
+Fixed latency, both lanes and families      86 cycles      ``make test``: every test, printed
+                                            (88 or less)   per lane and family and checked by
+                                                           the port checker
+Order per lane                              Kept           ``make test``: the model matches
+                                                           results to keys in order
+Average route command time over the churn   960 cycles     ``make perf``: ``perf`` test
+==========================================  =============  ==================================
+
+Cover points
+------------
+
+The following should be seen at least once in the regression. Each run
+prints the ones that the model counts (results with a change in flight,
+old and new answers where they differ, completions by code and no-change
+completions by opcode) on lines that begin with ``cover:``.
+
+* A result that matched an uncertain route change, for both the old and the
+  new answer.
+* A key accepted in the cycle a completion leaves.
+* A result queue at 128 entries with ``key_tready`` low, on each lane.
+* The completion queue full with ``cmd_tready`` low.
+* Each error code 1, 2, 3, 6, 10, 11 and 12, and the no-change flag on a
+  route delete, a /0 delete and a member add.
+* A route command while the VRF default changes in the same VRF.
+* An ECMP member add with a first-pass move and one with a second-pass move.
+* A member remove that hands buckets to a member holding exactly the quota.
+* A result stall longer than a route command.
+* A reset while a multi-beat command is half sent.
+
+Not covered
+-----------
+
+* Pool full and Too large. The pools hold a full-size table, so filling
+  them through commands does not fit in a test run. The delete that follows
+  an add refused with Pool full is therefore not run either. The model
+  withdraws a refused change, so these cases run unchanged once a reduced
+  pool size can be built.
+* Codes 7, 8 and 9 belong to the route-ACL build.
+* A hash seed or rotation change while keys flow. The tests change them
+  only with no key in flight.
+* The ``tready`` of a key port not depending on its ``tvalid`` is not
+  checked.
+* The initialization time is printed but not checked, because the
+  specification gives it only as about 4,100 cycles.
+* IPv4 keys carry zero in the upper 96 bits of both addresses, so whether
+  those bits enter the flow hash is not tested.
+* A backdoor-loaded table takes no route commands, so the route tests build
+  their tables by command.

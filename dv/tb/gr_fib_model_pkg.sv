@@ -1,0 +1,1026 @@
+// Transaction-level reference model
+
+package gr_fib_model_pkg;
+
+  import gr_fib_tb_pkg::*;
+
+  typedef logic [146:0] route_key_t;
+
+  typedef enum int {
+    ENGINE_NONE,
+    ENGINE_ROUTE,
+    ENGINE_HOP,
+    ENGINE_BARRIER
+  } engine_e;
+
+  typedef enum int {
+    EFFECT_NONE,
+    EFFECT_ROUTE,
+    EFFECT_HOP,
+    EFFECT_GROUP
+  } effect_e;
+
+  typedef struct {
+    key_data_t   key;
+    longint      cycle;
+    logic [31:0] seed;
+    logic [4:0]  rotate;
+  } key_entry_t;
+
+  typedef struct {
+    route_key_t route;
+    bit         present;
+    target_t    target;
+  } route_override_t;
+
+  typedef struct packed {
+    bit          found;
+    target_t     target;
+    int unsigned length;
+  } match_t;
+
+  function automatic route_key_t make_route_key(input logic [9:0] vrf, input logic family,
+                                                input int unsigned length,
+                                                input logic [127:0] prefix);
+    return {vrf, family, length[7:0], mask_prefix(prefix, family, length)};
+  endfunction
+
+  class command_record;
+    int unsigned serial;
+    logic [15:0] tag;
+    logic [7:0] opcode;
+    engine_e engine;
+    logic [7:0] code;
+    bit no_change;
+    longint issue_cycle;
+    longint done_cycle;
+    bit completed;
+    bit pool_full_seen;
+    beat_t beats[$];
+
+    effect_e effect;
+    route_key_t route;
+    bit old_present;
+    target_t old_target;
+    bit new_present;
+    target_t new_target;
+    logic [15:0] hop;
+    bit old_known;
+    logic [63:0] old_data;
+    logic [11:0] group;
+    int unsigned old_count;
+    logic [15:0] old_buckets[BUCKET_COUNT];
+
+    function new();
+      effect = EFFECT_NONE;
+      completed = 0;
+      done_cycle = -1;
+      pool_full_seen = 0;
+    endfunction
+  endclass
+
+  class gr_fib_model;
+
+    // Route state
+    target_t routes[route_key_t];
+    int unsigned length_count[2*VRF_COUNT][129];
+
+    // Next-hop and ECMP state
+    logic [63:0] hop_data[NEXT_HOP_COUNT];
+    bit hop_known[NEXT_HOP_COUNT];
+    logic [15:0] buckets[GROUP_COUNT][BUCKET_COUNT];
+    int unsigned member_count[GROUP_COUNT];
+
+    // Registers
+    logic [31:0] hash_seed;
+    logic [4:0] hash_rotate;
+    logic [31:0] err_log;
+    logic [31:0] err_count;
+    logic [1:0] irq_status;
+    logic [1:0] irq_enable;
+    logic [31:0] lookups[2];
+    logic [31:0] completions_sent;
+
+    // Traffic in flight
+    key_entry_t lane_queue[2][$];
+    beat_t pending_beats[$];
+    command_record outstanding[$];
+    command_record history[$];
+    int unsigned serial;
+
+    bit trace;
+
+    // Capacity errors are legal only where a test expects them
+    bit allow_capacity_errors;
+
+    // Statistics
+    int unsigned passed;
+    int unsigned failed;
+    int unsigned error_print_limit;
+    longint results_checked[2];
+    longint ambiguous_results;
+    longint old_answers;
+    longint new_answers;
+    int unsigned codes_seen[int unsigned];
+    int unsigned no_change_seen[int unsigned];
+
+    function new();
+      error_print_limit = 40;
+      passed = 0;
+      failed = 0;
+      allow_capacity_errors = 0;
+      serial = 0;
+      for (int g = 0; g < GROUP_COUNT; g++)
+        for (int b = 0; b < BUCKET_COUNT; b++) buckets[g][b] = '0;
+      reset();
+    endfunction
+
+    // Check bookkeeping
+    function void check(bit ok, string what);
+      if (ok) passed++;
+      else begin
+        failed++;
+        if (failed <= error_print_limit) $display("[%0t] FAIL %s", $time, what);
+        else if (failed == error_print_limit + 1)
+          $display("[%0t] FAIL further failures not printed", $time);
+      end
+    endfunction
+
+    // Return to the state after initialization
+    function void reset();
+      routes.delete();
+      for (int v = 0; v < 2 * VRF_COUNT; v++) for (int l = 0; l <= 128; l++) length_count[v][l] = 0;
+      for (int h = 0; h < NEXT_HOP_COUNT; h++) hop_known[h] = 0;
+      for (int g = 0; g < GROUP_COUNT; g++) member_count[g] = 0;
+      hash_seed = '0;
+      hash_rotate = '0;
+      err_log = '0;
+      err_count = '0;
+      irq_status = '0;
+      irq_enable = '0;
+      lookups[0] = '0;
+      lookups[1] = '0;
+      completions_sent = '0;
+      lane_queue[0].delete();
+      lane_queue[1].delete();
+      pending_beats.delete();
+      outstanding.delete();
+      history.delete();
+    endfunction
+
+    // Route table primitives
+    function automatic int unsigned family_slot(logic [9:0] vrf, logic family);
+      return 32'({vrf, family});
+    endfunction
+
+    function void route_set(route_key_t route, bit present, target_t target);
+      int unsigned slot;
+      int unsigned length;
+      slot   = 32'(route[146:136]);
+      length = 32'(route[135:128]);
+      if (routes.exists(route)) begin
+        if (!present) begin
+          routes.delete(route);
+          length_count[slot][length]--;
+        end else routes[route] = target;
+      end else if (present) begin
+        routes[route] = target;
+        length_count[slot][length]++;
+      end
+    endfunction
+
+    function bit route_get(route_key_t route, output target_t target);
+      if (routes.exists(route)) begin
+        target = routes[route];
+        return 1;
+      end
+      target = '0;
+      return 0;
+    endfunction
+
+    // Longest match over the table with overrides, lengths up to limit
+    function match_t longest_match(logic [9:0] vrf, logic family, logic [127:0] address,
+                                   int unsigned limit, ref route_override_t overrides[$]);
+      match_t match;
+      int unsigned slot;
+      int unsigned top;
+      route_key_t route;
+      bit hit;
+      bit overridden;
+      target_t target;
+      match = '{found: 0, target: '0, length: 0};
+      slot  = family_slot(vrf, family);
+      top   = max_length(family);
+      if (limit < top) top = limit;
+      for (int length = top; length >= 0; length--) begin
+        bit probe;
+        probe = length_count[slot][length] != 0;
+        foreach (overrides[i])
+        if (overrides[i].route[146:128] == {vrf, family, 8'(length)}) probe = 1;
+        if (!probe) continue;
+        route = make_route_key(vrf, family, length, address);
+        overridden = 0;
+        hit = 0;
+        // The earliest change of a route holds its oldest value
+        foreach (overrides[i]) begin
+          if (!overridden && overrides[i].route == route) begin
+            overridden = 1;
+            hit = overrides[i].present;
+            target = overrides[i].target;
+          end
+        end
+        if (!overridden) hit = route_get(route, target);
+        if (hit) begin
+          match.found  = 1;
+          match.target = target;
+          match.length = length;
+          return match;
+        end
+      end
+      return match;
+    endfunction
+
+    // Result of a match in the newest state, used by the stand-in
+    function result_data_t lookup_now(key_data_t key, logic [31:0] seed, logic [4:0] rotate);
+      route_override_t none[$];
+      key_fields_t fields;
+      match_t match;
+      result_fields_t result;
+      fields = key_fields(key);
+      match = longest_match(fields.vrf, fields.family, fields.destination, 128, none);
+      result = '0;
+      result.traffic_class = fields.priority_code;
+      if (!match.found) return result;
+      if (match.target.ecmp) begin
+        logic [11:0] group;
+        logic [15:0] hop;
+        group = match.target.index[11:0];
+        if (member_count[group] == 0) return result;
+        hop = buckets[group][flow_bucket(key, seed, rotate)];
+        result.ecmp = 1;
+        result.group = group;
+        result.next_hop = hop;
+      end else result.next_hop = match.target.index;
+      result.status = STATUS_HIT;
+      result.default_route = match.length == 0;
+      result.length = 8'(match.length);
+      result.data = hop_known[result.next_hop] ? hop_data[result.next_hop] : '0;
+      return result;
+    endfunction
+
+    // Key admitted at a port
+    function void key_accepted(int lane, key_data_t key, longint cycle);
+      key_entry_t entry;
+      entry.key = key;
+      entry.cycle = cycle;
+      entry.seed = hash_seed;
+      entry.rotate = hash_rotate;
+      lane_queue[lane].push_back(entry);
+      lookups[lane]++;
+    endfunction
+
+    function bit record_uncertain(command_record record, longint admitted);
+      return !record.completed || record.done_cycle > admitted;
+    endfunction
+
+    // Next-hop data that a lookup admitted at a cycle may return. A write
+    // issued after the deadline is too late for a lookup that saw an old route.
+    function bit data_acceptable(logic [15:0] hop, logic [63:0] data, longint admitted,
+                                 longint deadline);
+      bit first;
+      first = 1;
+      foreach (history[i]) begin
+        if (history[i].effect == EFFECT_HOP && history[i].hop == hop && record_uncertain(
+                history[i], admitted
+            )) begin
+          if (first && (!history[i].old_known || history[i].old_data == data)) return 1;
+          first = 0;
+          if (history[i].issue_cycle <= deadline && history[i].beats[1][63:0] == data) return 1;
+        end
+      end
+      if (first) return !hop_known[hop] || hop_data[hop] == data;
+      return 0;
+    endfunction
+
+    // Compare one result against a candidate route match
+    function bit result_matches(key_entry_t entry, match_t match, result_fields_t seen,
+                                longint deadline);
+      key_fields_t fields;
+      result_fields_t expected;
+      fields = key_fields(entry.key);
+      expected = '0;
+      expected.traffic_class = fields.priority_code;
+      if (!match.found) return seen == expected;
+      expected.status = STATUS_HIT;
+      expected.default_route = match.length == 0;
+      expected.length = 8'(match.length);
+      if (!match.target.ecmp) begin
+        expected.next_hop = match.target.index;
+        expected.data = seen.data;
+        return seen == expected && data_acceptable(
+            expected.next_hop, seen.data, entry.cycle, deadline
+        );
+      end else begin
+        logic [11:0] group;
+        logic [6:0] bucket;
+        bit empty_possible;
+        bit hop_possible;
+        result_fields_t miss;
+        group = match.target.index[11:0];
+        bucket = flow_bucket(entry.key, entry.seed, entry.rotate);
+        empty_possible = 0;
+        hop_possible = 0;
+
+        // Walk the group states from the oldest uncertain one to the newest in time
+        begin
+          bit first;
+          bit usable;
+          first  = 1;
+          usable = 1;
+          foreach (history[i]) begin
+            if (history[i].effect == EFFECT_GROUP && history[i].group == group && record_uncertain(
+                    history[i], entry.cycle
+                )) begin
+              if (first || usable) begin
+                if (history[i].old_count == 0) empty_possible = 1;
+                if (history[i].old_buckets[bucket] == seen.next_hop) hop_possible = 1;
+              end
+              first  = 0;
+              usable = history[i].issue_cycle <= deadline;
+            end
+          end
+          if (usable) begin
+            if (member_count[group] == 0) empty_possible = 1;
+            if (buckets[group][bucket] == seen.next_hop) hop_possible = 1;
+          end
+        end
+        miss = '0;
+        miss.traffic_class = fields.priority_code;
+        if (empty_possible && seen == miss) return 1;
+        expected.ecmp = 1;
+        expected.group = group;
+        expected.next_hop = seen.next_hop;
+        expected.data = seen.data;
+        return hop_possible && seen == expected && data_acceptable(
+            seen.next_hop, seen.data, entry.cycle, deadline
+        );
+      end
+    endfunction
+
+    // Result leaving a port
+    function void result_seen(int lane, result_data_t data, longint cycle);
+      key_entry_t entry;
+      key_fields_t fields;
+      command_record uncertain[$];
+      route_override_t overrides[$];
+      match_t candidates[$];
+      longint deadlines[$];
+      match_t match;
+      bit ok;
+      if (lane_queue[lane].size() == 0) begin
+        check(0, $sformatf("lane %0d result without a key: %s", lane, result_text(data)));
+        return;
+      end
+      entry  = lane_queue[lane].pop_front();
+      fields = key_fields(entry.key);
+      results_checked[lane]++;
+
+      // Collect route changes that the lookup may or may not see
+      foreach (history[i]) begin
+        if (history[i].effect == EFFECT_ROUTE && history[i].route[146:136] ==
+            {fields.vrf, fields.family} && record_uncertain(
+                history[i], entry.cycle
+            ))
+          uncertain.push_back(history[i]);
+      end
+
+      // Evaluate the newest state and every older prefix of the changes
+      for (int k = uncertain.size(); k >= 0; k--) begin
+        longint deadline;
+        deadline = 64'h7FFF_FFFF_FFFF_FFFF;
+        for (int j = k; j < uncertain.size(); j++)
+        if (uncertain[j].completed && uncertain[j].done_cycle < deadline)
+          deadline = uncertain[j].done_cycle;
+        deadlines.push_back(deadline);
+        overrides.delete();
+        for (int j = uncertain.size() - 1; j >= k; j--) begin
+          route_override_t entry_override;
+          entry_override.route   = uncertain[j].route;
+          entry_override.present = uncertain[j].old_present;
+          entry_override.target  = uncertain[j].old_target;
+          overrides.push_front(entry_override);
+        end
+        match = longest_match(fields.vrf, fields.family, fields.destination, 128, overrides);
+        candidates.push_back(match);
+      end
+      if (uncertain.size() != 0) ambiguous_results++;
+
+      ok = 0;
+      foreach (candidates[i]) begin
+        if (!ok && result_matches(entry, candidates[i], data, deadlines[i])) begin
+          ok = 1;
+          if (uncertain.size() != 0 && candidates[i] != candidates[0]) old_answers++;
+          else if (uncertain.size() != 0 && candidates[candidates.size()-1] != candidates[0])
+            new_answers++;
+        end
+      end
+      if (!ok) begin
+        string expected_text;
+        expected_text = "";
+        foreach (candidates[i]) begin
+          expected_text = {
+            expected_text,
+            candidates[i].found ? $sformatf(
+                " [%s /%0d]", target_text(candidates[i].target), candidates[i].length
+            ) : " [miss]"
+          };
+        end
+        check(0, $sformatf(
+              "lane %0d key %s admitted %0d: expected%s, seen %s",
+              lane,
+              key_text(
+                  entry.key
+              ),
+              entry.cycle,
+              expected_text,
+              result_text(
+                  data
+              )
+              ));
+      end else check(1, "");
+      prune();
+    endfunction
+
+    // Drop history that no lookup in flight can still see
+    function void prune();
+      longint oldest;
+      oldest = -1;
+      for (int lane = 0; lane < 2; lane++)
+      if (lane_queue[lane].size() != 0) begin
+        if (oldest < 0 || lane_queue[lane][0].cycle < oldest) oldest = lane_queue[lane][0].cycle;
+      end
+      while (history.size() != 0 && history[0].completed &&
+             (oldest < 0 || history[0].done_cycle <= oldest))
+      void'(history.pop_front());
+    endfunction
+
+    // Command beat admitted at the port
+    function command_record command_beat(beat_t beat, bit last, longint cycle);
+      command_record record;
+      pending_beats.push_back(beat);
+      if (!last) return null;
+      record = new();
+      record.beats = pending_beats;
+      pending_beats.delete();
+      record.serial = serial++;
+      record.issue_cycle = cycle;
+      decode(record);
+      if (trace)
+        $display(
+            "[%0t] trace: command tag %0h opcode %02h at cycle %0d: %s",
+            $time,
+            record.tag,
+            record.opcode,
+            cycle,
+            record_text(
+                record
+            )
+        );
+      outstanding.push_back(record);
+      if (record.effect != EFFECT_NONE) history.push_back(record);
+      return record;
+    endfunction
+
+    function string record_text(command_record record);
+      if (record.effect == EFFECT_ROUTE)
+        return $sformatf(
+            "%s %s -> %s, code %0d no-change %0d",
+            record.opcode == OP_ROUTE_ADD ? "add" : "delete",
+            prefix_text(
+                record.route[146:137],
+                record.route[136],
+                record.route[127:0],
+                32'(record.route[135:128])
+            ),
+            record.new_present ? target_text(
+                record.new_target
+            ) : "none",
+            record.code,
+            record.no_change
+        );
+      return $sformatf("code %0d no-change %0d", record.code, record.no_change);
+    endfunction
+
+    function int expected_beats(logic [7:0] opcode);
+      case (opcode)
+        OP_ROUTE_ADD, OP_ROUTE_DELETE, OP_NEXT_HOP_WRITE: return 2;
+        OP_BUCKET_WRITE, OP_MEMBER_ADD, OP_MEMBER_REMOVE, OP_MEMBER_REPLACE, OP_BARRIER: return 1;
+        OP_ACL_INSERT, OP_ACL_DELETE, OP_ACL_COMMIT, OP_ACL_DISCARD, OP_COUNTER_READ: return 0;
+        default: return -1;
+      endcase
+    endfunction
+
+    // Predict the outcome and apply the effect of one command
+    function void decode(command_record record);
+      beat_t head;
+      int beats;
+      head = record.beats[0];
+      record.opcode = head[7:0];
+      record.tag = head[23:8];
+      record.code = CODE_NONE;
+      record.no_change = 0;
+      record.engine = ENGINE_NONE;
+      beats = expected_beats(record.opcode);
+      if (beats < 0) begin
+        record.code = CODE_BAD_OPCODE;
+        return;
+      end
+      if (beats == 0) begin
+        record.code = CODE_UNSUPPORTED;
+        return;
+      end
+      if (beats != record.beats.size()) begin
+        record.code = CODE_BAD_FRAME;
+        return;
+      end
+      case (record.opcode)
+        OP_ROUTE_ADD, OP_ROUTE_DELETE: begin
+          record.engine = ENGINE_ROUTE;
+          apply_route(record);
+        end
+        OP_BARRIER: record.engine = ENGINE_BARRIER;
+        default: begin
+          record.engine = ENGINE_HOP;
+          apply_hop(record);
+        end
+      endcase
+    endfunction
+
+    function void apply_route(command_record record);
+      beat_t head;
+      logic [9:0] vrf;
+      logic family;
+      int unsigned length;
+      target_t target;
+      int unsigned covering_length;
+      target_t present_target;
+      head = record.beats[0];
+      vrf = head[41:32];
+      family = head[42];
+      length = 32'(head[50:43]);
+      target.ecmp = head[51];
+      target.index = head[67:52];
+      covering_length = 32'(head[75:68]);
+
+      // Field checks
+      if (length > max_length(family)) record.code = CODE_BAD_FIELD;
+      if (record.opcode == OP_ROUTE_ADD && target.ecmp && 32'(target.index) >= GROUP_COUNT)
+        record.code = CODE_BAD_FIELD;
+      if (record.opcode == OP_ROUTE_DELETE && length > 0 && covering_length >= length)
+        record.code = CODE_BAD_FIELD;
+      if (record.opcode == OP_ROUTE_DELETE && length > 0 && covering_length > 0 && target.ecmp &&
+          32'(target.index) >= GROUP_COUNT)
+        record.code = CODE_BAD_FIELD;
+      if (record.code != CODE_NONE) return;
+
+      record.effect = EFFECT_ROUTE;
+      record.route = make_route_key(vrf, family, length, record.beats[1]);
+      record.old_present = route_get(record.route, present_target);
+      record.old_target = present_target;
+      if (record.opcode == OP_ROUTE_ADD) begin
+        record.new_present = 1;
+        record.new_target  = target;
+      end else begin
+        record.new_present = 0;
+        record.new_target  = '0;
+        record.no_change   = !record.old_present || hidden(record.route);
+        if (!record.no_change && length > 0) check_covering(record, target, covering_length);
+      end
+      route_set(record.route, record.new_present, record.new_target);
+    endfunction
+
+    // Stimulus check: a delete must name its true covering route
+    function void check_covering(command_record record, target_t target,
+                                 int unsigned covering_length);
+      route_override_t none[$];
+      match_t covering;
+      int unsigned length;
+      length = 32'(record.route[135:128]);
+      covering = longest_match(record.route[146:137], record.route[136], record.route[127:0],
+                               length - 1, none);
+      if (!covering.found)
+        check(covering_length == 0, "stimulus: delete names a covering that is absent");
+      else
+        check(
+            covering.length == covering_length &&
+              (covering.target == target || covering_length == 0),
+            $sformatf(
+            "stimulus: delete covering %s /%0d, model has %s /%0d",
+            target_text(
+                target
+            ),
+            covering_length,
+            target_text(
+                covering.target
+            ),
+            covering.length
+            ));
+    endfunction
+
+    function void save_group(command_record record, logic [11:0] group);
+      record.effect = EFFECT_GROUP;
+      record.group = group;
+      record.old_count = member_count[group];
+      for (int b = 0; b < BUCKET_COUNT; b++) record.old_buckets[b] = buckets[group][b];
+    endfunction
+
+    function int unsigned distinct_members(logic [11:0] group);
+      bit seen[logic [15:0]];
+      for (int b = 0; b < BUCKET_COUNT; b++) seen[buckets[group][b]] = 1;
+      return seen.num();
+    endfunction
+
+    function void member_list(logic [11:0] group, output logic [15:0] members[$]);
+      bit seen[logic [15:0]];
+      members.delete();
+      for (int b = 0; b < BUCKET_COUNT; b++) begin
+        if (!seen.exists(buckets[group][b])) begin
+          seen[buckets[group][b]] = 1;
+          members.push_back(buckets[group][b]);
+        end
+      end
+    endfunction
+
+    function bit is_member(logic [11:0] group, logic [15:0] hop);
+      if (member_count[group] == 0) return 0;
+      for (int b = 0; b < BUCKET_COUNT; b++) if (buckets[group][b] == hop) return 1;
+      return 0;
+    endfunction
+
+    function void fill_group(logic [11:0] group, logic [15:0] hop);
+      for (int b = 0; b < BUCKET_COUNT; b++) buckets[group][b] = hop;
+      member_count[group] = 1;
+    endfunction
+
+    function void apply_hop(command_record record);
+      beat_t head;
+      logic [11:0] group;
+      head  = record.beats[0];
+      group = head[43:32];
+      case (record.opcode)
+        OP_NEXT_HOP_WRITE: begin
+          record.effect = EFFECT_HOP;
+          record.hop = head[47:32];
+          record.old_known = hop_known[record.hop];
+          record.old_data = hop_data[record.hop];
+          hop_data[record.hop] = record.beats[1][63:0];
+          hop_known[record.hop] = 1;
+        end
+        OP_BUCKET_WRITE: begin
+          save_group(record, group);
+          if (member_count[group] == 0) fill_group(group, head[66:51]);
+          else begin
+            buckets[group][head[50:44]] = head[66:51];
+            member_count[group] = distinct_members(group);
+          end
+        end
+        OP_MEMBER_ADD: member_add(record, group, head[59:44]);
+        OP_MEMBER_REMOVE: member_remove(record, group, head[59:44]);
+        OP_MEMBER_REPLACE: begin
+          if (!is_member(group, head[59:44])) record.code = CODE_NOT_MEMBER;
+          else if (is_member(group, head[75:60])) record.code = CODE_MEMBER_EXISTS;
+          else begin
+            save_group(record, group);
+            for (int b = 0; b < BUCKET_COUNT; b++)
+            if (buckets[group][b] == head[59:44]) buckets[group][b] = head[75:60];
+          end
+        end
+        default: ;
+      endcase
+    endfunction
+
+    function void member_add(command_record record, logic [11:0] group, logic [15:0] hop);
+      int unsigned held  [logic [15:0]];
+      int unsigned quota;
+      if (member_count[group] == 0) begin
+        save_group(record, group);
+        fill_group(group, hop);
+        return;
+      end
+      if (is_member(group, hop)) begin
+        record.no_change = 1;
+        return;
+      end
+      if (member_count[group] >= BUCKET_COUNT) begin
+        record.code = CODE_GROUP_FULL;
+        return;
+      end
+      save_group(record, group);
+      quota = BUCKET_COUNT / (member_count[group] + 1);
+      for (int b = 0; b < BUCKET_COUNT; b++) held[buckets[group][b]]++;
+      held[hop] = 0;
+
+      // Take from members above quota plus one first
+      for (int b = 0; b < BUCKET_COUNT; b++) begin
+        if (held[hop] < quota && held[buckets[group][b]] > quota + 1) begin
+          held[buckets[group][b]]--;
+          buckets[group][b] = hop;
+          held[hop]++;
+        end
+      end
+      for (int b = 0; b < BUCKET_COUNT; b++) begin
+        if (held[hop] < quota && buckets[group][b] != hop && held[buckets[group][b]] == quota + 1) begin
+          held[buckets[group][b]]--;
+          buckets[group][b] = hop;
+          held[hop]++;
+        end
+      end
+      member_count[group]++;
+    endfunction
+
+    function void member_remove(command_record record, logic [11:0] group, logic [15:0] hop);
+      logic [15:0] members[$];
+      logic [15:0] remaining[$];
+      int unsigned held[logic [15:0]];
+      int unsigned quota;
+      if (!is_member(group, hop)) begin
+        record.code = CODE_NOT_MEMBER;
+        return;
+      end
+      save_group(record, group);
+      if (member_count[group] == 1) begin
+        member_count[group] = 0;
+        return;
+      end
+      member_list(group, members);
+      foreach (members[i]) if (members[i] != hop) remaining.push_back(members[i]);
+      quota = BUCKET_COUNT / (member_count[group] - 1);
+      for (int b = 0; b < BUCKET_COUNT; b++) held[buckets[group][b]]++;
+
+      // Hand out the buckets of the removed member in member order
+      for (int b = 0; b < BUCKET_COUNT; b++) begin
+        int choice;
+        if (buckets[group][b] != hop) continue;
+        choice = -1;
+        foreach (remaining[i]) if (choice < 0 && held[remaining[i]] < quota) choice = i;
+        if (choice < 0)
+          foreach (remaining[i]) if (choice < 0 && held[remaining[i]] == quota) choice = i;
+        if (choice < 0) choice = 0;
+        buckets[group][b] = remaining[choice];
+        held[remaining[choice]]++;
+      end
+      member_count[group]--;
+    endfunction
+
+    // Undo a route change that the design refused for capacity
+    function void withdraw(command_record record);
+      bit later;
+      later = 0;
+      foreach (history[i]) begin
+        if (history[i].serial > record.serial && history[i].effect == EFFECT_ROUTE &&
+            history[i].route == record.route && !later) begin
+          later = 1;
+          history[i].old_present = record.old_present;
+          history[i].old_target = record.old_target;
+          if (history[i].opcode == OP_ROUTE_DELETE)
+            history[i].no_change = !record.old_present || hidden(record.route);
+        end
+      end
+      if (!later) route_set(record.route, record.old_present, record.old_target);
+      record.new_present = record.old_present;
+      record.new_target = record.old_target;
+      record.effect = EFFECT_NONE;
+    endfunction
+
+    // Completion leaving the port
+    function void completion_seen(beat_t data, longint cycle);
+      completion_fields_t seen;
+      command_record record;
+      int position;
+      bit capacity;
+      seen = data;
+      position = -1;
+      foreach (outstanding[i]) if (position < 0 && outstanding[i].tag == seen.tag) position = i;
+      if (position < 0) begin
+        check(0, $sformatf(
+              "completion without a command: tag %0h opcode %0h code %0d",
+              seen.tag,
+              seen.opcode,
+              seen.code
+              ));
+        return;
+      end
+      record = outstanding[position];
+
+      // Ordering
+      for (int i = 0; i < position; i++) begin
+        check(outstanding[i].engine != ENGINE_BARRIER, $sformatf(
+              "tag %0h completed ahead of an earlier barrier", seen.tag));
+        if (record.engine inside {ENGINE_ROUTE, ENGINE_HOP} && record.code == CODE_NONE)
+          check(outstanding[i].engine != record.engine || outstanding[i].code != CODE_NONE,
+                $sformatf(
+                "tag %0h completed ahead of earlier tag %0h on its engine",
+                seen.tag,
+                outstanding[i].tag
+                ));
+      end
+      if (record.engine == ENGINE_BARRIER)
+        check(position == 0, $sformatf(
+              "barrier tag %0h completed with %0d earlier commands open", seen.tag, position));
+
+      // Capacity errors withdraw the change
+      capacity = record.engine == ENGINE_ROUTE && record.code == CODE_NONE &&
+          seen.code inside {CODE_TOO_LARGE, CODE_POOL_FULL};
+      if (capacity) begin
+        check(allow_capacity_errors, $sformatf(
+              "tag %0h unexpected capacity error %0d", seen.tag, seen.code));
+        record.pool_full_seen = 1;
+        record.code = seen.code;
+        record.no_change = 0;
+        withdraw(record);
+      end
+
+      check(
+          seen.opcode == record.opcode && seen.code == record.code &&
+            seen.no_change == record.no_change && (seen.level == 0 || seen.code == CODE_POOL_FULL) &&
+            seen.reserved == 0 && seen.data == 0,
+          $sformatf(
+          "completion tag %0h: expected opcode %0h code %0d no-change %0d, seen opcode %0h code %0d no-change %0d level %0d data %h",
+          record.tag,
+          record.opcode,
+          record.code,
+          record.no_change,
+          seen.opcode,
+          seen.code,
+          seen.no_change,
+          seen.level,
+          data[127:37]
+          ));
+
+      codes_seen[32'(seen.code)]++;
+      if (seen.no_change) no_change_seen[32'(seen.opcode)]++;
+
+      // Register side effects
+      if (seen.code != CODE_NONE) begin
+        err_log = {seen.tag, seen.opcode, seen.code};
+        if (err_count != '1) err_count++;
+        irq_status[0] = 1;
+      end
+      irq_status[1] = 1;
+      completions_sent++;
+
+      if (trace)
+        $display(
+            "[%0t] trace: completion tag %0h code %0d no-change %0d at cycle %0d",
+            $time,
+            seen.tag,
+            seen.code,
+            seen.no_change,
+            cycle
+        );
+      record.completed  = 1;
+      record.done_cycle = cycle;
+      outstanding.delete(position);
+      prune();
+    endfunction
+
+    // Register write seen at the write response
+    function void register_write(logic [11:0] address, logic [31:0] data, logic [3:0] strobe);
+
+      case (address)
+        REG_HASH_SEED: begin
+          for (int i = 0; i < 4; i++) if (strobe[i]) hash_seed[8*i+:8] = data[8*i+:8];
+        end
+        REG_HASH_ROTATE: if (strobe[0]) hash_rotate = data[4:0];
+        REG_IRQ_ENABLE: if (strobe[0]) irq_enable = data[1:0];
+        REG_IRQ_STATUS: if (strobe[0]) irq_status = irq_status & ~data[1:0];
+        default: ;
+      endcase
+    endfunction
+
+    // Expected register contents, with the bits worth comparing
+    function bit register_expect(logic [11:0] address, output logic [31:0] value,
+                                 output logic [31:0] mask);
+      value = '0;
+      mask  = '1;
+      case (address)
+        REG_ID: value = ID_VALUE;
+        REG_VERSION: value = VERSION_VALUE;
+        REG_BUILD: value = BUILD_ROUTE_VALUE;
+        REG_SIZES: value = SIZES_VALUE;
+        REG_STATUS: begin
+          value = 32'h0000_000F;
+          mask  = 32'h0000_000F;
+        end
+        REG_ERR_LOG: value = err_log;
+        REG_ERR_COUNT: value = err_count;
+        REG_IRQ_STATUS: value = {30'd0, irq_status};
+        REG_IRQ_ENABLE: value = {30'd0, irq_enable};
+        REG_HASH_SEED: value = hash_seed;
+        REG_HASH_ROTATE: value = {27'd0, hash_rotate};
+        REG_LOOKUPS0: value = lookups[0];
+        REG_LOOKUPS1: value = lookups[1];
+        REG_COMMANDS: value = completions_sent;
+        REG_EPOCH, REG_EPOCH_INFLIGHT0, REG_EPOCH_INFLIGHT1: mask = '0;
+        default: begin
+          if (address >= REG_NODE_USED && address < REG_NODE_USED + 12'h080 && address[1:0] == 0)
+            mask = '0;
+          else if (address >= REG_ACL_TUPLE && address < REG_ACL_TUPLE + 12'h080 && address[1:0] == 0)
+            value = '0;
+          else return 0;
+        end
+      endcase
+      return 1;
+    endfunction
+
+    function void report_cover();
+      string text;
+      $display(
+          "cover: %0d results with a change in flight, %0d old and %0d new answers where they differ",
+          ambiguous_results, old_answers, new_answers);
+      text = "";
+      foreach (codes_seen[code]) text = {text, $sformatf(" code %0d: %0d", code, codes_seen[code])};
+      $display("cover: completions by code:%s", text);
+      text = "";
+      foreach (no_change_seen[opcode])
+      text = {text, $sformatf(" opcode %02h: %0d", opcode, no_change_seen[opcode])};
+      $display("cover: no-change completions:%s", text);
+    endfunction
+
+    function bit idle();
+      return outstanding.size() == 0 && lane_queue[0].size() == 0 && lane_queue[1].size() == 0;
+    endfunction
+
+    // Covering route of a prefix in the newest state
+    function match_t covering_of(logic [9:0] vrf, logic family, logic [127:0] prefix,
+                                 int unsigned length);
+      route_override_t none[$];
+      match_t covering;
+      covering = '{found: 0, target: '0, length: 0};
+      if (length == 0) return covering;
+      return longest_match(vrf, family, prefix, length - 1, none);
+    endfunction
+
+    // A route is hidden when longer routes cover every address of it. Its
+    // length then marks no trie entry, so a delete of it changes nothing.
+    function bit hidden(route_key_t route);
+      route_key_t  below  [$];
+      int unsigned length;
+      length = 32'(route[135:128]);
+      if (length >= max_length(route[136])) return 0;
+      foreach (routes[other]) begin
+        if (other[146:136] == route[146:136] && 32'(other[135:128]) > length && mask_prefix(
+                other[127:0], route[136], length
+            ) == route[127:0])
+          below.push_back(other);
+      end
+      if (below.size() == 0) return 0;
+      return covered(
+          route[146:137], route[136], route[127:0], length + 1, below, 0
+      ) && covered(
+          route[146:137], route[136], route[127:0], length + 1, below, 1
+      );
+    endfunction
+
+    // Whether the routes in a list cover every address of one half of a prefix
+    function bit covered(logic [9:0] vrf, logic family, logic [127:0] prefix, int unsigned length,
+                         ref route_key_t candidates[$], input bit half);
+      route_key_t contained[$];
+      logic [127:0] half_prefix;
+      int unsigned bit_index;
+      bit_index = max_length(family) - length;
+      half_prefix = prefix;
+      half_prefix[bit_index] = half;
+      foreach (candidates[i]) begin
+        if (32'(candidates[i][135:128]) == length && candidates[i][127:0] == half_prefix) return 1;
+        if (32'(candidates[i][135:128]) > length && mask_prefix(
+                candidates[i][127:0], family, length
+            ) == half_prefix)
+          contained.push_back(candidates[i]);
+      end
+      if (contained.size() == 0 || length >= max_length(family)) return 0;
+      return covered(
+          vrf, family, half_prefix, length + 1, contained, 0
+      ) && covered(
+          vrf, family, half_prefix, length + 1, contained, 1
+      );
+    endfunction
+
+    // Whether a delete of this route would find an entry of its length
+    function bit delete_finds_nothing(logic [9:0] vrf, logic family, logic [127:0] prefix,
+                                      int unsigned length);
+      route_key_t route;
+      target_t target;
+      route = make_route_key(vrf, family, length, prefix);
+      return !route_get(route, target) || hidden(route);
+    endfunction
+
+    function bit route_present(logic [9:0] vrf, logic family, logic [127:0] prefix,
+                               int unsigned length);
+      target_t target;
+      return route_get(make_route_key(vrf, family, length, prefix), target);
+    endfunction
+
+  endclass
+
+endpackage
