@@ -9,9 +9,11 @@ RUMUR_CFLAGS := -O2 -mcx16
 
 RESULTS := $(BUILD)/results
 UNIT_TESTS := cmd nhop_upd lookup walk alloc build build_model
+TOP_TESTS := registers smoke lookup route errors ecmp barrier reset random1 random2 random3 fill fanout
+ALL_TESTS := $(UNIT_TESTS) $(addprefix top_,$(TOP_TESTS)) perf
 MUTANT_UNITS := alloc cmd lkfe nhop pool walk build
 
-.PHONY: all ci lint elab test mutants formal model encoding clean
+.PHONY: all ci lint elab test perf mutants formal model encoding clean
 
 all: lint elab test
 
@@ -47,8 +49,8 @@ elab:
 # Unit and top-level tests
 # Each test leaves its log and its exit status in $(RESULTS). A test listed in
 # dv/known_failures.txt is reported but does not fail the run.
-test: $(addprefix test-,$(UNIT_TESTS))
-	@python3 dv/summary.py $(RESULTS) dv/known_failures.txt $(UNIT_TESTS)
+test: $(addprefix test-,$(UNIT_TESTS)) $(addprefix test-top_,$(TOP_TESTS)) test-perf
+	@python3 dv/summary.py $(RESULTS) dv/known_failures.txt $(ALL_TESTS)
 
 define run_test
 	@mkdir -p $(RESULTS) $(BUILD)/$(2)
@@ -74,6 +76,56 @@ test-alloc:
 
 test-build:
 	$(call run_test,build,build,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) --Mdir $(BUILD)/build/obj --top-module tb_build -Idv/unit/build -f dv/unit/build/tb_build.f -o tb_build && $(BUILD)/build/obj/tb_build +verilator+rand+reset+2)
+
+# Top-level testbench with every bound checker
+# The testbench build does not stop on warnings: the backdoor narrows the
+# image words on purpose, and the RTL is linted on its own by make lint.
+TOP_DIR := $(BUILD)/top
+TOP_TB := $(TOP_DIR)/obj/Vgr_fib_tb
+TOP_SOURCES := -f $(ROUTE_F) dv/tb/gr_fib_tb_pkg.sv dv/tb/gr_fib_model_pkg.sv \
+	dv/tb/gr_fib_tb_if.sv dv/tb/gr_fib_bfm_pkg.sv dv/tb/gr_backdoor.sv $(wildcard dv/chk/*.sv) \
+	formal/gr_lookup_sva.sv formal/gr_epoch_sva.sv formal/gr_alloc_sva.sv dv/tb/gr_fib_tb.sv
+TABLES := $(TOP_DIR)/tables
+RUN_TOP = $(TOP_TB) +verilator+rand+reset+2
+
+$(TOP_TB):
+	@mkdir -p $(TOP_DIR)
+	@echo "top: building the testbench"
+	$(VERILATOR) --binary --timing --timescale 1ns/1ps --assert --x-assign unique --x-initial unique \
+	  -j $(JOBS) -Wno-fatal rtl/lint.vlt +incdir+dv/tests --top-module gr_fib_tb --Mdir $(TOP_DIR)/obj \
+	  $(TOP_SOURCES) > $(TOP_DIR)/build.log 2>&1 || { tail -n 40 $(TOP_DIR)/build.log; exit 1; }
+
+$(TABLES)/done:
+	@mkdir -p $(TABLES)
+	python3 dv/gen/table.py --seed tb_medium --size medium --out $(TABLES)/medium.routes
+	python3 dv/gen/encode.py --routes $(TABLES)/medium.routes --image $(TABLES)/medium.image --data-seed tb_medium
+	python3 dv/gen/table.py --seed tb_small --size small --out $(TABLES)/small.routes
+	python3 dv/gen/churn.py --routes $(TABLES)/small.routes --seed tb_churn --count 500 --out $(TABLES)/small_churn.cmds
+	@touch $@
+
+test-top_%: $(TOP_TB) $(TABLES)/done
+	$(call run_test,top_$*,top,$(RUN_TOP) $(TOP_ARGS_$*))
+
+TOP_ARGS_registers := +test=registers +seed=1
+TOP_ARGS_smoke := +test=smoke +seed=1
+TOP_ARGS_lookup := +test=lookup +seed=1 +routes=$(TABLES)/medium.routes +image=$(TABLES)/medium.image +groups=$(TABLES)/medium.groups
+TOP_ARGS_route := +test=route +seed=1
+TOP_ARGS_errors := +test=errors +seed=1
+TOP_ARGS_ecmp := +test=ecmp +seed=1
+TOP_ARGS_barrier := +test=barrier +seed=1
+TOP_ARGS_reset := +test=reset +seed=1
+TOP_ARGS_random1 := +test=random +seed=1
+TOP_ARGS_random2 := +test=random +seed=2
+TOP_ARGS_random3 := +test=random +seed=3
+TOP_ARGS_fill := +test=fill +seed=1
+TOP_ARGS_fanout := +test=fanout +seed=1
+
+# Measured targets: keys at two per clock while the churn runs
+perf: test-perf
+	@python3 dv/summary.py $(RESULTS) dv/known_failures.txt perf
+
+test-perf: $(TOP_TB) $(TABLES)/done
+	$(call run_test,perf,top,$(RUN_TOP) +test=perf +seed=1 +table=$(TABLES)/small.routes +churn_file=$(TABLES)/small_churn.cmds)
 
 # Pool exhaustion and the limbo retry need pools small enough to fill
 test-build_model:
