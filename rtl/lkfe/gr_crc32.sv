@@ -9,16 +9,38 @@ module gr_crc32 #(
     output logic [      31:0] crc
 );
 
-  // Shift the data in from its top bit, one XOR stage per bit
-  always_comb begin
-    logic [31:0] state;
-    logic feedback;
-    state = seed;
-    for (int bit_index = DATA_W - 1; bit_index >= 0; bit_index--) begin
-      feedback = state[31] ^ data[bit_index];
-      state = {state[30:0], 1'b0} ^ (feedback ? POLY : 32'h0);
+  localparam int unsigned IN_W = 32 + DATA_W;
+
+  typedef logic [31:0][IN_W-1:0] matrix_t;
+
+  // Build the input mask of every CRC bit at elaboration
+  // A serial shift per data bit leaves a chain about 80 cells deep after
+  // synthesis without abc, so each output bit is a flat XOR of its inputs.
+  function automatic matrix_t crc_matrix();
+    matrix_t state;
+    logic [IN_W-1:0] feedback;
+    for (int out_bit = 0; out_bit < 32; out_bit++) begin
+      state[out_bit] = '0;
+      state[out_bit][DATA_W+out_bit] = 1'b1;
     end
-    crc = state;
+    for (int bit_index = DATA_W - 1; bit_index >= 0; bit_index--) begin
+      feedback = state[31];
+      feedback[bit_index] = feedback[bit_index] ^ 1'b1;
+      for (int out_bit = 31; out_bit > 0; out_bit--) begin
+        state[out_bit] = state[out_bit-1] ^ (POLY[out_bit] ? feedback : '0);
+      end
+      state[0] = POLY[0] ? feedback : '0;
+    end
+    return state;
+  endfunction
+
+  localparam matrix_t MATRIX = crc_matrix();
+
+  // Reduce the masked seed and data per output bit
+  always_comb begin
+    for (int out_bit = 0; out_bit < 32; out_bit++) begin
+      crc[out_bit] = ^({seed, data} & MATRIX[out_bit]);
+    end
   end
 
 endmodule

@@ -32,14 +32,18 @@ module gr_ram_1r1w #(
 
     logic [ROWS-1:0][COLS*TILE_W-1:0] tile_rdata;
     logic [COLS*TILE_W-1:0] wdata_padded;
+    logic [AW+TILE_AW-1:0] raddr_wide;
+    logic [AW+TILE_AW-1:0] waddr_wide;
     logic [ROW_W-1:0] read_row_q;
 
     assign wdata_padded = (COLS * TILE_W)'(wdata);
+    assign raddr_wide   = (AW + TILE_AW)'(raddr);
+    assign waddr_wide   = (AW + TILE_AW)'(waddr);
 
     // Remember which tile row answers
     always_ff @(posedge clk) begin
       if (re) begin
-        read_row_q <= ROW_W'(raddr >> TILE_AW);
+        read_row_q <= ROW_W'(raddr_wide >> TILE_AW);
       end
     end
 
@@ -47,8 +51,8 @@ module gr_ram_1r1w #(
       logic row_we;
       logic row_re;
 
-      assign row_we = we && ((waddr >> TILE_AW) == row);
-      assign row_re = re && ((raddr >> TILE_AW) == row);
+      assign row_we = we && ((waddr_wide >> TILE_AW) == row);
+      assign row_re = re && ((raddr_wide >> TILE_AW) == row);
 
       for (genvar col = 0; col < COLS; col++) begin : g_col
         fakeregfile_128x64 u_tile (
@@ -57,8 +61,8 @@ module gr_ram_1r1w #(
             .rdata_out(tile_rdata[row][col*TILE_W+:TILE_W]),
             .wen_in   (row_we),
             .ren_in   (row_re),
-            .raddr_in (raddr[TILE_AW-1:0]),
-            .waddr_in (waddr[TILE_AW-1:0]),
+            .raddr_in (raddr_wide[TILE_AW-1:0]),
+            .waddr_in (waddr_wide[TILE_AW-1:0]),
             .wdata_in (wdata_padded[col*TILE_W+:TILE_W]),
             .wmask_in ({TILE_W{1'b1}})
         );
