@@ -9,11 +9,11 @@ RUMUR_CFLAGS := -O2 -mcx16
 
 RESULTS := $(BUILD)/results
 UNIT_TESTS := cmd nhop_upd lookup walk alloc build build_model
-TOP_TESTS := registers smoke lookup route errors ecmp barrier reset random1 random2 random3 fill fanout
+TOP_TESTS := registers smoke lookup route errors ecmp barrier reset random1 random2 random3 fill fanout dense
 ALL_TESTS := $(UNIT_TESTS) $(addprefix top_,$(TOP_TESTS)) perf
 MUTANT_UNITS := alloc cmd lkfe nhop pool walk build
 
-.PHONY: all ci lint elab test perf mutants formal model encoding clean
+.PHONY: all ci lint elab test perf mutants formal synth place-unit model encoding clean
 
 all: lint elab test
 
@@ -119,6 +119,7 @@ TOP_ARGS_random2 := +test=random +seed=2
 TOP_ARGS_random3 := +test=random +seed=3
 TOP_ARGS_fill := +test=fill +seed=1
 TOP_ARGS_fanout := +test=fanout +seed=1
+TOP_ARGS_dense := +test=dense +seed=1
 
 # Measured targets: keys at two per clock while the churn runs
 perf: test-perf
@@ -149,6 +150,24 @@ formal:
 	      > $(BUILD)/formal/$$name.log 2>&1; then echo "formal: $$name PASS"; \
 	  else echo "formal: $$name $$(grep -oE 'DONE \([A-Z]+' $(BUILD)/formal/$$name.log | tail -1 | cut -c7-)"; status=1; fi; \
 	done; exit $$status
+
+# ORFS synthesis and post-synthesis timing of one unit, outside CI
+UNIT ?= gr_walk
+SYN_MAKE = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/syn \
+	UNIT=$(UNIT) NUM_CORES=3
+
+synth:
+	@echo "synth: $(UNIT) on ASAP7 at 2.604 ns"
+	$(SYN_MAKE) synth
+	$(SYN_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=1_3_timing
+	@grep -E "^(unit|cells|max|min) " $(BUILD)/syn/reports/asap7/$(UNIT)/base/1_synth_timing.rpt
+
+# Placement and placed timing of one unit, outside CI
+place-unit: synth
+	$(SYN_MAKE) place
+	$(SYN_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=3_9_timing TIMING_STAGE=3_place
+	@grep -E "^(unit|cells|max|min) " $(BUILD)/syn/reports/asap7/$(UNIT)/base/3_place_timing.rpt
 
 # Protocol models, outside CI
 model:

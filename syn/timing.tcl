@@ -1,0 +1,89 @@
+# Unit timing report
+
+source $::env(SCRIPTS_DIR)/load.tcl
+
+# Load the synthesized or the placed netlist
+set stage 1_synth
+if { [info exists ::env(TIMING_STAGE)] } {
+  set stage $::env(TIMING_STAGE)
+}
+load_design $stage.odb $stage.sdc
+
+if { $stage == "1_synth" } {
+  # Leave the reset port out before placement
+  # The reset net reaches every register without buffers until placement
+  # repairs it, so its slew would hide the data paths.
+  if { [llength [get_ports -quiet rst]] > 0 } {
+    set_false_path -from [get_ports rst]
+  }
+} else {
+  estimate_parasitics -placement
+}
+
+set report_file $::env(REPORTS_DIR)/${stage}_timing.rpt
+set report [open $report_file w]
+
+proc note { report line } {
+  puts $line
+  puts $report $line
+}
+
+# Count the cells
+set block [ord::get_db_block]
+set cells 0
+set macros 0
+foreach inst [$block getInsts] {
+  incr cells
+  if { [[$inst getMaster] getType] == "BLOCK" } {
+    incr macros
+  }
+}
+
+# Split the paths by kind
+set registers [all_registers]
+set inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
+group_path -name reg2reg -from $registers -to $registers
+group_path -name in2reg -from $inputs -to $registers
+group_path -name reg2out -from $registers -to $outputs
+group_path -name in2out -from $inputs -to $outputs
+
+# Describe the worst path of each group
+proc report_worst { report check corner } {
+  set ends [find_timing_paths -path_delay $check -corner $corner \
+    -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
+  if { [llength $ends] == 0 } {
+    note $report "$check $corner no constrained path"
+    return
+  }
+  foreach path_end $ends {
+    set depth 0
+    foreach point [lrange [get_property $path_end points] 1 end] {
+      set pin [get_property $point pin]
+      if { ![get_property $pin is_port] && [get_property $pin direction] == "output" } {
+        incr depth
+      }
+    }
+    set start [get_property $path_end startpoint]
+    set end [get_property $path_end endpoint]
+    set kind [expr { [get_property $start is_port] ? "in" : "reg" }]2
+    append kind [expr { [get_property $end is_port] ? "out" : "reg" }]
+    note $report [format "%s %s %-7s slack %8.1f ps depth %2d from %s to %s" \
+      $check $corner $kind [get_property $path_end slack] $depth \
+      [get_full_name $start] [get_full_name $end]]
+  }
+}
+
+note $report "unit $::env(DESIGN_NICKNAME) top $::env(DESIGN_NAME) stage $stage"
+note $report "cells $cells macros $macros"
+
+# Report setup at the slow corner and hold at the fast corner
+report_worst $report max WC
+report_worst $report min BC
+
+close $report
+
+report_checks -path_delay max -corner WC -group_path_count 2 -fields {fanout cap slew} \
+  >> $report_file
+report_checks -path_delay min -corner BC -group_path_count 3 >> $report_file
+puts "timing: report in $report_file"
