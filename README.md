@@ -75,14 +75,23 @@ Verilator 5.052, slang, Yosys with read_slang, Python 3 with NumPy and, for
 
 ## Measured results
 
+Each figure names the make target whose run printed it.
+
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Fixed latency | 88 cycles or less, both lanes and families | 86 cycles | `make test` (lookup) |
-| Lookup rate | Two per clock with no bubble | See the top-level results below | `make test` |
-| Route command time | 960 cycles on average over the churn | 148.5 cycles over 600 commands on a 1,550-route table | `make test` (build) |
-| Run memory | Generated full-size table at 85% of 56 Mbit or less per lane copy | 102.9% (missed) | `make encoding` |
+| Lookup rate | Two per clock with no bubble over 200,000 mixed keys while commands run | 0 bubbles on either lane over 200,000 IPv4 and IPv6 keys while 500 churn commands run | `make perf` |
+| Fixed latency | 88 cycles or less, both lanes and families | 86 cycles on both lanes and both families, every result with an empty queue | `make test` (top_lookup) |
+| Per-lane order | Kept | No violation in any top-level test | `make test` |
+| Route command time | 960 cycles on average over /16 to /24 and /32 to /48 churn on a loaded table | 101 cycles over 500 churn commands on a 2,568-route table, 148.5 cycles over 600 on a 1,550-route table | `make perf`, `make test` (build) |
+| Run memory | Generated full-size table at 85% of 56 Mbit or less per lane copy | 102.9%, missed | `make encoding` |
 | Node memory | Reported beside the run memory | 95.3 Mbit per lane copy for the generated table | `make encoding` |
-| Completion wait | After the last table read of older lookups | 86 cycles from the engine to the port | `make test` (cmd) |
+| Completion wait | After the last table read of every older lookup | 86 cycles from the engine to the completion port | `make test` (cmd) |
+| Clock | 384 MHz on ASAP7, every stage | Met after synthesis by gr_walk, gr_nhop_lane and gr_cmd_decode; see doc/timing.rst for the units that are not met or not run | `make synth UNIT=...` |
+
+The unit tests, the 14 top-level tests and the performance run pass, the
+formal proofs pass (see doc/formal.rst for which are bounded), and the
+mutation run kills every mutant of the units in CI. The counts are printed
+by `make ci`.
 
 ## Known issues
 
@@ -97,8 +106,28 @@ Verilator 5.052, slang, Yosys with read_slang, Python 3 with NumPy and, for
   too-large error, whatever the pool occupancy. Publishing such a change as
   a series of bounded subtrees is not built.
 - The rebuilder streams one run per cycle rather than eight entries per
-  cycle. The average command time is well inside the budget on the tested
-  tables, but a dense node of 256 runs takes about 256 cycles per pass.
+  cycle. The command time is well inside the budget on the tested tables,
+  but a dense node of 256 runs takes about 256 cycles per pass.
+- The route command time was measured on tables of 1,550 and 2,568
+  routes, not on the loaded full-size table.
+- Pool exhaustion, the wait for limbo and the too-large error are tested
+  in the rebuilder's unit test against an allocator model with small
+  pools, not at the top level, because the shipped pools cannot be filled
+  by commands within a test run.
+- Timing at 384 MHz is not closed for every unit. The allocator's chunk-map
+  address drives up to 400 macro tiles from one gate and fails setup by
+  11 ns before placement at the deepest pool, the rebuilder's synthesis did
+  not finish in 20 minutes, and several units have not been synthesized.
+  See `doc/timing.rst`.
+- The ASAP7 platform has no one-read one-write macro deeper than 128 words
+  or narrower than 64 bits, so the RAM wrapper maps the full-size design to
+  87,512 fakeregfile_128x64 and 3,346 fakeram7_2048x39 tiles, about 984 Mbit
+  of macro capacity for about 400 Mbit of data. The full-size design has
+  not been synthesized (`make synth` runs one unit at a time), and `make
+  pnr` is not written.
+- The allocator returns run blocks from limbo at one per five cycles per
+  level, and its delete reserve counts words, so fragmentation can still
+  leave a delete without a block large enough.
+- The allocator proofs and the overlap proof are bounded (34 and 32
+  cycles). Coverage is not measured yet.
 - The route-ACL build (gr_acl, gr_aclupd, gr_cnt) is not built.
-- Coverage, formal proofs in CI and the layout flow (`make pnr`) are not in
-  CI yet. The full-size design has not been synthesized (`make synth`).
