@@ -122,7 +122,7 @@ by `make ci`.
 - The ASAP7 platform has no one-read one-write macro deeper than 128 words
   or narrower than 64 bits, so the RAM wrapper maps the full-size design to
   87,512 fakeregfile_128x64 and 3,346 fakeram7_2048x39 tiles, about 984 Mbit
-  of macro capacity for about 400 Mbit of data. The full-size design has
+  of macro capacity for about 630 Mbit of data. The full-size design has
   not been synthesized (`make synth` runs one unit at a time), and `make
   pnr` is not written.
 - The allocator returns run blocks from limbo at one per five cycles per
