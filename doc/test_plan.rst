@@ -187,6 +187,12 @@ Test           What it checks                                        Stimulus
                                                                      and churn without the files
 ``fanout``     28 IPv4 routes under 27 first bytes of one VRF,       Directed, a minimal failing
                added one at a time, then every route probed          subset of the fill test (seed 1)
+``dense``      Single route adds and deletes into a node of 256      Directed. An IPv4 /16 holding 256
+               runs, with every result checked, and the time of      /24s and an IPv6 /40 holding 256
+               each change (see below). The changes are /24 and      /48s, with alternating next hops,
+               /20 routes in the IPv4 node and /48 and /44 routes    keys streaming on both lanes and
+               in the IPv6 node, including a /20 and a /44 that the  random result backpressure
+               longer routes hide
 ``replay``     A command file in the churn trace format, sent one    Any trace, used to shrink
                command at a time, then every route probed            failing cases
 =============  ====================================================  ================================
@@ -205,6 +211,9 @@ Fixed latency, both lanes and families      86 cycles      ``make test``: every 
 Order per lane                              Kept           ``make test``: the model matches
                                                            results to keys in order
 Average route command time over the churn   960 cycles     ``make perf``: ``perf`` test
+Time of one route change into a node of     960 cycles     ``make test``: ``dense`` test, from
+256 runs, with the completion port ready                   the first beat to the completion,
+                                                           each printed with the average
 ==========================================  =============  ==================================
 
 Cover points

@@ -18,6 +18,7 @@ bit feeder_on;
 route_t feeder_focus[$];
 int unsigned feeder_depth = 8;
 int unsigned feeder_focus_percent = 70;
+longint dense_times[$];
 
 // Progress line
 function automatic void step(string text);
@@ -1657,6 +1658,147 @@ task automatic test_fanout();
   step("every route probed");
 endtask
 
+// Time one queued command from its first beat to its completion
+task automatic time_command(string label, logic [15:0] tag);
+  longint first_beat;
+  longint done;
+  first_beat = -1;
+  done = -1;
+  while (done < 0) begin
+    @(negedge clk);
+    if (first_beat < 0 && command_if.fire) first_beat = cycle;
+    if (first_beat >= 0 && completion_if.fire && completion_if.fire_data[15:0] == tag) done = cycle;
+    if (first_beat >= 0 && cycle - first_beat > 100000) begin
+      model.check(0, $sformatf("%s: no completion for tag %04h after 100000 cycles", label, tag));
+      return;
+    end
+  end
+  dense_times.push_back(done - first_beat);
+  $display("measured command time, %s: %0d cycles, limit 960 (make test)", label, done - first_beat);
+  model.check(done - first_beat <= 960, $sformatf(
+              "%s: expected a command time of at most 960 cycles, seen %0d", label,
+              done - first_beat));
+endtask
+
+// Check that a level holds at least one run block of 256 words
+task automatic check_dense_level(int unsigned level);
+  logic [31:0] value;
+  logic [ 1:0] resp;
+  registers.read(REG_NODE_USED + 12'(8 * level + 4), value, resp);
+  step($sformatf("RUN_USED[%0d] reads %0d words", level, value));
+  model.check(resp == RESP_OKAY && value >= 256, $sformatf(
+              "RUN_USED[%0d] with a node of 256 runs: expected at least 256 words OKAY, seen %0d resp %0d",
+              level, value, resp));
+endtask
+
+// Single changes into a dense node of 256 runs, with lookups streaming
+task automatic test_dense();
+  logic [9:0] vrf;
+  logic [127:0] ipv4_node;
+  logic [127:0] ipv6_node;
+  longint total;
+  vrf = 9;
+  ipv4_node = ipv4(10, 9, 0, 0);
+  ipv6_node = {16'h2001, 16'h0db8, 8'haa, 88'd0};
+  for (int hop = 1; hop < 16; hop++)
+    void'(write_hop(16'(hop), {32'hD0E5_0000 + hop, random.next()}));
+  void'(barrier());
+  wait_commands();
+  results[0].set_backpressure(90, 2, 50);
+  results[1].set_backpressure(90, 2, 50);
+  completions.set_backpressure(100, 0, 0);
+  feeder_focus = '{
+      '{vrf, FAMILY_IPV4, 16, ipv4_node},
+      '{vrf, FAMILY_IPV4, 20, ipv4(10, 9, 32, 0)},
+      '{vrf, FAMILY_IPV4, 24, ipv4(10, 9, 77, 0)},
+      '{vrf, FAMILY_IPV4, 24, ipv4(10, 9, 40, 0)},
+      '{vrf, FAMILY_IPV6, 40, ipv6_node},
+      '{vrf, FAMILY_IPV6, 44, ipv6_node | {40'd0, 8'h30, 80'd0}},
+      '{vrf, FAMILY_IPV6, 48, ipv6_node | {40'd0, 8'h4d, 80'd0}},
+      '{vrf, FAMILY_IPV6, 48, ipv6_node | {40'd0, 8'h38, 80'd0}}
+  };
+  start_feeder();
+
+  step("IPv4 /16 with 256 /24s of alternating next hops");
+  void'(add_route(vrf, FAMILY_IPV4, 16, ipv4_node, hop_target(3)));
+  for (int entry = 0; entry < 256; entry++) begin
+    void'(add_route(vrf, FAMILY_IPV4, 24, ipv4(10, 9, entry, 0), hop_target(1 + entry % 2)));
+    throttle_commands(64, 32);
+  end
+  wait_commands();
+  check_dense_level(2);
+
+  step("single IPv4 changes into the dense node");
+  time_command("IPv4 /24 add replacing a target",
+               add_route(vrf, FAMILY_IPV4, 24, ipv4(10, 9, 77, 0), hop_target(5)));
+  time_command("IPv4 /24 add restoring the target",
+               add_route(vrf, FAMILY_IPV4, 24, ipv4(10, 9, 77, 0), hop_target(2)));
+  time_command("IPv4 /24 delete to the covering /16",
+               delete_route(vrf, FAMILY_IPV4, 24, ipv4(10, 9, 78, 0)));
+  time_command("IPv4 /24 add back after the delete",
+               add_route(vrf, FAMILY_IPV4, 24, ipv4(10, 9, 78, 0), hop_target(1)));
+  time_command("IPv4 /20 add hidden by the /24s",
+               add_route(vrf, FAMILY_IPV4, 20, ipv4(10, 9, 32, 0), hop_target(6)));
+  time_command("IPv4 /24 delete to the covering /20",
+               delete_route(vrf, FAMILY_IPV4, 24, ipv4(10, 9, 40, 0)));
+  time_command("IPv4 /20 delete of one entry",
+               delete_route(vrf, FAMILY_IPV4, 20, ipv4(10, 9, 32, 0)));
+  time_command("IPv4 /24 add back over the /20",
+               add_route(vrf, FAMILY_IPV4, 24, ipv4(10, 9, 40, 0), hop_target(1)));
+  time_command("IPv4 /20 add hidden again",
+               add_route(vrf, FAMILY_IPV4, 20, ipv4(10, 9, 32, 0), hop_target(7)));
+  time_command("IPv4 /20 delete of a hidden route",
+               delete_route(vrf, FAMILY_IPV4, 20, ipv4(10, 9, 32, 0)));
+
+  step("IPv6 /40 with 256 /48s of alternating next hops");
+  void'(add_route(vrf, FAMILY_IPV6, 40, ipv6_node, hop_target(4)));
+  for (int entry = 0; entry < 256; entry++) begin
+    void'(add_route(vrf, FAMILY_IPV6, 48, ipv6_node | {40'd0, 8'(entry), 80'd0},
+                    hop_target(1 + entry % 2)));
+    throttle_commands(64, 32);
+  end
+  wait_commands();
+  check_dense_level(5);
+
+  step("single IPv6 changes into the dense node");
+  time_command("IPv6 /48 add replacing a target",
+               add_route(vrf, FAMILY_IPV6, 48, ipv6_node | {40'd0, 8'h4d, 80'd0}, hop_target(5)));
+  time_command("IPv6 /48 add restoring the target",
+               add_route(vrf, FAMILY_IPV6, 48, ipv6_node | {40'd0, 8'h4d, 80'd0}, hop_target(2)));
+  time_command("IPv6 /48 delete to the covering /40",
+               delete_route(vrf, FAMILY_IPV6, 48, ipv6_node | {40'd0, 8'h4e, 80'd0}));
+  time_command("IPv6 /48 add back after the delete",
+               add_route(vrf, FAMILY_IPV6, 48, ipv6_node | {40'd0, 8'h4e, 80'd0}, hop_target(1)));
+  time_command("IPv6 /44 add hidden by the /48s",
+               add_route(vrf, FAMILY_IPV6, 44, ipv6_node | {40'd0, 8'h30, 80'd0}, hop_target(6)));
+  time_command("IPv6 /48 delete to the covering /44",
+               delete_route(vrf, FAMILY_IPV6, 48, ipv6_node | {40'd0, 8'h38, 80'd0}));
+  time_command("IPv6 /44 delete of one entry",
+               delete_route(vrf, FAMILY_IPV6, 44, ipv6_node | {40'd0, 8'h30, 80'd0}));
+  time_command("IPv6 /48 add back over the /44",
+               add_route(vrf, FAMILY_IPV6, 48, ipv6_node | {40'd0, 8'h38, 80'd0}, hop_target(1)));
+  time_command("IPv6 /44 add hidden again",
+               add_route(vrf, FAMILY_IPV6, 44, ipv6_node | {40'd0, 8'h30, 80'd0}, hop_target(7)));
+  time_command("IPv6 /44 delete of a hidden route",
+               delete_route(vrf, FAMILY_IPV6, 44, ipv6_node | {40'd0, 8'h30, 80'd0}));
+
+  // Report the average
+  total = 0;
+  foreach (dense_times[i]) total += dense_times[i];
+  if (dense_times.size() != 0)
+    $display("measured command time into a dense node: %0d cycles average over %0d commands %s",
+             total / longint'(dense_times.size()), dense_times.size(), "(make test)");
+
+  step("every route probed after the changes");
+  stop_feeder();
+  wait_keys();
+  foreach (installed[i]) begin
+    keys[i % 2].queue.push_back(key_near(installed[i]));
+    if (keys[0].queue.size() > 256) wait_keys();
+  end
+  wait_keys();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "registers": test_registers();
@@ -1664,6 +1806,7 @@ task automatic run_test(string name);
     "fill": test_fill();
     "replay": test_replay();
     "fanout": test_fanout();
+    "dense": test_dense();
     "lookup": test_lookup();
     "route": test_route();
     "errors": test_errors();
