@@ -106,8 +106,9 @@ by `make ci`.
   too-large error, whatever the pool occupancy. Publishing such a change as
   a series of bounded subtrees is not built.
 - The rebuilder streams one run per cycle rather than eight entries per
-  cycle. The command time is well inside the budget on the tested tables,
-  but a dense node of 256 runs takes about 256 cycles per pass.
+  cycle. A single /24 or /48 change into a node of 256 runs takes 423 to
+  441 cycles, inside the 960-cycle budget but not at the planned rate
+  (`make test`, top_dense).
 - The route command time was measured on tables of 1,550 and 2,568
   routes, not on the loaded full-size table.
 - Pool exhaustion, the wait for limbo and the too-large error are tested
