@@ -250,9 +250,32 @@ Not covered
   only with no key in flight.
 * The ``tready`` of a key port not depending on its ``tvalid`` is not
   checked.
-* The initialization time is printed but not checked, because the
-  specification gives it only as about 4,100 cycles.
+* The initialization time is printed but not checked against the bound of
+  6,500 cycles that the specification now gives.
 * IPv4 keys carry zero in the upper 96 bits of both addresses, so whether
   those bits enter the flow hash is not tested.
 * A backdoor-loaded table takes no route commands, so the route tests build
   their tables by command.
+
+Route-ACL build
+---------------
+
+The route-ACL build is not written, so its tests are planned only. Each of
+these cases comes from the design review and must run once the ACL units
+exist.
+
+* Rules that share one hashed key: fill two buckets and the stash up to the
+  stated per-key limit, and check that the next insert fails with Table full
+  and nothing changed.
+* Generation wrap: commit more times than the generation tag can count and
+  check after each commit that every committed rule is visible and every
+  deleted rule is not.
+* Displacement path that would revisit a slot: two rules on the same two
+  full buckets, then an insert, and check that every rule stays reachable
+  during and after the moves.
+* Load: insert rules with distinct hashed keys up to 90% of every tuple
+  table.
+* Staged change that hits the staging bound: stage the delete of a deny
+  rule so that the list is full, see the insert of its replacement fail,
+  then send an ACL discard and check that the deny rule is still live and
+  that staging works again.
