@@ -25,7 +25,7 @@ function automatic int count_nodes(int level, node_t node);
       int count;
       count = 0;
       for (int bit_index = 0; bit_index <= entry; bit_index++) begin
-        count += int'(dense_bitmap(node)[bit_index]);
+        count += int'(dense_bitmap(node) [bit_index]);
       end
       run = u_pool.get_run(level, longint'(dense_base(node)) + longint'(count) - 1);
     end
@@ -96,9 +96,18 @@ task automatic t_levels_v4();
   int lens[$];
   vrf = 1;
   begin_test("levels_v4");
-  prefixes = '{v4(10, 0, 0, 0), v4(10, 1, 0, 0), v4(10, 1, 2, 0), v4(10, 1, 2, 3),
-               v4(10, 1, 2, 128), v4(10, 16, 0, 0), v4(10, 1, 64, 0), v4(10, 1, 2, 16),
-               v4(192, 168, 0, 0), v4(128, 0, 0, 0)};
+  prefixes = '{
+      v4(10, 0, 0, 0),
+      v4(10, 1, 0, 0),
+      v4(10, 1, 2, 0),
+      v4(10, 1, 2, 3),
+      v4(10, 1, 2, 128),
+      v4(10, 16, 0, 0),
+      v4(10, 1, 64, 0),
+      v4(10, 1, 2, 16),
+      v4(192, 168, 0, 0),
+      v4(128, 0, 0, 0)
+  };
   lens = '{8, 16, 24, 32, 25, 12, 18, 28, 16, 1};
   foreach (prefixes[item]) begin
     add_route(vrf, 0, lens[item], prefixes[item], nh(item + 1));
@@ -133,13 +142,18 @@ task automatic t_levels_v6();
   int lens[$];
   vrf = 2;
   begin_test("levels_v6");
-  prefixes = '{v6(16'h2001, 16'h0db8, 0), v6(16'h2001, 16'h0db8, 16'h0001),
-               v6(16'h2001, 16'h0db8, 16'h0001, 16'h0002), v6(16'h2001, 0, 0),
-               {16'h2001, 16'h0db8, 16'h0001, 16'h0002, 64'h0000_0000_0000_0001},
-               {16'h2001, 16'h0db8, 16'h0001, 16'h0002, 64'h0000_0000_0000_0000},
-               v6(16'h2001, 16'h0db8, 16'h0001, 16'h0300), v6(16'h2000, 0, 0),
-               {16'h2001, 16'h0db8, 16'h0001, 16'h0002, 64'h1234_5678_0000_0000},
-               v6(16'hfe80, 0, 0)};
+  prefixes = '{
+      v6(16'h2001, 16'h0db8, 0),
+      v6(16'h2001, 16'h0db8, 16'h0001),
+      v6(16'h2001, 16'h0db8, 16'h0001, 16'h0002),
+      v6(16'h2001, 0, 0),
+      {16'h2001, 16'h0db8, 16'h0001, 16'h0002, 64'h0000_0000_0000_0001},
+      {16'h2001, 16'h0db8, 16'h0001, 16'h0002, 64'h0000_0000_0000_0000},
+      v6(16'h2001, 16'h0db8, 16'h0001, 16'h0300),
+      v6(16'h2000, 0, 0),
+      {16'h2001, 16'h0db8, 16'h0001, 16'h0002, 64'h1234_5678_0000_0000},
+      v6(16'hfe80, 0, 0)
+  };
   lens = '{32, 48, 64, 16, 128, 127, 56, 3, 100, 10};
   foreach (prefixes[item]) begin
     add_route(vrf, 1, lens[item], prefixes[item], nh(100 + item));
@@ -411,7 +425,7 @@ task automatic t_limbo_retry();
     $display("  expected pool full after the retry, got %0d", last_cpl.code);
   end
   u_alloc.node_limit[2] = 1 << 30;
-  u_alloc.limbo_cycles = 40;
+  u_alloc.limbo_cycles  = 40;
   check_vrf(vrf, 0, -1);
   drain_limbo();
   audit_all();
@@ -475,7 +489,7 @@ task automatic t_too_large();
   for (int item = 0; item < 300; item++) probes.push_back(v4(10, item % 256, item % 200, item));
   snapshot(vrf, 0, baseline, probes);
   nodes = total_nodes();
-  runs = total_runs();
+  runs  = total_runs();
   raw_cmd(OP_ROUTE_DEL, vrf, 0, 8, v4(10, 0, 0, 0), '0, 0);
   $display("  delete of the /8 ended after %0d cycles with code %0d", last_cycles, last_cpl.code);
   if (last_cpl.code != ERR_TOO_LARGE) begin
@@ -500,8 +514,8 @@ function automatic addr_t cluster_prefix(bit family);
   addr = random_addr(family);
   if (family) begin
     addr[127:112] = 16'h2001;
-    addr[111:96] = 16'(16'h0db8 + $urandom_range(3));
-    addr[95:88] = 8'($urandom_range(15));
+    addr[111:96]  = 16'(16'h0db8 + $urandom_range(3));
+    addr[95:88]   = 8'($urandom_range(15));
   end else begin
     addr[31:24] = 8'(10 + $urandom_range(3));
     addr[23:16] = 8'($urandom_range(31));
@@ -530,7 +544,7 @@ task automatic random_mix(input int vrf, input int commands, input int check_eve
     family = $urandom_range(1);
     if (route_list.size() > 8 && $urandom_range(99) < 40) begin
       route_key_t key;
-      key = route_list[$urandom_range(route_list.size() - 1)];
+      key = route_list[$urandom_range(route_list.size()-1)];
       del_route(int'(key.vrf), key.family, int'(key.len), key.prefix);
       check_prefix(int'(key.vrf), key.family, int'(key.len), key.prefix);
     end else if ($urandom_range(99) < 2) begin
@@ -597,17 +611,17 @@ task automatic t_churn();
       int tries;
       tries = 0;
       do begin
-        key = route_list[$urandom_range(route_list.size() - 1)];
+        key = route_list[$urandom_range(route_list.size()-1)];
         tries++;
-      end while (tries < 50 && (key.family != family ||
-                 (family ? (key.len < 32 || key.len > 48) : (key.len < 16 || key.len > 24))));
+      end while (tries < 50 && (key.family != family || (family ? (key.len < 32 || key.len > 48) :
+                                                         (key.len < 16 || key.len > 24))));
       del_route(int'(key.vrf), key.family, int'(key.len), key.prefix);
     end
     total += last_cycles;
     count++;
     if (last_cycles > worst) worst = last_cycles;
-    if (item % 100 == 99) $display("  %0d churn commands, %0.1f cycles each", count,
-                                   real'(total) / count);
+    if (item % 100 == 99)
+      $display("  %0d churn commands, %0.1f cycles each", count, real'(total) / count);
   end
   average = real'(total) / count;
   $display("  churn: %0d commands, %0.1f cycles per command, worst %0d", count, average, worst);
@@ -628,7 +642,7 @@ endtask
 task automatic t_reset_mid_command();
   cmd_t command;
   cpl_t cpl;
-  int vrf;
+  int   vrf;
   vrf = 13;
   begin_test("reset_mid_command");
   for (int item = 0; item < 16; item++) begin
@@ -643,7 +657,7 @@ task automatic t_reset_mid_command();
   command.prefix = v4(10, 0, 0, 0);
   @(negedge clk);
   cmd_if.cmd_valid = 1'b1;
-  cmd_if.cmd_data = command;
+  cmd_if.cmd_data  = command;
   while (!cmd_if.cmd_ready) @(negedge clk);
   @(negedge clk);
   cmd_if.cmd_valid = 1'b0;
@@ -669,6 +683,69 @@ task automatic t_reset_mid_command();
   end_test("reset_mid_command");
 endtask
 
+// Delete after an add has met pool-full on the shipped allocator
+// Dense level-14 nodes of ten /120 routes each fill the level's run pool
+// until an add is refused, and a delete that keeps its node dense must then
+// still find a run block.
+task automatic t_delete_reserve();
+  int vrf;
+  int nodes;
+  int runs;
+  int filled;
+  bit full;
+  addr_t prefix;
+  route_key_t key;
+  vrf = 13;
+  begin_test("delete_reserve");
+  full   = 1'b0;
+  filled = 0;
+  for (int node = 0; node < 256 && !full; node++) begin
+    for (int entry = 0; entry < 10 && !full; entry++) begin
+      prefix = {96'h2001_0db8_0000_0000_0000_0000, 16'(node), 8'(entry), 8'h00};
+      drain_limbo();
+      nodes = total_nodes();
+      runs  = total_runs();
+      raw_cmd(OP_ROUTE_ADD, vrf, 1, 120, prefix, nh(1 + entry % 2), 0);
+      if (last_cpl.code == ERR_POOL_FULL) begin
+        full   = 1'b1;
+        filled = node;
+        if (last_cpl.level != 14) begin
+          test_errors++;
+          $display("  pool full at level %0d, expected 14", last_cpl.level);
+        end
+        drain_limbo();
+        if (total_nodes() != nodes || total_runs() != runs) begin
+          test_errors++;
+          $display("  occupancy changed by the refused add");
+        end
+      end else if (last_cpl.code != ERR_NONE) begin
+        test_errors++;
+        $display("  add %h/120: code %0d", prefix, last_cpl.code);
+      end else begin
+        key = key_of(vrf, 1, 120, prefix);
+        if (!routes.exists(key)) route_list.push_back(key);
+        routes[key] = nh(1 + entry % 2);
+      end
+    end
+  end
+  $display("  run pool of level 14 full after %0d dense nodes", filled);
+  if (!full) begin
+    test_errors++;
+    $display("  no add was refused");
+  end
+  check_vrf(vrf, 1, -1);
+
+  // Delete the last route of two dense nodes, which stay dense
+  for (int node = 0; node < 2; node++) begin
+    prefix = {96'h2001_0db8_0000_0000_0000_0000, 16'(node), 8'(9), 8'h00};
+    del_route(vrf, 1, 120, prefix, 0);
+  end
+  check_vrf(vrf, 1, -1);
+  drain_limbo();
+  audit_all();
+  end_test("delete_reserve");
+endtask
+
 task automatic run_tests();
   reset_dut();
   t_levels_v4();
@@ -684,6 +761,9 @@ task automatic run_tests();
   t_limbo_retry();
 `endif
   t_too_large();
+`ifndef GR_TB_ALLOC_MODEL
+  t_delete_reserve();
+`endif
   t_reset_mid_command();
   for (int seed = 1; seed <= 3; seed++) t_random(seed);
   t_churn();
