@@ -61,16 +61,20 @@ and encoding model in `doc/table_model.rst`, the verification plan in
 | Command | What it runs |
 |---|---|
 | `bash .ci/run` | The test command: installs what is missing, then `make ci` |
-| `make ci` | `lint`, `elab`, `test` and `mutants` |
+| `make ci` | `lint`, `elab`, `test`, `formal` and `mutants`, with a closing summary line |
 | `make lint` | Verilator `-Wall` and slang on the route build, and slang on the formal parameter set |
 | `make elab` | Yosys reads the whole design through read_slang and checks for latches, loops, undriven and multiply driven nets |
-| `make test` | Every unit and top-level test, with a summary line |
+| `make test` | Every unit and top-level test and the performance run, with a summary line |
+| `make perf` | The performance run alone: keys at two per clock while the churn runs |
+| `make formal` | The SymbiYosys proofs at the small parameter set (doc/formal.rst) |
 | `make mutants` | The mutation table's one-line faults of the units whose tests pass |
 | `make model` | The Murphi models of the update protocol (needs rumur, outside CI) |
 | `make encoding` | The run-memory budget of the generated full-size table (outside CI) |
+| `make synth UNIT=...` | ASAP7 synthesis and timing of one unit (outside CI, doc/timing.rst) |
 
-Verilator 5.052, slang, Yosys with read_slang, Python 3 with NumPy and, for
-`make model`, rumur are needed. The RTL is in `rtl/`, testbenches in
+Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Python 3 with
+NumPy and, for `make model`, rumur are needed, and `make synth` needs the
+OpenROAD flow scripts in `FLOW_HOME`. The RTL is in `rtl/`, testbenches in
 `dv/`, scripts for synthesis in `syn/`.
 
 ## Measured results
