@@ -92,7 +92,8 @@ Findings
      - High
      - A member count per group, cleared by the initialization sweep. A
        group without members misses.
-     - gr_nhop_upd unit test, top-level ECMP test after reset
+     - gr_nhop_upd unit test, top-level ECMP test (member commands right
+       after initialization)
    * - D-10
      - Run memory does not fit with dense nodes only.
      - High
@@ -111,8 +112,8 @@ Findings
      - Medium
      - Run reads and writes move eight words per cycle, and sparse nodes
        are edited on their run lists.
-     - gr_build unit test (cycles per command), top-level churn
-       measurement
+     - gr_build unit test (cycles per command), top-level dense test
+       (single changes into a node of 256 runs), make perf
    * - D-13
      - Node memory is not in any budget.
      - Medium
@@ -147,8 +148,9 @@ Findings
      - High
      - Each level keeps a delete reserve (4 nodes and 512 run words) that
        adds cannot take, refilled first from reclaimed memory.
-     - gr_alloc unit test (node_exhaust, run_exhaust), gr_build unit test
-       (delete after pool-full)
+     - gr_alloc unit test (node_exhaust, run_exhaust), gr_build unit tests
+       (pool_full with the allocator model, delete_reserve with the
+       shipped allocator)
    * - R-4
      - A staged ACL change that hits the staging bound cannot be
        abandoned, so the next commit removes a deny rule without its

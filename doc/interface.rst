@@ -177,29 +177,29 @@ carries the opcode in bits 7:0 and a tag in bits 23:8, which the
 completion returns. Bits 31:24 of beat 0 and every bit not listed below
 are reserved and ignored.
 
-=======  =================  =====  ==========================================
-Opcode   Command            Beats  Fields
-=======  =================  =====  ==========================================
-0x01     Route add          2      Beat 0: VRF [41:32], family [42],
-                                   length [50:43], target ECMP flag [51],
-                                   target index [67:52]. Beat 1: prefix
-                                   [127:0], IPv4 in [31:0]
-0x02     Route delete       2      As route add, with the covering target in
-                                   [67:51] and the covering length in [75:68]
-0x10     Next-hop write     2      Beat 0: index [47:32]. Beat 1: data [63:0]
-0x11     ECMP bucket write  1      Group [43:32], bucket [50:44],
-                                   next hop [66:51]
-0x12     ECMP member add    1      Group [43:32], next hop [59:44]
-0x13     ECMP member remove 1      Group [43:32], next hop [59:44]
-0x14     ECMP member        1      Group [43:32], old next hop [59:44],
-         replace                   new next hop [75:60]
-0x20     Barrier            1      None
-0x30     ACL rule insert    any    Unsupported in the route build
-0x31     ACL rule delete    any    Unsupported in the route build
-0x32     ACL commit         any    Unsupported in the route build
-0x33     ACL discard        any    Unsupported in the route build
-0x40     Counter read       any    Unsupported in the route build
-=======  =================  =====  ==========================================
+=======  ===================  =====  ==========================================
+Opcode   Command              Beats  Fields
+=======  ===================  =====  ==========================================
+0x01     Route add            2      Beat 0: VRF [41:32], family [42],
+                                     length [50:43], target ECMP flag [51],
+                                     target index [67:52]. Beat 1: prefix
+                                     [127:0], IPv4 in [31:0]
+0x02     Route delete         2      As route add, with the covering target in
+                                     [67:51] and the covering length in [75:68]
+0x10     Next-hop write       2      Beat 0: index [47:32]. Beat 1: data [63:0]
+0x11     ECMP bucket write    1      Group [43:32], bucket [50:44],
+                                     next hop [66:51]
+0x12     ECMP member add      1      Group [43:32], next hop [59:44]
+0x13     ECMP member remove   1      Group [43:32], next hop [59:44]
+0x14     ECMP member          1      Group [43:32], old next hop [59:44],
+         replace                     new next hop [75:60]
+0x20     Barrier              1      None
+0x30     ACL rule insert      any    Unsupported in the route build
+0x31     ACL rule delete      any    Unsupported in the route build
+0x32     ACL commit           any    Unsupported in the route build
+0x33     ACL discard          any    Unsupported in the route build
+0x40     Counter read         any    Unsupported in the route build
+=======  ===================  =====  ==========================================
 
 A route target with the ECMP flag set names group ``index[11:0]``, and
 ``index`` must be below 4,096. Prefix bits beyond the length are ignored.
