@@ -201,6 +201,8 @@ module gr_build
   node_t                                     drv_node_wdata;
   root_ext_t                                 drv_root_wdata;
   logic                                      drv_run_en;
+  logic                                      alloc_ack;
+  logic                                      alloc_ok;
   logic                                      drv_run_we;
   logic      [RUN_ROW_AW-1:0]                drv_run_row;
   logic      [ RUN_BANKS-1:0]                drv_run_wmask;
@@ -285,6 +287,10 @@ module gr_build
   assign alloc.retire_blk = retire_blk;
   assign alloc.publish_req = pub_req_q;
   assign alloc.abort = abort_q;
+
+  // Answer of the allocation request in flight
+  assign alloc_ack = (state == ST_RUN_REQ) ? alloc.run_ack : alloc.node_ack;
+  assign alloc_ok = (state == ST_RUN_REQ) ? alloc.run_ok : alloc.node_ok;
 
   // Select the block to retire
   always_comb begin
@@ -620,19 +626,19 @@ module gr_build
           end
         end
 
-        // Allocate and fill a run block
-        ST_RUN_REQ: begin
-          if (alloc.run_ack) begin
-            if (alloc.run_ok) begin
+        // Allocate a run block or a node
+        ST_RUN_REQ, ST_NODE_REQ: begin
+          if (alloc_ack) begin
+            if (alloc_ok) begin
               retry_q <= 1'b0;
-              state   <= ST_RUN_COPY;
+              state   <= (state == ST_RUN_REQ) ? ST_RUN_COPY : ST_NODE_WRITE;
             end else if (alloc.retire_full) begin
               cpl_code_q <= ERR_TOO_LARGE;
               abort_q    <= 1'b1;
               state      <= ST_ABORT;
             end else if (!retry_q && !alloc.limbo_empty) begin
               retry_q <= 1'b1;
-              state   <= ST_RUN_WAIT;
+              state   <= (state == ST_RUN_REQ) ? ST_RUN_WAIT : ST_NODE_WAIT;
             end else begin
               cpl_code_q  <= ERR_POOL_FULL;
               cpl_level_q <= cur;
@@ -641,9 +647,9 @@ module gr_build
             end
           end
         end
-        ST_RUN_WAIT: begin
+        ST_RUN_WAIT, ST_NODE_WAIT: begin
           if (alloc.limbo_empty) begin
-            state <= ST_RUN_REQ;
+            state <= (state == ST_RUN_WAIT) ? ST_RUN_REQ : ST_NODE_REQ;
           end
         end
         ST_RUN_COPY: begin
@@ -652,32 +658,7 @@ module gr_build
           end
         end
 
-        // Allocate and write the node word
-        ST_NODE_REQ: begin
-          if (alloc.node_ack) begin
-            if (alloc.node_ok) begin
-              retry_q <= 1'b0;
-              state   <= ST_NODE_WRITE;
-            end else if (alloc.retire_full) begin
-              cpl_code_q <= ERR_TOO_LARGE;
-              abort_q    <= 1'b1;
-              state      <= ST_ABORT;
-            end else if (!retry_q && !alloc.limbo_empty) begin
-              retry_q <= 1'b1;
-              state   <= ST_NODE_WAIT;
-            end else begin
-              cpl_code_q  <= ERR_POOL_FULL;
-              cpl_level_q <= cur;
-              abort_q     <= 1'b1;
-              state       <= ST_ABORT;
-            end
-          end
-        end
-        ST_NODE_WAIT: begin
-          if (alloc.limbo_empty) begin
-            state <= ST_NODE_REQ;
-          end
-        end
+        // Write the node word
         ST_NODE_WRITE: state <= ST_RETIRE_NODE;
 
         // Hand the replaced blocks to the allocator
