@@ -10,10 +10,12 @@ The 32-bit AXI4-Lite port holds identity, status, error, interrupt and
 configuration registers. There is one clock and one synchronous,
 active-high reset.
 
-Two builds come from one source. The route build (``ACL_EN = 0``) is the
-one that ships today. The route-ACL build adds rule classification and is
-not yet available; in the route build every lookup is permitted and ACL
-commands complete as unsupported.
+Two builds come from one source, with the same ports. The route build
+(``ACL_EN = 0``, file list ``rtl/gr_fib_route.f``) does route lookups only.
+The route-ACL build (``ACL_EN = 1``, file list ``rtl/gr_fib_acl.f``) also
+classifies every lookup against up to 32,768 ACL rules and counts the hits
+of each rule. In the route build every lookup is permitted, and ACL,
+tuple and counter commands complete as unsupported.
 
 Ports
 -----
@@ -110,7 +112,52 @@ carries its index and its 64-bit data. For a group, one of its 128 buckets
 is chosen by the flow hash, and the bucket's next hop is returned with the
 ECMP flag and the group number. A group without members gives a miss.
 
-The traffic class is the key's priority field.
+The traffic class is the key's priority field, unless an ACL rule
+remarks it (see ACL classification below).
+
+ACL classification
+~~~~~~~~~~~~~~~~~~
+
+In the route-ACL build every lookup is also matched against the visible
+ACL rules, in parallel with the route walk. A rule matches a key when every
+one of these holds:
+
+- the key's VRF and family equal the rule's;
+- the leading ``source length`` bits of the key's source address equal the
+  rule's source prefix, and likewise for the destination (an IPv4 rule
+  compares address bits 31:0 only, and a length of 0 matches every
+  address);
+- source port low <= key source port <= source port high, and likewise for
+  the destination port;
+- the protocol, DSCP and priority each equal the rule's, unless the rule
+  marks that field as any.
+
+Among the matching visible rules the one with the highest rank wins, and
+between equal ranks the lower rule identifier wins. Which table holds a rule
+does not matter. The winner's action is applied as follows.
+
+==========  ===========================================================
+Action      Effect on the result
+==========  ===========================================================
+Permit      The route result, unchanged
+Deny        Status deny. Bits 2, 7, 15:8, 31:16, 59:48 and 127:64 are 0
+Redirect    The rule's target replaces the route's target before the
+            ECMP bucket read, so it may name a next hop or a group. The
+            status is hit even if no route matched, in which case the
+            length and the default flag are 0. A group with no members
+            gives a miss
+Remark      The route result, with the rule's traffic class
+==========  ===========================================================
+
+Every action sets the ACL hit bit and returns the rule identifier in bits
+47:32, also with a miss. With no matching rule the ACL hit bit and the rule
+field are 0, the lookup is permitted and the traffic class is the key's
+priority. For every action except Remark the traffic class is the key's
+priority.
+
+Each lookup that matches a rule adds one packet and its key's packet length
+in bytes to that rule's counters (see Counter read). A lookup whose ACL
+result is a deny is counted as well.
 
 Flow hash
 ~~~~~~~~~
@@ -140,7 +187,7 @@ Latency, ordering and flow control
 
 A key accepted in cycle t gives a result whose ``tvalid`` is first high in
 cycle t + 86, when the lane's result queue is empty. The latency is the
-same for both lanes and both families. Each lane returns its results in
+same for both lanes, both families and both builds. Each lane returns its results in
 the order of its keys. The two lanes are independent.
 
 Each lane has a result queue of 128 entries and a two-entry intake buffer.
@@ -157,15 +204,20 @@ Reset and initialization
 
 Reset discards every lookup, command and completion in flight. It does not
 clear the route tables. After reset ends, the block clears the VRF root
-table and the ECMP member counts and initializes its allocator, which takes
-about 6,400 cycles with the shipped pool sizes and never more than 6,500. Until then ``key0_tready``, ``key1_tready`` and
+table and the ECMP member counts and initializes its allocator, and in the
+route-ACL build it also clears every ACL slot, stash entry and rule counter.
+This takes about 6,400 cycles with the shipped pool sizes and never more
+than 6,500, in both builds. Until then ``key0_tready``, ``key1_tready`` and
 ``cmd_tready`` stay low, and ``res*_tvalid`` and ``cpl_tvalid`` stay low.
 STATUS bit 0 goes high when initialization is done. The AXI4-Lite port
 answers from the first cycle after reset, also during initialization.
 While ``rst`` is high, no port accepts a transfer.
 
 After initialization every VRF is empty (every lookup is a miss), no ECMP
-group has members and the next-hop table holds unknown data. Registers
+group has members and the next-hop table holds unknown data. In the
+route-ACL build no rule is installed or staged, the committed generation is
+0, every tuple register reads 0 (IPv4, lengths 0, every field wildcard) and
+every rule counter is 0. Registers
 return to their reset values.
 
 Commands
@@ -194,12 +246,17 @@ Opcode   Command              Beats  Fields
 0x14     ECMP member          1      Group [43:32], old next hop [59:44],
          replace                     new next hop [75:60]
 0x20     Barrier              1      None
-0x30     ACL rule insert      any    Unsupported in the route build
-0x31     ACL rule delete      any    Unsupported in the route build
-0x32     ACL commit           any    Unsupported in the route build
-0x33     ACL discard          any    Unsupported in the route build
-0x40     Counter read         any    Unsupported in the route build
+0x30     ACL rule insert      4      See ACL rule insert below
+0x31     ACL rule delete      1      Rule identifier [55:40]
+0x32     ACL commit           1      None
+0x33     ACL discard          1      None
+0x34     ACL tuple            1      Table [36:32], tuple [59:40] in the
+                                     ACL_TUPLE layout
+0x40     Counter read         1      Rule identifier [55:40]
 =======  ===================  =====  ==========================================
+
+In the route build the commands 0x30 to 0x34 and 0x40 complete as
+unsupported whatever their beat count.
 
 A route target with the ECMP flag set names group ``index[11:0]``, and
 ``index`` must be below 4,096. Prefix bits beyond the length are ignored.
@@ -217,8 +274,9 @@ Bits       Field       Notes
 31:24      Code        Error code, 0 for success
 32         No change   A route delete found nothing to change
 36:33      Level       Level that ran out for a pool-full error, else 0
-63:37      Reserved    0
-127:64     Data        0 in the route build
+47:37      Reserved    0
+127:48     Data        Counter read: packet count in [79:48] and byte count
+                       in [127:80]. 0 for every other command
 =========  ==========  ====================================================
 
 Error codes
@@ -237,21 +295,26 @@ Code  Name            Condition
                       is back in step at the next beat
 3     Bad field       Route length above 32 (IPv4) or 128 (IPv6), a delete
                       whose covering length is not below its length (for
-                      lengths above 0), or an ECMP target index of 4,096 or
-                      more
+                      lengths above 0), an ECMP target index of 4,096 or
+                      more, or an ACL field out of range (see the ACL
+                      commands)
 4     Too large       The rebuild would free more blocks than the
                       replaced-block list holds. Nothing is published
 5     Pool full       A node or run pool ran out after one wait for
                       reclamation. Level gives the level. Nothing is
                       published and every block is returned
-6     Unsupported     ACL or counter command in the route build
-7     Not found       ACL rule delete of an absent rule (route-ACL build)
-8     Table full      ACL insert failed (route-ACL build)
-9     Stage full      ACL staged-slot list full (route-ACL build)
+6     Unsupported     ACL, tuple or counter command in the route build
+7     Not found       ACL rule delete of a rule identifier that is not
+                      present
+8     Table full      ACL insert found no slot after 64 moves and a full
+                      stash
+9     Stage full      ACL insert or delete with 64 changes staged already
 10    Not member      ECMP remove or replace of a next hop that is not a
                       member
 11    Group full      ECMP member add to a group with 128 members
 12    Member exists   ECMP replace whose new next hop is already a member
+13    Rule exists     ACL insert of a rule identifier that is present
+14    Table busy      ACL tuple change of a table that holds a rule
 ====  ==============  ========================================================
 
 The checks are made in this order: opcode, frame, fields. A command with a
@@ -260,8 +323,10 @@ bad opcode or a bad frame gets the tag and opcode of its beat 0.
 Ordering of commands
 ~~~~~~~~~~~~~~~~~~~~
 
-Commands are dispatched in stream order to two engines: routes to the
-route rebuilder, next-hop and ECMP commands to the next-hop engine.
+Commands are dispatched in stream order to their engines: routes to the
+route rebuilder, next-hop and ECMP commands to the next-hop engine, and in
+the route-ACL build rule, commit, discard and tuple commands to the rule
+engine and counter reads to the counter engine.
 Commands to one engine complete in order. Commands to different engines can
 overlap and complete in either order. A barrier holds every later command
 until every earlier command has completed, and then completes itself. If
@@ -349,14 +414,134 @@ Bucket write (group, bucket, m)
 ACL commands
 ~~~~~~~~~~~~
 
-The ACL commands belong to the route-ACL build, which is not available
-yet, and complete as unsupported in the route build. Their rules are fixed
-already. Rule inserts and deletes are staged and become visible together
-at a commit. An ACL discard command drops every staged change instead: it
-returns staged inserts to free slots and staged deletes to live rules, it
-needs no free slot to do so, and it completes before any further change is
-staged. A change that fails on the staging bound therefore never forces
-you to commit a partial change.
+The route-ACL build holds 32 tuple tables. Each table is a two-way cuckoo
+table of 144 buckets per way with 4 slots per bucket, plus a stash of 16
+entries, so a table holds at most 1,168 rules and all tables together at
+most 37,376 rules. Rule identifiers run from 0 to 32,767, and each is
+present at most once in the whole block.
+
+Tuples
+   Each table has a tuple: a family, a source length, a destination
+   length, and whether the protocol, the source port and the destination
+   port are exact. A rule goes into a table whose tuple it fits. Its family
+   must equal the tuple's, its source and destination lengths must be at
+   least the tuple's, and where the tuple makes a field exact the rule must
+   give that field exactly (a protocol not marked any, or a port range whose
+   low and high are equal). Rules that give longer prefixes or more exact
+   fields than the tuple are allowed. Several tables may have one tuple.
+
+   The tuple selects what is hashed. Rules that agree on the hashed fields
+   (the VRF, the family, the prefixes cut to the tuple's lengths and the
+   exact fields) share one pair of buckets, so at most 8 of them fit in the
+   buckets and the rest go to the stash. Spread such rules over tables or
+   make more of their fields exact.
+
+   The ACL tuple command sets the tuple of one table. It fails with Table
+   busy, and changes nothing, while the table holds a live or staged rule.
+   It fails with Bad field if a length exceeds 32 (IPv4) or 128 (IPv6).
+
+Staging and commit
+   Inserts and deletes are staged. A staged insert is invisible to lookups
+   and a staged delete leaves its rule visible, until an ACL commit makes
+   every staged change visible in one cycle. A lookup sees either every
+   change of a commit or none of them. At most 64 changes can be staged at
+   once. An insert or delete beyond that fails with Stage full and changes
+   nothing. A commit or discard empties the list.
+
+   An ACL commit completes after every lookup admitted before its visible
+   switch has made its last table read, so you can reuse a next hop or
+   group that only deleted rules referred to as soon as the commit
+   completes. A commit with nothing staged completes with the no-change bit
+   set.
+
+   An ACL discard drops every staged change instead: staged inserts leave
+   the tables and their identifiers become absent, and staged deletes
+   become plain live rules again. It always succeeds, needs no free slot,
+   and completes before the next command is taken. A discard with nothing
+   staged completes with the no-change bit set.
+
+ACL rule insert (0x30)
+   Four beats. The rule is staged into the given table.
+
+   ====  =========  ================================================
+   Beat  Bits       Field
+   ====  =========  ================================================
+   0     36:32      Table, 0 to 31
+   0     55:40      Rule identifier, below 32,768
+   0     71:56      Rank, the higher wins
+   0     73:72      Action: 0 permit, 1 deny, 2 redirect, 3 remark
+   0     74         Redirect target ECMP flag
+   0     90:75      Redirect target index, below 4,096 for a group
+   0     93:91      Remark traffic class
+   0     105:96     VRF
+   0     106        Family, 0 for IPv4
+   1     127:0      Source prefix, IPv4 in [31:0]
+   2     127:0      Destination prefix, IPv4 in [31:0]
+   3     7:0        Source length
+   3     15:8       Destination length
+   3     31:16      Source port low
+   3     47:32      Source port high
+   3     63:48      Destination port low
+   3     79:64      Destination port high
+   3     87:80      Protocol
+   3     88         Protocol is any
+   3     94:89      DSCP
+   3     95         DSCP is any
+   3     98:96      Priority
+   3     99         Priority is any
+   ====  =========  ================================================
+
+   Prefix bits beyond the lengths are ignored. The target fields are
+   ignored unless the action is redirect, and the traffic class unless it
+   is remark. The insert fails with Bad field for a rule identifier of
+   32,768 or more, a length above the family's maximum, a port range whose
+   low is above its high, a redirect to a group of 4,096 or more, or a rule
+   that does not fit its table's tuple. It fails with Rule exists when the
+   identifier is present (installed, or staged as an insert or a delete),
+   with Stage full as above, and with Table full when neither bucket, nor
+   a path of at most 64 moves, nor the stash has room. Each of these
+   changes nothing.
+
+   The engine first tries the rule's two buckets. If both are full it
+   moves rules along a path of at most 64 moves, each rule to its other
+   bucket, never picking a slot twice. If the path ends without a free
+   slot, the last rule moved out goes to the stash. A rule is always
+   written to its new place before its old place is overwritten, so a
+   lookup during the moves finds every rule at least once. Moves never
+   change what a lookup returns.
+
+ACL rule delete (0x31)
+   Stages the delete of the rule with this identifier. It fails with Not
+   found when the identifier is absent or its delete is already staged,
+   and with Stage full as above. Deleting a rule whose insert is still
+   staged removes the staged insert at once, and the identifier is absent
+   from then on. This takes one entry of the staged list, the same as any
+   other delete. The slot of a deleted rule is reused only after the
+   commit.
+
+Counter read (0x40)
+   Returns the packet and byte counts of one rule identifier since its
+   previous counter read (or since initialization), and restarts them from
+   0. It fails with Bad field for an identifier of 32,768 or more.
+   Counters belong to identifiers, not to installed rules: a delete or an
+   insert does not clear them, so read the counter before you give an
+   identifier to a new rule.
+
+   The counts are 32 bits of packets and 48 bits of bytes, modulo 2^32 and
+   2^48. Read each active rule at least once in 2^32 of its packets (5.5
+   seconds at the full lookup rate of both lanes on one rule). No increment
+   is lost or counted twice, whatever the lookup rate: each one appears in
+   exactly one counter read. A read includes every increment of the
+   lookups whose results left the block before the read was accepted, and
+   may include increments of lookups in flight. A counter read completes
+   within 16 cycles of its dispatch when the completion queue has room.
+
+The rule engine takes one command at a time, in order. After a commit or a
+discard it rewrites every slot that was staged to a plain live or free
+state before it takes the next command, which takes at most 4 cycles per
+staged change. An insert takes at most 1,200 cycles, including 64 moves. A
+delete, a commit, a discard or a tuple command takes at most 300 cycles
+before the drain.
 
 What a lookup sees during an update
 -----------------------------------
@@ -379,6 +564,12 @@ that overlaps a next-hop write or an ECMP command sees the old or the new
 value of each entry it reads. It can see the old bucket and the new data
 of the next hop in it, which is why reuse of a next hop should wait for
 the completion of the command that stopped referring to it.
+
+In the route-ACL build a lookup reads the two buckets of every table, the
+stash and the committed generation in one cycle. It therefore sees every
+rule either before or after any single write, and the rules of a commit
+all at once. A rule that is being moved may be found in two places in one
+cycle, and the result is the same.
 
 The table RAMs return the old contents when a word is read and written in
 the same cycle, and the new contents in every later cycle.
@@ -404,7 +595,9 @@ Address        Name              Access  Contents
 0x010          STATUS            RO      [0] initialization done, [1] root
                                          table cleared, [2] ECMP counts
                                          cleared, [3] allocator ready, [4] a
-                                         command is in flight
+                                         command is in flight, [5] ACL slots
+                                         cleared, [6] rule counters cleared
+                                         (5 and 6 read 1 in the route build)
 0x014          ERR_LOG           RO      Last error: [7:0] code, [15:8]
                                          opcode, [31:16] tag
 0x018          ERR_COUNT         RO      Error completions, saturating
@@ -421,12 +614,20 @@ Address        Name              Access  Contents
 0x050          LOOKUPS0          RO      Keys accepted on lane 0, wraps
 0x054          LOOKUPS1          RO      Keys accepted on lane 1, wraps
 0x058          COMMANDS          RO      Completions sent, wraps
+0x060          ACL_STATE         RO      [0] committed generation, [15:8]
+                                         staged changes, [31:16] rule
+                                         identifiers present. 0 in the route
+                                         build
 0x100 + 8 L    NODE_USED[L]      RO      Nodes in use at level L (0 to 15)
 0x104 + 8 L    RUN_USED[L]       RO      Run words in use at level L, in
                                          whole buddy blocks
-0x200 + 4 t    ACL_TUPLE[t]      RW      Tuple of ACL table t (0 to 31).
-                                         Reads 0 and ignores writes in the
-                                         route build
+0x200 + 4 t    ACL_TUPLE[t]      RO      Tuple of ACL table t (0 to 31):
+                                         [7:0] source length, [15:8]
+                                         destination length, [16] family,
+                                         [17] protocol exact, [18] source
+                                         port exact, [19] destination port
+                                         exact. Set by the ACL tuple
+                                         command. 0 in the route build
 =============  ================  ======  ======================================
 
 ``irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE.
@@ -438,4 +639,4 @@ intake buffer after the write response. A key that waits in the intake
 buffer at that time can use either value.
 
 Registers other than the read-only identity, build and size registers
-reset to 0. A write to an ACL_TUPLE register answers OKAY in both builds.
+reset to 0. A write to a read-only register is ignored and answers OKAY.

@@ -85,9 +85,6 @@ module gr_cmd_decode
   logic   [ WIRE_INDEX_W-1:0] wire_bucket_nh;
   logic   [ WIRE_INDEX_W-1:0] wire_member;
   logic   [ WIRE_INDEX_W-1:0] wire_member_new;
-  logic   [       ADDR_W-1:0] prefix_mask;
-  logic   [       ADDR_W-1:0] v6_mask;
-  logic   [    V4_ADDR_W-1:0] v4_mask;
 
   // Flag a wire field that does not fit its configured width. Only reduced
   // configurations can trip this, because the full widths match the wire.
@@ -173,11 +170,6 @@ module gr_cmd_decode
     endcase
   end
 
-  // Keep only the prefix bits covered by the length
-  assign v6_mask = ~({ADDR_W{1'b1}} >> head_cmd.len);
-  assign v4_mask = ~({V4_ADDR_W{1'b1}} >> head_cmd.len);
-  assign prefix_mask = (head_cmd.family == FAMILY_V6) ? v6_mask : ADDR_W'(v4_mask);
-
   // Select the decoded command and its outcome
   always_comb begin
     emit = 1'b0;
@@ -227,7 +219,7 @@ module gr_cmd_decode
         dec_cmd = head_cmd;
         state_next = beat_last ? ST_HEAD : ST_DISCARD;
         if (head_route) begin
-          dec_cmd.prefix = beat_data[ADDR_W-1:0] & prefix_mask;
+          dec_cmd.prefix = beat_data[ADDR_W-1:0] & prefix_mask(head_cmd.family, head_cmd.len);
         end else begin
           dec_cmd.nh_data = beat_data[NH_DATA_W-1:0];
         end

@@ -12,6 +12,14 @@ interface gr_csr_if;
   logic                           pool_init_done;
   logic                           nhop_init_done;
   logic                           alloc_init_done;
+  logic                           acl_init_done;
+  logic                           cnt_init_done;
+
+  // ACL state
+  acl_tuple_t [ACL_TABLES-1:0]    acl_tuple;
+  logic                           acl_committed_gen;
+  logic [$clog2(ACL_STAGE_DEPTH+1)-1:0] acl_staged;
+  logic [RULE_ID_W:0]             acl_rules;
 
   // Allocator state
   logic [LEVELS-1:0][NODE_AW:0]   node_used;
@@ -26,6 +34,12 @@ interface gr_csr_if;
       input pool_init_done,
       input nhop_init_done,
       input alloc_init_done,
+      input acl_init_done,
+      input cnt_init_done,
+      input acl_tuple,
+      input acl_committed_gen,
+      input acl_staged,
+      input acl_rules,
       input node_used,
       input run_used,
       input limbo_used,
@@ -42,4 +56,13 @@ interface gr_csr_if;
       output epoch_inflight
   );
   modport build(input init_done);
+  modport aclupd(
+      input init_done,
+      output acl_init_done,
+      output acl_tuple,
+      output acl_committed_gen,
+      output acl_staged,
+      output acl_rules
+  );
+  modport cnt(input init_done, output cnt_init_done);
 endinterface

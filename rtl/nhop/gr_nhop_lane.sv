@@ -51,6 +51,10 @@ module gr_nhop_lane
   leaf_t                  leaf;
   logic                   route_found;
   target_t                route_target;
+  logic                   acl_deny;
+  logic                   acl_redirect;
+  logic                   acl_remark;
+  target_t                use_target;
   logic                   route_ecmp;
   logic     [  LEN_W-1:0] route_len;
   logic                   route_default;
@@ -87,31 +91,30 @@ module gr_nhop_lane
   end
 
   // Apply the ACL next-hop override before the ECMP read
-  always_comb begin
-    route_ecmp = route_target.ecmp;
-    if (acl.nh_override) begin
-      route_ecmp = 1'b0;
-    end
-  end
-
-  assign route_group = route_target.index[GROUP_W-1:0];
-  assign group_ok    = !route_ecmp || group_live[route_group];
+  // An override forwards even when no route matched, with length 0.
+  assign acl_deny     = acl.hit && (acl.action == ACT_DENY);
+  assign acl_redirect = acl.hit && (acl.action == ACT_REDIRECT);
+  assign acl_remark   = acl.hit && (acl.action == ACT_REMARK);
+  assign use_target   = acl_redirect ? acl.target : route_target;
+  assign route_ecmp   = use_target.ecmp;
+  assign route_group  = use_target.index[GROUP_W-1:0];
+  assign group_ok     = !route_ecmp || group_live[route_group];
 
   // Merge route and ACL into the first stage
   always_comb begin
     pick          = '0;
     pick.acl_hit  = acl.hit;
-    pick.acl_rule = acl.hit ? acl.rule_id : '0;
-    pick.tclass   = acl.tc_remark ? acl.tclass : in_token.prio;
+    pick.acl_rule = acl.hit ? 16'(acl.rule_id) : '0;
+    pick.tclass   = acl_remark ? acl.tclass : in_token.prio;
     pick.epoch    = in_token.epoch;
-    if (acl.deny) begin
+    if (acl_deny) begin
       pick.status = STATUS_DENY;
-    end else if (route_found && group_ok) begin
+    end else if ((route_found || acl_redirect) && group_ok) begin
       pick.status     = STATUS_HIT;
       pick.ecmp       = route_ecmp;
       pick.is_default = route_default;
       pick.len        = route_len;
-      pick.nh_index   = acl.nh_override ? acl.nh_index : route_target.index;
+      pick.nh_index   = use_target.index;
       pick.group      = route_ecmp ? route_group : '0;
     end else begin
       pick.status = STATUS_MISS;

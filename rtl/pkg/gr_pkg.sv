@@ -25,6 +25,14 @@ package gr_pkg;
   localparam int unsigned RES_RSVD_W = 1;
   localparam int unsigned NODE_DEPTH[LEVELS] = '{4, 4};
   localparam int unsigned RUN_DEPTH[LEVELS] = '{32, 32};
+  localparam int unsigned ACL_TABLES = 2;
+  localparam int unsigned ACL_BUCKETS = 2;
+  localparam int unsigned ACL_SLOTS = 2;
+  localparam int unsigned ACL_STASH = 2;
+  localparam int unsigned ACL_MAX_MOVES = 4;
+  localparam int unsigned ACL_STAGE_DEPTH = 4;
+  localparam int unsigned RULE_ID_W = 3;
+  localparam int unsigned RULE_PRIO_W = 2;
 `else
   localparam int unsigned STRIDE = 8;
   localparam int unsigned ADDR_W = 128;
@@ -58,6 +66,15 @@ package gr_pkg;
       32768, 163840, 1638400, 16384, 180224, 180224, 4096, 4096,
       4096, 4096, 4096, 4096, 4096, 4096, 4096, 4096
   };
+  // ACL geometry
+  localparam int unsigned ACL_TABLES = 32;
+  localparam int unsigned ACL_BUCKETS = 144;
+  localparam int unsigned ACL_SLOTS = 4;
+  localparam int unsigned ACL_STASH = 16;
+  localparam int unsigned ACL_MAX_MOVES = 64;
+  localparam int unsigned ACL_STAGE_DEPTH = 64;
+  localparam int unsigned RULE_ID_W = 15;
+  localparam int unsigned RULE_PRIO_W = 16;
 `endif
 
   // Derived sizes
@@ -77,6 +94,14 @@ package gr_pkg;
   localparam int unsigned ORDER_W = $clog2(MAX_ORDER + 1);
   localparam int unsigned EPOCH_W = 3;
   localparam int unsigned EPOCHS = 1 << EPOCH_W;
+  localparam int unsigned ACL_TABLE_W = $clog2(ACL_TABLES);
+  localparam int unsigned ACL_BUCKET_AW = $clog2(ACL_BUCKETS);
+  localparam int unsigned ACL_SLOT_W = $clog2(ACL_SLOTS);
+  localparam int unsigned ACL_STASH_W = $clog2(ACL_STASH);
+  localparam int unsigned ACL_RULES = 1 << RULE_ID_W;
+  localparam int unsigned ACL_FOLD_W = (ADDR_W > 32) ? 32 : ADDR_W;
+  localparam int unsigned CNT_PKT_W = 32;
+  localparam int unsigned CNT_BYTE_W = 48;
 
   // Pipeline timing
   localparam int unsigned INTAKE_CYCLES = 1;
@@ -178,15 +203,81 @@ package gr_pkg;
     target_t             dflt_target;
   } lookup_t;
 
+  // ACL rule
+  typedef enum logic [1:0] {
+    ACT_PERMIT   = 2'd0,
+    ACT_DENY     = 2'd1,
+    ACT_REDIRECT = 2'd2,
+    ACT_REMARK   = 2'd3
+  } acl_action_e;
+
+  // Prefixes are held masked to their lengths. IPv4 uses the low V4_ADDR_W
+  // bits of each address. Port ranges are inclusive. The higher rank wins.
+  typedef struct packed {
+    logic [VRF_W-1:0]       vrf;
+    logic                   family;
+    logic [ADDR_W-1:0]      src;
+    logic [LEN_W-1:0]       src_len;
+    logic [ADDR_W-1:0]      dst;
+    logic [LEN_W-1:0]       dst_len;
+    logic [KEY_PORT_W-1:0]  sport_lo;
+    logic [KEY_PORT_W-1:0]  sport_hi;
+    logic [KEY_PORT_W-1:0]  dport_lo;
+    logic [KEY_PORT_W-1:0]  dport_hi;
+    logic [7:0]             protocol;
+    logic                   protocol_any;
+    logic [5:0]             dscp;
+    logic                   dscp_any;
+    logic [2:0]             prio;
+    logic                   prio_any;
+    logic [RULE_PRIO_W-1:0] rank;
+    logic [RULE_ID_W-1:0]   id;
+    acl_action_e            action;
+    target_t                target;
+    logic [2:0]             tclass;
+  } acl_rule_t;
+
+  // Slot state
+  // A staged insert is visible while gen equals the committed generation,
+  // a staged delete while it differs.
+  typedef enum logic [1:0] {
+    SLOT_FREE = 2'd0,
+    SLOT_LIVE = 2'd1,
+    SLOT_INS  = 2'd2,
+    SLOT_DEL  = 2'd3
+  } slot_state_e;
+
+  typedef struct packed {
+    slot_state_e state;
+    logic        gen;
+    acl_rule_t   rule;
+  } acl_slot_t;
+
+  typedef acl_slot_t [ACL_SLOTS-1:0] acl_bucket_t;
+
+  localparam int unsigned ACL_SLOT_BITS = $bits(acl_slot_t);
+  localparam int unsigned ACL_BUCKET_BITS = $bits(acl_bucket_t);
+
+  // Tuple of one table, also the layout of its ACL_TUPLE register
+  typedef struct packed {
+    logic             dport_exact;
+    logic             sport_exact;
+    logic             protocol_exact;
+    logic             family;
+    logic [LEN_W-1:0] dst_len;
+    logic [LEN_W-1:0] src_len;
+  } acl_tuple_t;
+
+  localparam logic [31:0] ACL_HASH_SEED = 32'hFFFF_FFFF;
+  localparam int unsigned ACL_HASH_W = VRF_W + 1 + 2 * ACL_FOLD_W + 8 + 2 * KEY_PORT_W;
+
   // ACL result, aligned with the token at the resolve stage
   typedef struct packed {
-    logic            hit;
-    logic            deny;
-    logic            nh_override;
-    logic [NH_W-1:0] nh_index;
-    logic            tc_remark;
-    logic [2:0]      tclass;
-    logic [15:0]     rule_id;
+    logic                 hit;
+    acl_action_e          action;
+    target_t              target;
+    logic [2:0]           tclass;
+    logic [RULE_ID_W-1:0] rule_id;
   } acl_res_t;
 
   // Result
@@ -229,6 +320,7 @@ package gr_pkg;
     OP_ACL_DELETE   = 8'h31,
     OP_ACL_COMMIT   = 8'h32,
     OP_ACL_DISCARD  = 8'h33,
+    OP_ACL_TUPLE    = 8'h34,
     OP_CNT_READ     = 8'h40
   } opcode_e;
 
@@ -245,7 +337,9 @@ package gr_pkg;
     ERR_STAGE_FULL    = 8'd9,
     ERR_NOT_MEMBER    = 8'd10,
     ERR_GROUP_FULL    = 8'd11,
-    ERR_MEMBER_EXISTS = 8'd12
+    ERR_MEMBER_EXISTS = 8'd12,
+    ERR_RULE_EXISTS   = 8'd13,
+    ERR_TABLE_BUSY    = 8'd14
   } error_e;
 
   // Decoded command, as dispatched to an engine
@@ -264,12 +358,17 @@ package gr_pkg;
     logic [BUCKET_W-1:0]  bucket;
     logic [NH_W-1:0]      member;
     logic [NH_W-1:0]      member_new;
+    logic [ACL_TABLE_W-1:0] acl_table;
+    acl_tuple_t           acl_tuple;
+    acl_rule_t            acl_rule;
   } cmd_t;
 
   // Completion
+  // A counter read returns its byte count in data[79:32] and its packet
+  // count in data[31:0].
   typedef struct packed {
-    logic [63:0]      data;
-    logic [26:0]      reserved;
+    logic [79:0]      data;
+    logic [10:0]      reserved;
     logic [3:0]       level;
     logic             no_change;
     error_e           code;
@@ -358,6 +457,65 @@ package gr_pkg;
 
   function automatic logic [LEN_W-1:0] family_max_len(input logic family);
     return (family == FAMILY_V6) ? LEN_W'(ADDR_W) : LEN_W'(V4_ADDR_W);
+  endfunction
+
+  // Mask of the leading `len` bits of a family's address
+  function automatic logic [ADDR_W-1:0] prefix_mask(input logic family,
+                                                    input logic [LEN_W-1:0] len);
+    logic [ADDR_W-1:0] v6_mask;
+    logic [V4_ADDR_W-1:0] v4_mask;
+    v6_mask = ~({ADDR_W{1'b1}} >> len);
+    v4_mask = ~({V4_ADDR_W{1'b1}} >> len);
+    return (family == FAMILY_V6) ? v6_mask : ADDR_W'(v4_mask);
+  endfunction
+
+  // ACL slot visibility under a committed generation
+  function automatic logic acl_slot_visible(input acl_slot_t slot, input logic committed_gen);
+    unique case (slot.state)
+      SLOT_LIVE: return 1'b1;
+      SLOT_INS: return slot.gen == committed_gen;
+      SLOT_DEL: return slot.gen != committed_gen;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Fold a masked address into ACL_FOLD_W bits by XOR of its words
+  function automatic logic [ACL_FOLD_W-1:0] acl_fold(input logic [ADDR_W-1:0] addr);
+    logic [ACL_FOLD_W-1:0] folded;
+    folded = '0;
+    for (int unsigned word = 0; word < ADDR_W / ACL_FOLD_W; word++) begin
+      folded ^= addr[word*ACL_FOLD_W+:ACL_FOLD_W];
+    end
+    return folded;
+  endfunction
+
+  // Hash input of an ACL key under a table's tuple
+  // The same vector is formed from a lookup key and from a rule, so a rule
+  // and every key that it matches land in the same buckets.
+  function automatic logic [ACL_HASH_W-1:0] acl_hash_input(
+      input acl_tuple_t tuple, input logic [VRF_W-1:0] vrf, input logic [ADDR_W-1:0] src,
+      input logic [ADDR_W-1:0] dst, input logic [7:0] protocol,
+      input logic [KEY_PORT_W-1:0] sport, input logic [KEY_PORT_W-1:0] dport);
+    return {
+      vrf,
+      tuple.family,
+      acl_fold(src & prefix_mask(tuple.family, tuple.src_len)),
+      acl_fold(dst & prefix_mask(tuple.family, tuple.dst_len)),
+      tuple.protocol_exact ? protocol : 8'd0,
+      tuple.sport_exact ? sport : KEY_PORT_W'(0),
+      tuple.dport_exact ? dport : KEY_PORT_W'(0)
+    };
+  endfunction
+
+  // Bucket of one way from the 32-bit hash
+  // Way 0 takes the low half and way 1 the high half, scaled by the bucket
+  // count. For 144 buckets the product is two shifted adds.
+  function automatic logic [ACL_BUCKET_AW-1:0] acl_bucket(input logic [31:0] hash, input logic way);
+    logic [15:0] half;
+    logic [16+ACL_BUCKET_AW-1:0] scaled;
+    half = way ? hash[31:16] : hash[15:0];
+    scaled = (16 + ACL_BUCKET_AW)'(half) * (16 + ACL_BUCKET_AW)'(ACL_BUCKETS);
+    return scaled[16+:ACL_BUCKET_AW];
   endfunction
 
 endpackage

@@ -128,6 +128,12 @@ module gr_fib
   // ACL result of the route build: no rule matches
   if (!ACL_EN) begin : g_no_acl
     assign acl_if.res = '0;
+    assign csr_if.acl_init_done = 1'b1;
+    assign csr_if.cnt_init_done = 1'b1;
+    assign csr_if.acl_tuple = '0;
+    assign csr_if.acl_committed_gen = 1'b0;
+    assign csr_if.acl_staged = '0;
+    assign csr_if.acl_rules = '0;
   end
 
   // Resolve and result queues
