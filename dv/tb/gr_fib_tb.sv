@@ -255,6 +255,9 @@ module gr_fib_tb;
   endfunction
 
   `include "gr_fib_tests.svh"
+  `include "gr_fib_acl_tests.svh"
+  `include "gr_fib_pool_tests.svh"
+  `include "gr_fib_cover_tests.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "registers";

@@ -1815,6 +1815,12 @@ task automatic run_test(string name);
     "reset": test_reset();
     "random": test_random();
     "perf": test_perf();
-    default: model.check(0, {"unknown test ", name});
+    default: begin
+      bit found;
+      run_acl_test(name, found);
+      if (!found) run_pool_test(name, found);
+      if (!found) run_cover_test(name, found);
+      if (!found) model.check(0, {"unknown test ", name});
+    end
   endcase
 endtask

@@ -1,0 +1,8 @@
+// ACL tests of the route-ACL build
+
+task automatic run_acl_test(string name, output bit found);
+  found = 1'b1;
+  case (name)
+    default: found = 1'b0;
+  endcase
+endtask

@@ -1,0 +1,8 @@
+// Pool exhaustion tests of the small-pool parameter set
+
+task automatic run_pool_test(string name, output bit found);
+  found = 1'b1;
+  case (name)
+    default: found = 1'b0;
+  endcase
+endtask
