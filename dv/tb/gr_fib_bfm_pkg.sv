@@ -260,6 +260,29 @@ package gr_fib_bfm_pkg;
       return command_tag;
     endfunction
 
+    function logic [15:0] acl_insert(acl_rule_t rule);
+      beat_t beats[4];
+      logic [15:0] command_tag;
+      command_tag = tag();
+      acl_insert_beats(command_tag, rule, beats);
+      for (int i = 0; i < 4; i++) push(beats[i], i == 3);
+      return command_tag;
+    endfunction
+
+    // One-beat ACL and counter commands: table in [36:32], identifier or tuple from bit 40
+    function logic [15:0] acl_single(logic [7:0] opcode, logic [4:0] table_index,
+                                     logic [19:0] field);
+      beat_t beat;
+      logic [15:0] command_tag;
+      command_tag = tag();
+      beat = beat_head(opcode, command_tag);
+      beat[36:32] = table_index;
+      if (opcode == OP_ACL_TUPLE) beat[59:40] = field;
+      else beat[55:40] = field[15:0];
+      push(beat, 1);
+      return command_tag;
+    endfunction
+
     // Raw command with a chosen beat count, for framing errors
     function logic [15:0] raw(logic [7:0] opcode, int unsigned count, beat_t head);
       logic [15:0] command_tag;

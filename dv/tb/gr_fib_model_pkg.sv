@@ -10,15 +10,41 @@ package gr_fib_model_pkg;
     ENGINE_NONE,
     ENGINE_ROUTE,
     ENGINE_HOP,
-    ENGINE_BARRIER
+    ENGINE_BARRIER,
+    ENGINE_RULE,
+    ENGINE_COUNTER
   } engine_e;
 
   typedef enum int {
     EFFECT_NONE,
     EFFECT_ROUTE,
     EFFECT_HOP,
-    EFFECT_GROUP
+    EFFECT_GROUP,
+    EFFECT_ACL
   } effect_e;
+
+  typedef enum int {
+    RULE_LIVE,
+    RULE_STAGED_INSERT,
+    RULE_STAGED_DELETE
+  } rule_state_e;
+
+  // Winning rule of one ACL view, or none
+  typedef struct packed {
+    bit          hit;
+    logic [15:0] id;
+    logic [15:0] rank;
+    logic [1:0]  action;
+    target_t     target;
+    logic [2:0]  traffic_class;
+  } acl_outcome_t;
+
+  typedef struct {
+    bit        present;
+    acl_rule_t rule;
+  } acl_override_t;
+
+  typedef logic [311:0] hashed_key_t;
 
   typedef struct {
     key_data_t   key;
@@ -71,11 +97,24 @@ package gr_fib_model_pkg;
     int unsigned old_count;
     logic [15:0] old_buckets[BUCKET_COUNT];
 
+    // ACL commands
+    acl_rule_t rule;
+    bit has_alternative;
+    logic [7:0] alternative_code;
+    bit maybe_table_full;
+    acl_rule_t acl_added[$];
+    acl_rule_t acl_removed[$];
+    logic [15:0] counter_id;
+    longint low_packets;
+    longint low_bytes;
+
     function new();
       effect = EFFECT_NONE;
       completed = 0;
       done_cycle = -1;
       pool_full_seen = 0;
+      has_alternative = 0;
+      maybe_table_full = 0;
     endfunction
   endclass
 
@@ -101,6 +140,28 @@ package gr_fib_model_pkg;
     logic [31:0] lookups[2];
     logic [31:0] completions_sent;
 
+    // ACL state
+    bit acl_en;
+    acl_tuple_t tuples[ACL_TABLES];
+    acl_rule_t acl_rules[int];
+    rule_state_e acl_state[int];
+    acl_rule_t visible[logic [10:0]][int];
+    int staged_ids[$];
+    int unsigned staged_count;
+    bit generation;
+    int unsigned table_rules[ACL_TABLES];
+    int unsigned table_dead_slots[ACL_TABLES];
+    int unsigned key_rules[hashed_key_t];
+
+    // Counters per rule identifier
+    longint left_packets[int];
+    longint left_bytes[int];
+    longint read_packets[int];
+    longint read_bytes[int];
+    longint count_cycle;
+    longint cycle_packets[int];
+    longint cycle_bytes[int];
+
     // Traffic in flight
     key_entry_t lane_queue[2][$];
     beat_t pending_beats[$];
@@ -123,12 +184,22 @@ package gr_fib_model_pkg;
     longint new_answers;
     int unsigned codes_seen[int unsigned];
     int unsigned no_change_seen[int unsigned];
+    result_data_t last_result[2];
+    logic [7:0] code_of_tag[logic [15:0]];
+    bit no_change_of_tag[logic [15:0]];
+    logic [79:0] data_of_tag[logic [15:0]];
+    longint acl_hits_seen;
+    longint acl_ambiguous;
+    longint acl_old_answers;
+    longint acl_new_answers;
+    int unsigned table_full_optional;
 
     function new();
       error_print_limit = 40;
       passed = 0;
       failed = 0;
       allow_capacity_errors = 0;
+      acl_en = 0;
       serial = 0;
       for (int g = 0; g < GROUP_COUNT; g++)
         for (int b = 0; b < BUCKET_COUNT; b++) buckets[g][b] = '0;
@@ -166,6 +237,29 @@ package gr_fib_model_pkg;
       pending_beats.delete();
       outstanding.delete();
       history.delete();
+      acl_reset();
+    endfunction
+
+    function void acl_reset();
+      for (int t = 0; t < ACL_TABLES; t++) begin
+        tuples[t] = '0;
+        table_rules[t] = 0;
+        table_dead_slots[t] = 0;
+      end
+      acl_rules.delete();
+      acl_state.delete();
+      visible.delete();
+      staged_ids.delete();
+      staged_count = 0;
+      generation = 0;
+      key_rules.delete();
+      left_packets.delete();
+      left_bytes.delete();
+      read_packets.delete();
+      read_bytes.delete();
+      cycle_packets.delete();
+      cycle_bytes.delete();
+      count_cycle = -1;
     endfunction
 
     // Route table primitives
@@ -304,15 +398,37 @@ package gr_fib_model_pkg;
 
     // Compare one result against a candidate route match
     function bit result_matches(key_entry_t entry, match_t match, result_fields_t seen,
-                                longint deadline);
+                                longint deadline, acl_outcome_t acl);
       key_fields_t fields;
       result_fields_t expected;
+      bit redirect_only;
       fields = key_fields(entry.key);
       expected = '0;
       expected.traffic_class = fields.priority_code;
+      redirect_only = 0;
+
+      // Apply the winning rule
+      if (acl.hit) begin
+        expected.acl_hit = 1;
+        expected.rule = acl.id;
+        if (acl.action == ACTION_REMARK) expected.traffic_class = acl.traffic_class;
+        if (acl.action == ACTION_DENY) begin
+          expected.status = STATUS_DENY;
+          return seen == expected;
+        end
+        if (acl.action == ACTION_REDIRECT) begin
+          if (!match.found) begin
+            match.found = 1;
+            match.length = 0;
+            redirect_only = 1;
+          end
+          match.target = acl.target;
+        end
+      end
+
       if (!match.found) return seen == expected;
       expected.status = STATUS_HIT;
-      expected.default_route = match.length == 0;
+      expected.default_route = match.length == 0 && !redirect_only;
       expected.length = 8'(match.length);
       if (!match.target.ecmp) begin
         expected.next_hop = match.target.index;
@@ -354,8 +470,10 @@ package gr_fib_model_pkg;
             if (buckets[group][bucket] == seen.next_hop) hop_possible = 1;
           end
         end
-        miss = '0;
-        miss.traffic_class = fields.priority_code;
+        miss = expected;
+        miss.status = STATUS_MISS;
+        miss.default_route = 0;
+        miss.length = 0;
         if (empty_possible && seen == miss) return 1;
         expected.ecmp = 1;
         expected.group = group;
@@ -371,10 +489,14 @@ package gr_fib_model_pkg;
     function void result_seen(int lane, result_data_t data, longint cycle);
       key_entry_t entry;
       key_fields_t fields;
+      result_fields_t seen;
       command_record uncertain[$];
+      command_record commits[$];
       route_override_t overrides[$];
       match_t candidates[$];
       longint deadlines[$];
+      acl_outcome_t views[$];
+      longint view_deadlines[$];
       match_t match;
       bit ok;
       if (lane_queue[lane].size() == 0) begin
@@ -383,15 +505,19 @@ package gr_fib_model_pkg;
       end
       entry  = lane_queue[lane].pop_front();
       fields = key_fields(entry.key);
+      seen   = data;
+      last_result[lane] = data;
       results_checked[lane]++;
 
-      // Collect route changes that the lookup may or may not see
+      // Collect route changes and commits that the lookup may or may not see
       foreach (history[i]) begin
         if (history[i].effect == EFFECT_ROUTE && history[i].route[146:136] ==
             {fields.vrf, fields.family} && record_uncertain(
                 history[i], entry.cycle
             ))
           uncertain.push_back(history[i]);
+        if (history[i].effect == EFFECT_ACL && record_uncertain(history[i], entry.cycle))
+          commits.push_back(history[i]);
       end
 
       // Evaluate the newest state and every older prefix of the changes
@@ -415,13 +541,35 @@ package gr_fib_model_pkg;
       end
       if (uncertain.size() != 0) ambiguous_results++;
 
+      // The ACL view after every commit, then before each of the newest ones
+      for (int k = commits.size(); k >= 0; k--) begin
+        longint deadline;
+        deadline = 64'h7FFF_FFFF_FFFF_FFFF;
+        for (int j = k; j < commits.size(); j++)
+        if (commits[j].completed && commits[j].done_cycle < deadline)
+          deadline = commits[j].done_cycle;
+        view_deadlines.push_back(deadline);
+        views.push_back(acl_search(entry.key, commits, k));
+      end
+      if (commits.size() != 0) acl_ambiguous++;
+
       ok = 0;
-      foreach (candidates[i]) begin
-        if (!ok && result_matches(entry, candidates[i], data, deadlines[i])) begin
-          ok = 1;
-          if (uncertain.size() != 0 && candidates[i] != candidates[0]) old_answers++;
-          else if (uncertain.size() != 0 && candidates[candidates.size()-1] != candidates[0])
-            new_answers++;
+      foreach (views[v]) begin
+        foreach (candidates[i]) begin
+          if (!ok && result_matches(
+                  entry,
+                  candidates[i],
+                  data,
+                  deadlines[i] < view_deadlines[v] ? deadlines[i] : view_deadlines[v],
+                  views[v]
+              )) begin
+            ok = 1;
+            if (uncertain.size() != 0 && candidates[i] != candidates[0]) old_answers++;
+            else if (uncertain.size() != 0 && candidates[candidates.size()-1] != candidates[0])
+              new_answers++;
+            if (commits.size() != 0 && views[v] != views[0]) acl_old_answers++;
+            else if (commits.size() != 0 && views[views.size()-1] != views[0]) acl_new_answers++;
+          end
         end
       end
       if (!ok) begin
@@ -433,6 +581,20 @@ package gr_fib_model_pkg;
             candidates[i].found ? $sformatf(
                 " [%s /%0d]", target_text(candidates[i].target), candidates[i].length
             ) : " [miss]"
+          };
+        end
+        foreach (views[v]) begin
+          expected_text = {
+            expected_text,
+            views[v].hit ? $sformatf(
+                " [rule %0d action %0d %s tc %0d]",
+                views[v].id,
+                views[v].action,
+                target_text(
+                    views[v].target
+                ),
+                views[v].traffic_class
+            ) : " [no rule]"
           };
         end
         check(0, $sformatf(
@@ -448,7 +610,61 @@ package gr_fib_model_pkg;
               )
               ));
       end else check(1, "");
+
+      // Count the hit against the rule that the design chose, or the newest view
+      if (ok && seen.acl_hit) count_hit(seen.rule, fields.packet_length, cycle);
+      else if (!ok && views[0].hit) count_hit(views[0].id, fields.packet_length, cycle);
+      if (seen.acl_hit) acl_hits_seen++;
       prune();
+    endfunction
+
+    function void count_hit(logic [15:0] id, logic [15:0] bytes, longint cycle);
+      int index;
+      index = 32'(id);
+      if (cycle != count_cycle) begin
+        cycle_packets.delete();
+        cycle_bytes.delete();
+        count_cycle = cycle;
+      end
+      left_packets[index] = (left_packets.exists(index) ? left_packets[index] : 0) + 1;
+      left_bytes[index] = (left_bytes.exists(index) ? left_bytes[index] : 0) + longint'(bytes);
+      cycle_packets[index] = (cycle_packets.exists(index) ? cycle_packets[index] : 0) + 1;
+      cycle_bytes[index] = (cycle_bytes.exists(index) ? cycle_bytes[index] : 0) + longint'(bytes);
+    endfunction
+
+    // Winner among the visible rules, with the newest commits from first on undone
+    function acl_outcome_t acl_search(key_data_t key, ref command_record commits[$], input int first);
+      acl_override_t undone[int];
+      acl_outcome_t best;
+      key_fields_t fields;
+      logic [10:0] slot;
+      fields = key_fields(key);
+      slot = {fields.vrf, fields.family};
+      best = '0;
+      for (int j = commits.size() - 1; j >= first; j--) begin
+        foreach (commits[j].acl_added[i]) undone[32'(commits[j].acl_added[i].id)] = '{0, commits[j].acl_added[i]};
+        foreach (commits[j].acl_removed[i])
+          undone[32'(commits[j].acl_removed[i].id)] = '{1, commits[j].acl_removed[i]};
+      end
+      if (visible.exists(slot)) begin
+        foreach (visible[slot][id]) begin
+          if (!undone.exists(id)) acl_consider(best, visible[slot][id], key);
+        end
+      end
+      foreach (undone[id]) if (undone[id].present) acl_consider(best, undone[id].rule, key);
+      return best;
+    endfunction
+
+    function void acl_consider(inout acl_outcome_t best, input acl_rule_t rule, input key_data_t key);
+      if (!acl_rule_matches(rule, key)) return;
+      if (best.hit && (rule.rank < best.rank || (rule.rank == best.rank && rule.id > best.id)))
+        return;
+      best.hit = 1;
+      best.id = rule.id;
+      best.rank = rule.rank;
+      best.action = rule.action;
+      best.target = rule.target;
+      best.traffic_class = rule.traffic_class;
     endfunction
 
     // Drop history that no lookup in flight can still see
@@ -515,7 +731,9 @@ package gr_fib_model_pkg;
       case (opcode)
         OP_ROUTE_ADD, OP_ROUTE_DELETE, OP_NEXT_HOP_WRITE: return 2;
         OP_BUCKET_WRITE, OP_MEMBER_ADD, OP_MEMBER_REMOVE, OP_MEMBER_REPLACE, OP_BARRIER: return 1;
-        OP_ACL_INSERT, OP_ACL_DELETE, OP_ACL_COMMIT, OP_ACL_DISCARD, OP_COUNTER_READ: return 0;
+        OP_ACL_INSERT: return acl_en ? 4 : 0;
+        OP_ACL_DELETE, OP_ACL_COMMIT, OP_ACL_DISCARD, OP_ACL_TUPLE, OP_COUNTER_READ:
+        return acl_en ? 1 : 0;
         default: return -1;
       endcase
     endfunction
@@ -549,6 +767,14 @@ package gr_fib_model_pkg;
           apply_route(record);
         end
         OP_BARRIER: record.engine = ENGINE_BARRIER;
+        OP_ACL_INSERT, OP_ACL_DELETE, OP_ACL_COMMIT, OP_ACL_DISCARD, OP_ACL_TUPLE: begin
+          record.engine = ENGINE_RULE;
+          apply_rule(record);
+        end
+        OP_COUNTER_READ: begin
+          record.engine = ENGINE_COUNTER;
+          counter_request(record);
+        end
         default: begin
           record.engine = ENGINE_HOP;
           apply_hop(record);
@@ -625,6 +851,272 @@ package gr_fib_model_pkg;
             ),
             covering.length
             ));
+    endfunction
+
+    // Key that selects the buckets of a rule in its table
+    function hashed_key_t hashed_key(acl_rule_t rule);
+      acl_tuple_t tuple;
+      logic [127:0] source;
+      logic [127:0] destination;
+      tuple = tuples[rule.table_index];
+      source = rule.source;
+      destination = rule.destination;
+      if (rule.family == FAMILY_IPV4) begin
+        source[127:32] = '0;
+        destination[127:32] = '0;
+      end
+      return {
+        rule.table_index,
+        rule.vrf,
+        rule.family,
+        mask_prefix(source, rule.family, 32'(tuple.source_length)),
+        mask_prefix(destination, rule.family, 32'(tuple.destination_length)),
+        tuple.protocol_exact ? rule.protocol : 8'd0,
+        tuple.source_port_exact ? rule.source_port_low : 16'd0,
+        tuple.destination_port_exact ? rule.destination_port_low : 16'd0
+      };
+    endfunction
+
+    function bit rule_fits(acl_rule_t rule);
+      acl_tuple_t tuple;
+      tuple = tuples[rule.table_index];
+      if (32'(rule.source_length) > max_length(rule.family)) return 0;
+      if (32'(rule.destination_length) > max_length(rule.family)) return 0;
+      if (rule.source_port_low > rule.source_port_high) return 0;
+      if (rule.destination_port_low > rule.destination_port_high) return 0;
+      if (rule.action == ACTION_REDIRECT && rule.target.ecmp && 32'(rule.target.index) >= GROUP_COUNT)
+        return 0;
+      if (32'(rule.id) >= ACL_RULE_IDS) return 0;
+      if (rule.family != tuple.family) return 0;
+      if (rule.source_length < tuple.source_length) return 0;
+      if (rule.destination_length < tuple.destination_length) return 0;
+      if (tuple.protocol_exact && rule.protocol_any) return 0;
+      if (tuple.source_port_exact && rule.source_port_low != rule.source_port_high) return 0;
+      if (tuple.destination_port_exact && rule.destination_port_low != rule.destination_port_high)
+        return 0;
+      return 1;
+    endfunction
+
+    function void set_alternative(command_record record, logic [7:0] code);
+      record.has_alternative = 1;
+      record.alternative_code = code;
+    endfunction
+
+    function void stage_id(int id, rule_state_e state);
+      acl_state[id] = state;
+      staged_ids.push_back(id);
+      staged_count++;
+    endfunction
+
+    function void rule_enter(acl_rule_t rule);
+      hashed_key_t key;
+      key = hashed_key(rule);
+      acl_rules[32'(rule.id)] = rule;
+      table_rules[rule.table_index]++;
+      key_rules[key] = (key_rules.exists(key) ? key_rules[key] : 0) + 1;
+    endfunction
+
+    function void rule_leave(int id);
+      hashed_key_t key;
+      acl_rule_t rule;
+      rule = acl_rules[id];
+      key = hashed_key(rule);
+      table_rules[rule.table_index]--;
+      if (key_rules[key] <= 1) key_rules.delete(key);
+      else key_rules[key]--;
+      acl_rules.delete(id);
+      acl_state.delete(id);
+    endfunction
+
+    // Rule engine commands
+    function void apply_rule(command_record record);
+      beat_t head;
+      int id;
+      head = record.beats[0];
+      id = 32'(head[55:40]);
+      case (record.opcode)
+        OP_ACL_INSERT: begin
+          hashed_key_t key;
+          record.rule = acl_rule_of(record.beats);
+          if (!rule_fits(record.rule)) record.code = CODE_BAD_FIELD;
+          else if (acl_rules.exists(id)) begin
+            record.code = CODE_RULE_EXISTS;
+            if (staged_count >= ACL_STAGE_LIMIT) set_alternative(record, CODE_STAGE_FULL);
+          end else begin
+            key = hashed_key(record.rule);
+
+            // Only a full key is certain to refuse, and only 24 occupied slots can
+            if (key_rules.exists(key) && key_rules[key] >= ACL_BUCKET_SLOTS + ACL_STASH) begin
+              record.code = CODE_TABLE_FULL;
+              if (staged_count >= ACL_STAGE_LIMIT) set_alternative(record, CODE_STAGE_FULL);
+            end else if (staged_count >= ACL_STAGE_LIMIT) record.code = CODE_STAGE_FULL;
+            else begin
+              record.maybe_table_full = table_rules[record.rule.table_index] +
+                  table_dead_slots[record.rule.table_index] >= ACL_BUCKET_SLOTS + ACL_STASH;
+              rule_enter(record.rule);
+              stage_id(id, RULE_STAGED_INSERT);
+            end
+          end
+        end
+        OP_ACL_DELETE: begin
+          if (id >= ACL_RULE_IDS) begin
+            record.code = CODE_BAD_FIELD;
+            set_alternative(record, CODE_NOT_FOUND);
+          end else if (!acl_rules.exists(id) || acl_state[id] == RULE_STAGED_DELETE) begin
+            record.code = CODE_NOT_FOUND;
+            if (staged_count >= ACL_STAGE_LIMIT) set_alternative(record, CODE_STAGE_FULL);
+          end else if (staged_count >= ACL_STAGE_LIMIT) record.code = CODE_STAGE_FULL;
+          else if (acl_state[id] == RULE_STAGED_INSERT) begin
+            table_dead_slots[acl_rules[id].table_index]++;
+            rule_leave(id);
+            staged_count++;
+          end else stage_id(id, RULE_STAGED_DELETE);
+        end
+        OP_ACL_COMMIT: begin
+          if (staged_count == 0) record.no_change = 1;
+          else acl_commit(record);
+        end
+        OP_ACL_DISCARD: begin
+          if (staged_count == 0) record.no_change = 1;
+          else acl_discard();
+        end
+        OP_ACL_TUPLE: begin
+          acl_tuple_t tuple;
+          logic [4:0] table_index;
+          table_index = head[36:32];
+          tuple = head[59:40];
+          if (32'(tuple.source_length) > max_length(tuple.family) ||
+              32'(tuple.destination_length) > max_length(tuple.family))
+            record.code = CODE_BAD_FIELD;
+          else if (table_rules[table_index] != 0) record.code = CODE_TABLE_BUSY;
+          else tuples[table_index] = tuple;
+        end
+        default: ;
+      endcase
+    endfunction
+
+    function void acl_commit(command_record record);
+      record.effect = EFFECT_ACL;
+      foreach (staged_ids[i]) begin
+        int id;
+        id = staged_ids[i];
+        if (!acl_state.exists(id)) continue;
+        if (acl_state[id] == RULE_STAGED_INSERT) begin
+          acl_rule_t rule;
+          rule = acl_rules[id];
+          acl_state[id] = RULE_LIVE;
+          visible[{rule.vrf, rule.family}][id] = rule;
+          record.acl_added.push_back(rule);
+        end else if (acl_state[id] == RULE_STAGED_DELETE) begin
+          acl_rule_t rule;
+          rule = acl_rules[id];
+          visible[{rule.vrf, rule.family}].delete(id);
+          record.acl_removed.push_back(rule);
+          rule_leave(id);
+        end
+      end
+      acl_unstage();
+      generation = !generation;
+    endfunction
+
+    function void acl_discard();
+      foreach (staged_ids[i]) begin
+        int id;
+        id = staged_ids[i];
+        if (!acl_state.exists(id)) continue;
+        if (acl_state[id] == RULE_STAGED_INSERT) rule_leave(id);
+        else if (acl_state[id] == RULE_STAGED_DELETE) acl_state[id] = RULE_LIVE;
+      end
+      acl_unstage();
+    endfunction
+
+    function void acl_unstage();
+      staged_ids.delete();
+      staged_count = 0;
+      for (int t = 0; t < ACL_TABLES; t++) table_dead_slots[t] = 0;
+    endfunction
+
+    // An insert that the design refused for lack of room leaves the stage
+    function void withdraw_insert(command_record record);
+      int id;
+      id = 32'(record.rule.id);
+      if (acl_state.exists(id) && acl_state[id] == RULE_STAGED_INSERT) begin
+        rule_leave(id);
+        foreach (staged_ids[i])
+        if (staged_ids[i] == id) begin
+          staged_ids.delete(i);
+          break;
+        end
+        staged_count--;
+      end
+    endfunction
+
+    // Counter read: increments that left before the read are certain
+    function void counter_request(command_record record);
+      int id;
+      id = 32'(record.beats[0][55:40]);
+      record.counter_id = 16'(id);
+      if (id >= ACL_RULE_IDS) begin
+        record.code = CODE_BAD_FIELD;
+        return;
+      end
+      record.low_packets = left_packets.exists(id) ? left_packets[id] : 0;
+      record.low_bytes = left_bytes.exists(id) ? left_bytes[id] : 0;
+      if (count_cycle == record.issue_cycle && cycle_packets.exists(id)) begin
+        record.low_packets -= cycle_packets[id];
+        record.low_bytes -= cycle_bytes[id];
+      end
+    endfunction
+
+    // Counter data seen against the certain and the possible increments
+    function bit counter_data_ok(command_record record, logic [127:0] data, output string text);
+      int id;
+      longint packets;
+      longint bytes;
+      longint high_packets;
+      longint high_bytes;
+      longint done_packets;
+      longint done_bytes;
+      id = 32'(record.counter_id);
+      packets = longint'(data[79:48]);
+      bytes = longint'(data[127:80]);
+      done_packets = read_packets.exists(id) ? read_packets[id] : 0;
+      done_bytes = read_bytes.exists(id) ? read_bytes[id] : 0;
+      high_packets = left_packets.exists(id) ? left_packets[id] : 0;
+      high_bytes = left_bytes.exists(id) ? left_bytes[id] : 0;
+      for (int lane = 0; lane < 2; lane++) begin
+        foreach (lane_queue[lane][i]) begin
+          high_packets++;
+          high_bytes += longint'(key_fields(lane_queue[lane][i].key).packet_length);
+        end
+      end
+      text = $sformatf(
+          "rule %0d: packets %0d to %0d, bytes %0d to %0d, seen %0d and %0d",
+          id,
+          record.low_packets - done_packets,
+          high_packets - done_packets,
+          record.low_bytes - done_bytes,
+          high_bytes - done_bytes,
+          packets,
+          bytes
+      );
+      read_packets[id] = done_packets + packets;
+      read_bytes[id] = done_bytes + bytes;
+      return packets >= record.low_packets - done_packets && packets <= high_packets - done_packets &&
+          bytes >= record.low_bytes - done_bytes && bytes <= high_bytes - done_bytes;
+    endfunction
+
+    // Counts not yet read, certain once no lookup is in flight
+    function longint unread_packets(int id);
+      return (left_packets.exists(id) ? left_packets[id] : 0) -
+          (read_packets.exists(id) ? read_packets[id] : 0);
+    endfunction
+
+    function int unsigned visible_count();
+      int unsigned count;
+      count = 0;
+      foreach (visible[slot]) count += visible[slot].num();
+      return count;
     endfunction
 
     function void save_group(command_record record, logic [11:0] group);
@@ -798,6 +1290,8 @@ package gr_fib_model_pkg;
       command_record record;
       int position;
       bit capacity;
+      bit data_ok;
+      string data_text;
       seen = data;
       position = -1;
       foreach (outstanding[i]) if (position < 0 && outstanding[i].tag == seen.tag) position = i;
@@ -816,7 +1310,8 @@ package gr_fib_model_pkg;
       for (int i = 0; i < position; i++) begin
         check(outstanding[i].engine != ENGINE_BARRIER, $sformatf(
               "tag %0h completed ahead of an earlier barrier", seen.tag));
-        if (record.engine inside {ENGINE_ROUTE, ENGINE_HOP} && record.code == CODE_NONE)
+        if (record.engine inside {ENGINE_ROUTE, ENGINE_HOP, ENGINE_RULE, ENGINE_COUNTER} &&
+            record.code == CODE_NONE)
           check(outstanding[i].engine != record.engine || outstanding[i].code != CODE_NONE,
                 $sformatf(
                 "tag %0h completed ahead of earlier tag %0h on its engine",
@@ -840,10 +1335,24 @@ package gr_fib_model_pkg;
         withdraw(record);
       end
 
+      // Codes that the model cannot decide alone
+      if (record.has_alternative && seen.code == record.alternative_code) record.code = seen.code;
+      if (record.maybe_table_full && record.code == CODE_NONE && seen.code == CODE_TABLE_FULL) begin
+        withdraw_insert(record);
+        record.code = CODE_TABLE_FULL;
+        table_full_optional++;
+      end
+      data_ok = seen.data == 0;
+      if (record.engine == ENGINE_COUNTER && record.code == CODE_NONE && seen.code == CODE_NONE) begin
+        check(counter_data_ok(record, data, data_text), $sformatf(
+              "counter read tag %0h: %s", record.tag, data_text));
+        data_ok = 1;
+      end
+
       check(
           seen.opcode == record.opcode && seen.code == record.code &&
             seen.no_change == record.no_change && (seen.level == 0 || seen.code == CODE_POOL_FULL) &&
-            seen.reserved == 0 && seen.data == 0,
+            seen.reserved == 0 && data_ok,
           $sformatf(
           "completion tag %0h: expected opcode %0h code %0d no-change %0d, seen opcode %0h code %0d no-change %0d level %0d data %h",
           record.tag,
@@ -858,6 +1367,9 @@ package gr_fib_model_pkg;
           ));
 
       codes_seen[32'(seen.code)]++;
+      code_of_tag[seen.tag] = seen.code;
+      no_change_of_tag[seen.tag] = seen.no_change;
+      data_of_tag[seen.tag] = seen.data;
       if (seen.no_change) no_change_seen[32'(seen.opcode)]++;
 
       // Register side effects
@@ -906,11 +1418,14 @@ package gr_fib_model_pkg;
       case (address)
         REG_ID: value = ID_VALUE;
         REG_VERSION: value = VERSION_VALUE;
-        REG_BUILD: value = BUILD_ROUTE_VALUE;
+        REG_BUILD: value = acl_en ? BUILD_ACL_VALUE : BUILD_ROUTE_VALUE;
         REG_SIZES: value = SIZES_VALUE;
         REG_STATUS: begin
-          value = 32'h0000_000F;
-          mask  = 32'h0000_000F;
+          value = STATUS_READY_VALUE;
+          mask  = STATUS_READY_VALUE;
+        end
+        REG_ACL_STATE: begin
+          if (acl_en) value = {16'(acl_rules.num()), 8'(staged_count), 7'd0, generation};
         end
         REG_ERR_LOG: value = err_log;
         REG_ERR_COUNT: value = err_count;
@@ -926,7 +1441,7 @@ package gr_fib_model_pkg;
           if (address >= REG_NODE_USED && address < REG_NODE_USED + 12'h080 && address[1:0] == 0)
             mask = '0;
           else if (address >= REG_ACL_TUPLE && address < REG_ACL_TUPLE + 12'h080 && address[1:0] == 0)
-            value = '0;
+            value = acl_en ? 32'(tuples[address[6:2]]) : '0;
           else return 0;
         end
       endcase
@@ -945,6 +1460,10 @@ package gr_fib_model_pkg;
       foreach (no_change_seen[opcode])
       text = {text, $sformatf(" opcode %02h: %0d", opcode, no_change_seen[opcode])};
       $display("cover: no-change completions:%s", text);
+      if (acl_en)
+        $display(
+            "cover: %0d results with a rule hit, %0d with a commit in flight, %0d old and %0d new views where they differ, %0d optional table full",
+            acl_hits_seen, acl_ambiguous, acl_old_answers, acl_new_answers, table_full_optional);
     endfunction
 
     function bit idle();

@@ -9,6 +9,13 @@ module gr_fib_tb;
 
   import "DPI-C" function void exit(input int status);
 
+  // Build under test
+`ifdef GR_TB_ACL
+  localparam bit TB_ACL_EN = 1'b1;
+`else
+  localparam bit TB_ACL_EN = 1'b0;
+`endif
+
   // Clock, reset and cycle count
   logic   clk = 0;
   logic   rst = 1;
@@ -42,7 +49,7 @@ module gr_fib_tb;
   logic irq;
 
   gr_fib #(
-      .ACL_EN(1'b0)
+      .ACL_EN(TB_ACL_EN)
   ) dut (
       .clk           (clk),
       .rst           (rst),
@@ -263,10 +270,13 @@ module gr_fib_tb;
     if (!$value$plusargs("test=%s", test_name)) test_name = "registers";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("watchdog=%d", watchdog_limit)) watchdog_limit = 200000;
-    $display("[%0t] test %s seed %0d", $time, test_name, seed);
+    $display("[%0t] test %s seed %0d, %s build", $time, test_name, seed,
+             TB_ACL_EN ? "route-ACL" : "route");
 
     model = new();
     plan = new();
+    model.acl_en = TB_ACL_EN;
+    plan.acl_en = TB_ACL_EN;
     plan.error_print_limit = 0;
     model.trace = $test$plusargs("trace");
     if (!$value$plusargs("print_limit=%d", model.error_print_limit)) model.error_print_limit = 40;
