@@ -10,10 +10,12 @@ RUMUR_CFLAGS := -O2 -mcx16
 RESULTS := $(BUILD)/results
 UNIT_TESTS := cmd nhop_upd lookup walk alloc build build_model
 TOP_TESTS := registers smoke lookup route errors ecmp barrier reset random1 random2 random3 fill fanout dense
-ALL_TESTS := $(UNIT_TESTS) $(addprefix top_,$(TOP_TESTS)) perf
+ACL_TOP_TESTS := smoke lookup random1 reset registers actions priority ranges tuple stash commit \
+	discard generation stage counters reset_traffic
+ALL_TESTS := $(UNIT_TESTS) $(addprefix top_,$(TOP_TESTS)) $(addprefix top_acl_,$(ACL_TOP_TESTS)) perf perf_acl
 MUTANT_UNITS := alloc cmd lkfe nhop pool walk build
 
-.PHONY: all ci lint elab test perf mutants formal synth place-unit model encoding clean
+.PHONY: all ci lint elab test perf mutants formal synth place-unit model encoding clean acl_load
 
 all: lint elab test
 
@@ -81,9 +83,11 @@ test-build:
 # The testbench build does not stop on warnings: the backdoor narrows the
 # image words on purpose, and the RTL is linted on its own by make lint.
 TOP_DIR := $(BUILD)/top
+ACL_CHECKERS := $(wildcard dv/chk/gr_acl*.sv dv/chk/gr_cnt*.sv)
+ROUTE_CHECKERS := $(filter-out $(ACL_CHECKERS),$(wildcard dv/chk/*.sv))
 TOP_TB := $(TOP_DIR)/obj/Vgr_fib_tb
 TOP_SOURCES := -f $(ROUTE_F) dv/tb/gr_fib_tb_pkg.sv dv/tb/gr_fib_model_pkg.sv \
-	dv/tb/gr_fib_tb_if.sv dv/tb/gr_fib_bfm_pkg.sv dv/tb/gr_backdoor.sv $(wildcard dv/chk/*.sv) \
+	dv/tb/gr_fib_tb_if.sv dv/tb/gr_fib_bfm_pkg.sv dv/tb/gr_backdoor.sv $(ROUTE_CHECKERS) \
 	formal/gr_lookup_sva.sv formal/gr_epoch_sva.sv formal/gr_alloc_sva.sv dv/tb/gr_fib_tb.sv
 TABLES := $(TOP_DIR)/tables
 RUN_TOP = $(TOP_TB) +verilator+rand+reset+2
@@ -122,11 +126,56 @@ TOP_ARGS_fanout := +test=fanout +seed=1
 TOP_ARGS_dense := +test=dense +seed=1
 
 # Measured targets: keys at two per clock while the churn runs
-perf: test-perf
-	@python3 dv/summary.py $(RESULTS) dv/known_failures.txt perf
+perf: test-perf test-perf_acl
+	@python3 dv/summary.py $(RESULTS) dv/known_failures.txt perf perf_acl
 
 test-perf: $(TOP_TB) $(TABLES)/done
 	$(call run_test,perf,top,$(RUN_TOP) +test=perf +seed=1 +table=$(TABLES)/small.routes +churn_file=$(TABLES)/small_churn.cmds)
+
+# Top-level testbench of the route-ACL build, from the same sources
+ACL_F := rtl/gr_fib_acl.f
+ACL_TOP_DIR := $(BUILD)/top_acl
+ACL_TOP_TB := $(ACL_TOP_DIR)/obj/Vgr_fib_tb
+ACL_TOP_SOURCES := $(patsubst $(ROUTE_F),$(ACL_F),$(TOP_SOURCES)) $(ACL_CHECKERS)
+RUN_ACL_TOP = $(ACL_TOP_TB) +verilator+rand+reset+2
+
+$(ACL_TOP_TB):
+	@mkdir -p $(ACL_TOP_DIR)
+	@echo "top: building the route-ACL testbench"
+	$(VERILATOR) --binary --timing --timescale 1ns/1ps --assert --x-assign unique --x-initial unique \
+	  -j $(JOBS) -Wno-fatal -DGR_TB_ACL rtl/lint.vlt +incdir+dv/tests --top-module gr_fib_tb \
+	  --Mdir $(ACL_TOP_DIR)/obj $(ACL_TOP_SOURCES) > $(ACL_TOP_DIR)/build.log 2>&1 || \
+	  { tail -n 40 $(ACL_TOP_DIR)/build.log; exit 1; }
+
+test-top_acl_%: $(ACL_TOP_TB) $(TABLES)/done
+	$(call run_test,top_acl_$*,top_acl,$(RUN_ACL_TOP) $(ACL_TOP_ARGS_$*))
+
+ACL_TOP_ARGS_smoke := $(TOP_ARGS_smoke)
+ACL_TOP_ARGS_lookup := $(TOP_ARGS_lookup)
+ACL_TOP_ARGS_random1 := $(TOP_ARGS_random1)
+ACL_TOP_ARGS_reset := $(TOP_ARGS_reset)
+ACL_TOP_ARGS_registers := +test=acl_registers +seed=1
+ACL_TOP_ARGS_actions := +test=acl_actions +seed=1
+ACL_TOP_ARGS_priority := +test=acl_priority +seed=1
+ACL_TOP_ARGS_ranges := +test=acl_ranges +seed=1
+ACL_TOP_ARGS_tuple := +test=acl_tuple +seed=1
+ACL_TOP_ARGS_stash := +test=acl_stash +seed=1
+ACL_TOP_ARGS_commit := +test=acl_commit +seed=1
+ACL_TOP_ARGS_discard := +test=acl_discard +seed=1
+ACL_TOP_ARGS_generation := +test=acl_generation +seed=1
+ACL_TOP_ARGS_stage := +test=acl_stage +seed=1
+ACL_TOP_ARGS_counters := +test=acl_counters +seed=1
+ACL_TOP_ARGS_reset_traffic := +test=acl_reset +seed=1
+
+test-perf_acl: $(ACL_TOP_TB) $(TABLES)/done
+	$(call run_test,perf_acl,top_acl,$(RUN_ACL_TOP) +test=perf_acl +seed=1 +table=$(TABLES)/small.routes +churn_file=$(TABLES)/small_churn.cmds)
+
+# Rules at 90% of every tuple table, outside CI
+acl_load: TEST_TIMEOUT := 14400
+acl_load: $(ACL_TOP_TB)
+	@mkdir -p $(ACL_TOP_DIR)/load
+	python3 dv/gen/acl_rules.py --seed acl_load --out $(ACL_TOP_DIR)/load/rules.txt
+	$(call run_test,acl_load,top_acl,$(RUN_ACL_TOP) +test=acl_load +seed=1 +rules=$(ACL_TOP_DIR)/load/rules.txt)
 
 # Pool exhaustion and the limbo retry need pools small enough to fill
 test-build_model:
