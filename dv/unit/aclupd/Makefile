@@ -1,0 +1,31 @@
+# Rule engine unit test
+
+ROOT  ?= $(abspath ../../..)
+BUILD ?= $(ROOT)/build/h_aclupd_tb
+JOBS  ?= 2
+
+RTL_FILES := rtl/pkg/gr_pkg.sv rtl/if/gr_cmd_if.sv rtl/if/gr_acl_tbl_if.sv rtl/if/gr_csr_if.sv \
+             rtl/prim/gr_ram_sp.sv rtl/prim/gr_ram_1r1w.sv rtl/lkfe/gr_crc32.sv \
+             $(patsubst $(ROOT)/%,%,$(wildcard $(ROOT)/rtl/acl/gr_acl_pkg.sv $(ROOT)/rtl/acl/gr_aclupd*.sv))
+TB_FILES  := dv/unit/aclupd/gr_aclupd_tb.vlt dv/unit/aclupd/gr_aclupd_tb_pkg.sv \
+             formal/gr_cuckoo_sva.sv dv/unit/aclupd/gr_aclupd_tb.sv
+SOURCES   := $(addprefix $(ROOT)/,$(RTL_FILES) $(TB_FILES)) $(ROOT)/dv/unit/aclupd/gr_aclupd_tests.svh
+
+# The design is linted on its own, so its warnings do not stop the testbench build
+VERILATOR_FLAGS := --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique -j $(JOBS)
+
+.PHONY: test build clean
+
+test: $(BUILD)/tb/Vtb
+	cd $(BUILD) && ./tb/Vtb +verilator+rand+reset+2 +verilator+seed+1
+
+build: $(BUILD)/tb/Vtb
+
+$(BUILD)/tb/Vtb: $(SOURCES)
+	@echo "aclupd: building the testbench"
+	cd $(ROOT) && verilator --binary $(VERILATOR_FLAGS) --Mdir $(BUILD)/tb \
+	  -Idv/unit/aclupd --top-module gr_aclupd_tb -o Vtb $(RTL_FILES) $(TB_FILES) \
+	  > $(BUILD)/build.log 2>&1 || { tail -n 60 $(BUILD)/build.log; exit 1; }
+
+clean:
+	rm -rf $(BUILD)/tb
