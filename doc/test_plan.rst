@@ -260,22 +260,125 @@ Not covered
 Route-ACL build
 ---------------
 
-The route-ACL build is not written, so its tests are planned only. Each of
-these cases comes from the design review and must run once the ACL units
-exist.
+The same testbench drives the route-ACL build (``ACL_EN = 1``, file list
+``rtl/gr_fib_acl.f``). The Makefile builds it with ``-DGR_TB_ACL`` into
+``$(BUILD)/top_acl`` and adds the checkers under ``dv/chk`` whose names begin
+with ``gr_acl`` or ``gr_cnt``, which the route build leaves out. You run one
+test with ``make test-top_acl_<name>``. The list ``ACL_TOP_TESTS`` is part of
+``make test`` and holds the ACL tests and the route tests ``smoke``,
+``lookup``, ``random1`` and ``reset``, which run unchanged on this build.
 
-* Rules that share one hashed key: fill two buckets and the stash up to the
-  stated per-key limit, and check that the next insert fails with Table full
-  and nothing changed.
-* Generation wrap: commit more times than the generation tag can count and
-  check after each commit that every committed rule is visible and every
-  deleted rule is not.
-* Displacement path that would revisit a slot: two rules on the same two
-  full buckets, then an insert, and check that every rule stays reachable
-  during and after the moves.
-* Load: insert rules with distinct hashed keys up to 90% of every tuple
-  table.
-* Staged change that hits the staging bound: stage the delete of a deny
-  rule so that the list is full, see the insert of its replacement fail,
-  then send an ACL discard and check that the deny rule is still live and
-  that staging works again.
+ACL reference model
+~~~~~~~~~~~~~~~~~~~
+
+The model keeps the 32 tuples, every present rule with its state (live,
+staged insert or staged delete), the list of staged changes, the committed
+generation and the committed view, which holds the rules of each VRF and
+family. A lookup takes the matching rule of that view with the highest rank
+and then the lowest identifier, by a linear search written from the match
+rules of the specification, and the action is merged into the route result.
+The model shares nothing with the hashed tables.
+
+Each commit is kept with the rules it added and removed until no lookup in
+flight can see it. A lookup accepted before the completion of a commit may
+return the view before or after it, and a lookup accepted in or after the
+cycle in which that completion left the port sees only the newer view. With
+several such commits the lookup must match the view after some prefix of
+them, so a lookup that sees part of one commit fails.
+
+Table full cannot be predicted by a linear model. An insert is refused for
+certain when 24 present rules of its table already share its hashed key,
+and it succeeds for certain while its table has fewer than 24 occupied
+slots (present rules and deleted staged inserts). In between, the model
+accepts success or Table full, and after Table full it withdraws the staged
+insert. Tests that can meet Table full wait for each batch to complete
+before they queue rule commands that depend on it. Where the specification
+leaves the order of two errors open (Rule exists or Table full against
+Stage full, Not found against Stage full, and Bad field against Not found
+for a delete of an identifier of 32,768 or more), both codes are accepted.
+
+Counter reads are checked against bounds. A read must hold at least the
+increments of the results that left the port before the read was accepted,
+and at most those of every result that left or is still in flight when the
+read completes, less what earlier reads returned. Once nothing is in flight
+the bounds meet, so the final read of each rule must make the sum of all
+its reads equal to what the model counted.
+
+ACL tests
+~~~~~~~~~
+
+==================  ====================================================  ==============================
+Test                What it checks                                        Stimulus
+==================  ====================================================  ==============================
+``acl_registers``   BUILD bit 0, STATUS bits 5 and 6, ACL_STATE after     Directed
+                    inserts, commits, deletes and empty commits and
+                    discards, ACL_TUPLE read-back and read-only writes
+``acl_actions``     Permit, deny, redirect to a next hop, to a group      Directed, IPv4 and IPv6, keys on
+                    and to an empty group, and remark, with and without   both lanes, counters read at the
+                    a matching route                                      end
+``acl_priority``    Rank, then the lower identifier, across five tables,  Directed, then 3,000 random keys
+                    ranks 65,535 and 0, and the runner-up after the
+                    winner is deleted
+``acl_ranges``      Port ranges at low, high, low - 1, high + 1, 0 and    Directed edge keys, then 2,000
+                    65,535, exact protocol, DSCP and priority, /32,       random keys
+                    /25, /128, /65 and /1 prefixes, IPv4 rules and keys
+                    with upper address bits set
+``acl_tuple``       Tuple command on empty tables, Bad field for          Directed
+                    lengths, Table busy with only a staged insert, with
+                    a live rule and with a staged delete, rules that do
+                    not fit the tuple, insert fields out of range,
+                    framing of the ACL commands
+``acl_stash``       Nine rules of one hashed key (a displacement path     Directed, keys streaming during
+                    that ends in the stash), 24 rules of one key, the     the inserts and commits
+                    25th refused with Table full and nothing changed,
+                    the slot freed by a committed delete
+``acl_commit``      Eight commits of 32 changes each, with lookups on     Keys on both lanes at the
+                    both lanes across every commit. Each key matches a    changed prefixes, result
+                    rule that only a partial view returns                 backpressure
+``acl_discard``     Staged inserts gone and staged deletes live again,    Directed, keys streaming
+                    identifiers after the discard, empty discard
+``acl_generation``  40 commits, each followed by a staged change to the   Directed
+                    committed rules and a discard, every committed rule
+                    probed after each cycle
+``acl_stage``       Stage full at 64 for an insert and a delete, Rule     Directed
+                    exists, Not found, delete of a staged insert, and a
+                    deny rule whose replacement is refused until a
+                    discard
+``acl_counters``    Counter read-and-clear with two hits per clock on     50,000 keys at full rate, reads
+                    one rule and on 64 rules, reads during traffic. The   every 20 to 450 cycles
+                    reads must add up to the keys and bytes sent
+``acl_reset``       Reset with rule commands, keys and counts in flight,  Two rounds at random points
+                    then a key, a rule insert and an ACL_STATE read in
+                    the first cycle after reset. Rules, tuples and
+                    counters are cleared
+==================  ====================================================  ==============================
+
+Measured targets of the route-ACL build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make perf`` also runs ``perf_acl``. It loads the small route table and
+300 rules over 16 tuple tables, then sends 200,000 keys at two per clock
+while the route churn trace and a stream of rule inserts, deletes and
+commits run. It prints the key port bubbles per lane, the share of results
+with a rule hit and the latency per lane and family. Order per lane is
+checked by the model as in every test.
+
+``make acl_load`` runs outside CI and takes hours rather than minutes. It
+generates 1,051 rules per table (90% of the 1,168 slots) with distinct
+hashed keys and a tuple per table (``dv/gen/acl_rules.py``, NumPy, seed
+``acl_load``), and inserts them by command in batches of 60, each followed
+by a commit. Because 32 tables of 1,051 rules need more than the 32,768
+identifiers, tables 0 to 30 are filled in a first pass. The rules of table
+0 are then deleted, and table 31 is filled with their identifiers. The test
+prints, per table, the rules inserted and the first failure, and closes with
+the minimum load reached.
+
+Not covered in the route-ACL build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Counter wrap at 2^32 packets and 2^48 bytes.
+* A lookup that reads a rule while the displacement engine moves it is run
+  (``acl_stash`` streams keys during the moves), but nothing forces a key to
+  meet a moving rule.
+* The 16-cycle bound on a counter read and the cycle bounds of the rule
+  engine are not measured.
