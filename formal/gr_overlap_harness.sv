@@ -14,12 +14,15 @@ module gr_overlap_harness
     input logic [LANES-1:0] res_tready,
     input logic             add_route,
     input logic             publish_pick,
+    input logic             rewrite_pick,
     input logic             watch_pick
 );
 
-  // Table: the VRF default to next hop 1 and 11/2 to next hop 2. The update
-  // adds or deletes 1111/4 to next hop 3 with one write of the root entry,
-  // which holds a leaf for 11/2 before the add and a child pointer after it.
+  // Table: the VRF default to next hop 1 and 1111/4 to next hop 3 in the
+  // level-1 node under root entry 11. The update adds or deletes 1/1 to next
+  // hop 2. Root entry 10 changes by one publish of the root word, which turns
+  // dense when 1/1 is present. The covered node under entry 11 is rewritten
+  // in place by one node write, in either order and at any cycle.
   localparam int unsigned CHILD = 1;
   localparam logic [NODE_AW-1:0] ROOT_ADDR = NODE_AW'({FAMILY_V6, VRF_W'(0)});
   localparam logic [NH_W-1:0] DEFAULT_HOP = NH_W'(1);
@@ -51,15 +54,21 @@ module gr_overlap_harness
   logic      [ LEVELS-1:0][ RUN_BANKS-1:0] pool_run_wmask;
   run_t      [ LEVELS-1:0][ RUN_BANKS-1:0] pool_run_wdata;
 
-  node_t                                   root_leaf;
-  node_t                                   root_child;
-  node_t                                   child_node;
+  node_t                                   root_without;
+  node_t                                   root_with;
+  node_t                                   child_without;
+  node_t                                   child_with;
+  run_t      [ RUN_BANKS-1:0]              block_row0;
+  run_t      [ RUN_BANKS-1:0]              block_row1;
   root_ext_t                               root_ext;
   logic                                    add_route_q;
   logic                                    setup;
+  logic                                    setup_row_q;
   logic                                    setup_done_q;
   logic                                    publish;
   logic                                    published_q;
+  logic                                    rewrite;
+  logic                                    rewritten_q;
 
   logic                                    key_fire;
   logic                                    res_fire;
@@ -86,13 +95,13 @@ module gr_overlap_harness
     return node;
   endfunction
 
-  function automatic answer_t longest_match(input logic [ADDR_W-1:0] dst, input logic with_long);
+  function automatic answer_t longest_match(input logic [ADDR_W-1:0] dst, input logic with_short);
     answer_t answer;
     answer = '{status: STATUS_HIT, is_default: 1'b1, len: '0, nh_index: DEFAULT_HOP};
-    if (dst[ADDR_W-1-:2] == 2'b11) begin
-      answer = '{status: STATUS_HIT, is_default: 1'b0, len: LEN_W'(2), nh_index: SHORT_HOP};
+    if (with_short && dst[ADDR_W-1]) begin
+      answer = '{status: STATUS_HIT, is_default: 1'b0, len: LEN_W'(1), nh_index: SHORT_HOP};
     end
-    if (with_long && (dst == 4'b1111)) begin
+    if (dst == 4'b1111) begin
       answer = '{status: STATUS_HIT, is_default: 1'b0, len: LEN_W'(4), nh_index: LONG_HOP};
     end
     return answer;
@@ -167,14 +176,22 @@ module gr_overlap_harness
     end
   end
 
-  // Encode the root entry before and after the change, and the new node
-  assign root_leaf = sparse_node(
-      run_leaf('0, '0), 2'd3, run_leaf(LEN_W'(2), '{ecmp: 1'b0, index: SHORT_HOP})
+  // Encode the root and the covered node without and with 1/1
+  // The dense root keeps its three runs in the block at run address 0.
+  assign root_without = sparse_node(run_leaf('0, '0), 2'd3, run_child(NODE_AW'(CHILD)));
+  always_comb begin
+    root_with = '0;
+    root_with[NODE_FMT_BIT] = NODE_DENSE;
+    root_with[DENSE_BITMAP_LSB+:FANOUT] = FANOUT'(4'b1101);
+  end
+  assign block_row0 = {run_leaf(LEN_W'(1), '{ecmp: 1'b0, index: SHORT_HOP}), run_leaf('0, '0)};
+  assign block_row1 = {run_leaf('0, '0), run_child(NODE_AW'(CHILD))};
+  assign child_without = sparse_node(
+      run_leaf('0, '0), 2'd3, run_leaf(LEN_W'(4), '{ecmp: 1'b0, index: LONG_HOP})
   );
-  assign root_child = sparse_node(run_leaf('0, '0), 2'd3, run_child(NODE_AW'(CHILD)));
-  assign child_node = sparse_node(
+  assign child_with = sparse_node(
       run_leaf(
-          LEN_W'(2), '{ecmp: 1'b0, index: SHORT_HOP}
+          LEN_W'(1), '{ecmp: 1'b0, index: SHORT_HOP}
       ),
       2'd3,
       run_leaf(
@@ -197,20 +214,27 @@ module gr_overlap_harness
     end
   end
 
-  // Install the table once the root sweep is over, then publish once
-  assign setup   = !rst && !setup_done_q && u_path.g_level[0].u_pool.init_done;
+  // Install the table once the root sweep is over, then write each change once
+  assign setup   = !rst && !setup_done_q && !setup_row_q && u_path.g_level[0].u_pool.init_done;
   assign publish = !rst && setup_done_q && !published_q && publish_pick;
+  assign rewrite = !rst && setup_done_q && !rewritten_q && rewrite_pick;
 
   always_ff @(posedge clk) begin
     if (rst) begin
+      setup_row_q  <= 1'b0;
       setup_done_q <= 1'b0;
       published_q  <= 1'b0;
+      rewritten_q  <= 1'b0;
     end else begin
-      if (setup) begin
+      setup_row_q <= setup;
+      if (setup_row_q) begin
         setup_done_q <= 1'b1;
       end
       if (publish) begin
         published_q <= 1'b1;
+      end
+      if (rewrite) begin
+        rewritten_q <= 1'b1;
       end
     end
   end
@@ -231,13 +255,20 @@ module gr_overlap_harness
       pool_node_we[0]    = 1'b1;
       pool_node_addr[0]  = ROOT_ADDR;
       pool_root_wdata[0] = root_ext;
-      pool_node_wdata[0] = (add_route_q == publish) ? root_child : root_leaf;
+      pool_node_wdata[0] = (add_route_q == publish) ? root_with : root_without;
     end
-    if (setup) begin
+    if (setup || rewrite) begin
       pool_node_en[1]    = 1'b1;
       pool_node_we[1]    = 1'b1;
       pool_node_addr[1]  = NODE_AW'(CHILD);
-      pool_node_wdata[1] = child_node;
+      pool_node_wdata[1] = (add_route_q == rewrite) ? child_with : child_without;
+    end
+    if (setup || setup_row_q) begin
+      pool_run_en[0]    = 1'b1;
+      pool_run_we[0]    = 1'b1;
+      pool_run_row[0]   = RUN_ROW_AW'(setup_row_q);
+      pool_run_wmask[0] = '1;
+      pool_run_wdata[0] = setup_row_q ? block_row1 : block_row0;
     end
   end
 
@@ -273,7 +304,7 @@ module gr_overlap_harness
         watch_pending_q <= 1'b1;
         ahead_q         <= outstanding_q - COUNT_W'(res_fire);
         watched_dst_q   <= key_tdata[LANE].dst;
-        watched_late_q  <= published_q || publish;
+        watched_late_q  <= (published_q || publish) && (rewritten_q || rewrite);
       end else if (watch_pending_q && res_fire) begin
         if (ahead_q == '0) begin
           watch_pending_q <= 1'b0;
@@ -304,12 +335,15 @@ module gr_overlap_harness
   end
 
 `ifdef GR_COVER
-  // Show results of both tables from keys in flight across the write
+  // Show results of both tables from keys in flight across the writes, and
+  // a covered address that switches before the publish
   always_comb begin
     if (started && !rst && res_fire && watch_pending_q && (ahead_q == '0) &&
         (answer_old != answer_new)) begin
-      old_answer_seen : cover (!watched_late_q && published_q && (seen == answer_old));
+      old_answer_seen : cover (!watched_late_q && published_q && rewritten_q && (seen == answer_old));
       new_answer_seen : cover (seen == answer_new);
+      rewrite_first_seen : cover (!published_q && rewritten_q && (watched_dst_q[ADDR_W-1-:2] == 2'b11)
+                                  && (seen == answer_new));
     end
   end
 `endif
