@@ -8,10 +8,18 @@ export PLATFORM = asap7
 export DESIGN_NICKNAME = $(UNIT)
 
 # Sources
-export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(shell cat $(REPO_DIR)/rtl/gr_fib_route.f)) \
+# The route-ACL build and its units read their own file list. A unit with
+# interface ports is taken as top directly, and its interface signals become
+# flat ports.
+ACL_UNITS := gr_fib_acl gr_acl gr_aclupd gr_cnt
+SOURCE_LIST := $(if $(filter $(UNIT),$(ACL_UNITS)),rtl/gr_fib_acl.f,rtl/gr_fib_route.f)
+SOURCES := $(shell cat $(REPO_DIR)/$(SOURCE_LIST))
+export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(SOURCES)) \
+                       $(if $(filter rtl/prim/gr_ram_1r1w_pack.sv,$(SOURCES)),,$(REPO_DIR)/rtl/prim/gr_ram_1r1w_pack.sv) \
                        $(wildcard $(SYN_DIR)/*_syn.sv)
 export VERILOG_DEFINES = -D GR_ASAP7_MACROS
 export SYNTH_HDL_FRONTEND = slang
+export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
@@ -66,6 +74,38 @@ else ifeq ($(UNIT),gr_build)
   export RAM_INPUTS = ctl_node_rdata* ctl_root_rdata* ctl_run_rdata*
   export RAM_OUTPUTS = ctl_node_en* ctl_node_we* ctl_node_addr* ctl_node_wdata* ctl_root_wdata* \
                        ctl_run_en* ctl_run_we* ctl_run_row* ctl_run_wmask* ctl_run_wdata*
+else ifeq ($(UNIT),gr_run_pool)
+  # One lane copy of the deepest run pool, eight banks packed in pairs
+  export DESIGN_NAME = gr_run_pool_syn
+  export VERILOG_TOP_PARAMS = LEVEL 2 PACK 1
+else ifeq ($(UNIT),gr_run_pool_banks)
+  export DESIGN_NAME = gr_run_pool_syn
+  export VERILOG_TOP_PARAMS = LEVEL 2 PACK 0
+else ifeq ($(UNIT),gr_cmd)
+  export DESIGN_NAME = gr_cmd
+else ifeq ($(UNIT),gr_nhop)
+  export DESIGN_NAME = gr_nhop
+else ifeq ($(UNIT),gr_alloc)
+  export DESIGN_NAME = gr_alloc
+else ifeq ($(UNIT),gr_pool)
+  export DESIGN_NAME = gr_pool
+  export VERILOG_TOP_PARAMS = LEVEL $(or $(POOL_LEVEL),2)
+else ifeq ($(UNIT),gr_acl)
+  export DESIGN_NAME = gr_acl
+else ifeq ($(UNIT),gr_aclupd)
+  export DESIGN_NAME = gr_aclupd
+else ifeq ($(UNIT),gr_cnt)
+  export DESIGN_NAME = gr_cnt
+else ifeq ($(UNIT),gr_fib)
+  # Whole route build
+  export DESIGN_NAME = gr_fib
+  export VERILOG_TOP_PARAMS = ACL_EN 0
+  export SYNTH_MEMORY_MAX_BITS = 8192
+else ifeq ($(UNIT),gr_fib_acl)
+  # Whole route-ACL build
+  export DESIGN_NAME = gr_fib
+  export VERILOG_TOP_PARAMS = ACL_EN 1
+  export SYNTH_MEMORY_MAX_BITS = 8192
 else
   $(error Unknown UNIT $(UNIT))
 endif

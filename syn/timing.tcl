@@ -9,25 +9,6 @@ if { [info exists ::env(TIMING_STAGE)] } {
 }
 load_design $stage.odb $stage.sdc
 
-if { $stage == "1_synth" } {
-  # Leave the reset port out before placement
-  # The reset net reaches every register without buffers until placement
-  # repairs it, so its slew would hide the data paths.
-  if { [llength [get_ports -quiet rst]] > 0 } {
-    set_false_path -from [get_ports rst]
-  }
-} else {
-  estimate_parasitics -placement
-}
-
-set report_file $::env(REPORTS_DIR)/${stage}_timing.rpt
-set report [open $report_file w]
-
-proc note { report line } {
-  puts $line
-  puts $report $line
-}
-
 # Count the cells
 set block [ord::get_db_block]
 set cells 0
@@ -37,6 +18,27 @@ foreach inst [$block getInsts] {
   if { [[$inst getMaster] getType] == "BLOCK" } {
     incr macros
   }
+}
+
+if { $stage == "1_synth" } {
+  # Buffer the synthesized netlist before timing it
+  # Synthesis leaves every net unbuffered, so a RAM address or a reset that
+  # reaches thousands of pins would dominate the report. repair_design builds
+  # the fan-out trees that placement would build, without wire parasitics.
+  set_wire_rc -signal -resistance 0 -capacitance 0
+  set_wire_rc -clock -resistance 0 -capacitance 0
+  repair_design
+} else {
+  estimate_parasitics -placement
+}
+set buffers [expr { [llength [$block getInsts]] - $cells }]
+
+set report_file $::env(REPORTS_DIR)/${stage}_timing.rpt
+set report [open $report_file w]
+
+proc note { report line } {
+  puts $line
+  puts $report $line
 }
 
 # Split the paths by kind
@@ -75,7 +77,7 @@ proc report_worst { report check corner } {
 }
 
 note $report "unit $::env(DESIGN_NICKNAME) top $::env(DESIGN_NAME) stage $stage"
-note $report "cells $cells macros $macros"
+note $report "cells $cells macros $macros buffers $buffers"
 
 # Report setup at the slow corner and hold at the fast corner
 report_worst $report max WC
