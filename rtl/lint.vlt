@@ -9,7 +9,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gr_fib.sv" -match "*pool_init_done*"
 
 // The allocator port's abort signal clashes only with a C++ name, which Verilator renames
 lint_off -rule SYMRSVDWORD -file "*rtl/if/gr_alloc_if.sv" -match "*abort*"
-
-// ACL status reaches the register block only in the route-ACL build
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gr_csr_if.sv" -match "*acl_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gr_csr_if.sv" -match "*cnt_init_done*"

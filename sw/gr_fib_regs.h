@@ -27,6 +27,7 @@ extern "C" {
 #define GR_FIB_REG_LOOKUPS0        0x050u
 #define GR_FIB_REG_LOOKUPS1        0x054u
 #define GR_FIB_REG_COMMANDS        0x058u
+#define GR_FIB_REG_ACL_STATE       0x060u
 #define GR_FIB_REG_NODE_USED(level) (0x100u + 8u * (uint32_t)(level))
 #define GR_FIB_REG_RUN_USED(level)  (0x104u + 8u * (uint32_t)(level))
 #define GR_FIB_REG_ACL_TUPLE(table) (0x200u + 4u * (uint32_t)(table))
@@ -61,6 +62,8 @@ extern "C" {
 #define GR_FIB_STATUS_NHOP_INIT_DONE  0x00000004u
 #define GR_FIB_STATUS_ALLOC_INIT_DONE 0x00000008u
 #define GR_FIB_STATUS_BUSY            0x00000010u
+#define GR_FIB_STATUS_ACL_INIT_DONE   0x00000020u
+#define GR_FIB_STATUS_CNT_INIT_DONE   0x00000040u
 
 /* ERR_LOG */
 #define GR_FIB_ERR_LOG_CODE_SHIFT   0u
@@ -88,6 +91,24 @@ extern "C" {
 #define GR_FIB_EPOCH_INFLIGHT_SHIFT(epoch) (8u * ((uint32_t)(epoch) & 3u))
 #define GR_FIB_EPOCH_INFLIGHT_MASK         0xFFu
 
+/* ACL_STATE */
+#define GR_FIB_ACL_STATE_GEN_MASK     0x00000001u
+#define GR_FIB_ACL_STATE_STAGED_SHIFT 8u
+#define GR_FIB_ACL_STATE_STAGED_MASK  0x0000FF00u
+#define GR_FIB_ACL_STATE_RULES_SHIFT  16u
+#define GR_FIB_ACL_STATE_RULES_MASK   0xFFFF0000u
+
+/* ACL_TUPLE, also the tuple field of the ACL tuple command */
+#define GR_FIB_TUPLE_SRC_LEN_SHIFT    0u
+#define GR_FIB_TUPLE_SRC_LEN_MASK     0x000000FFu
+#define GR_FIB_TUPLE_DST_LEN_SHIFT    8u
+#define GR_FIB_TUPLE_DST_LEN_MASK     0x0000FF00u
+#define GR_FIB_TUPLE_FAMILY           0x00010000u
+#define GR_FIB_TUPLE_PROTOCOL_EXACT   0x00020000u
+#define GR_FIB_TUPLE_SPORT_EXACT      0x00040000u
+#define GR_FIB_TUPLE_DPORT_EXACT      0x00080000u
+#define GR_FIB_TUPLE_MASK             0x000FFFFFu
+
 /* Opcodes */
 enum gr_fib_opcode {
   GR_FIB_OP_ROUTE_ADD    = 0x01,
@@ -102,6 +123,7 @@ enum gr_fib_opcode {
   GR_FIB_OP_ACL_DELETE   = 0x31,
   GR_FIB_OP_ACL_COMMIT   = 0x32,
   GR_FIB_OP_ACL_DISCARD  = 0x33,
+  GR_FIB_OP_ACL_TUPLE    = 0x34,
   GR_FIB_OP_CNT_READ     = 0x40
 };
 
@@ -119,7 +141,17 @@ enum gr_fib_error {
   GR_FIB_ERR_STAGE_FULL    = 9,
   GR_FIB_ERR_NOT_MEMBER    = 10,
   GR_FIB_ERR_GROUP_FULL    = 11,
-  GR_FIB_ERR_MEMBER_EXISTS = 12
+  GR_FIB_ERR_MEMBER_EXISTS = 12,
+  GR_FIB_ERR_RULE_EXISTS   = 13,
+  GR_FIB_ERR_TABLE_BUSY    = 14
+};
+
+/* ACL rule actions */
+enum gr_fib_acl_action {
+  GR_FIB_ACL_PERMIT   = 0,
+  GR_FIB_ACL_DENY     = 1,
+  GR_FIB_ACL_REDIRECT = 2,
+  GR_FIB_ACL_REMARK   = 3
 };
 
 /* A 128-bit command beat or completion, bits 31:0 in word[0] */
@@ -151,8 +183,45 @@ struct gr_fib_word128 {
 #define GR_FIB_CMD_MEMBER_LSB         44u
 #define GR_FIB_CMD_MEMBER_NEW_LSB     60u
 #define GR_FIB_CMD_MEMBER_W           16u
+#define GR_FIB_CMD_ACL_TABLE_LSB      32u
+#define GR_FIB_CMD_ACL_TABLE_W        5u
+#define GR_FIB_CMD_ACL_ID_LSB         40u
+#define GR_FIB_CMD_ACL_ID_W           16u
+#define GR_FIB_CMD_ACL_RANK_LSB       56u
+#define GR_FIB_CMD_ACL_RANK_W         16u
+#define GR_FIB_CMD_ACL_ACTION_LSB     72u
+#define GR_FIB_CMD_ACL_ACTION_W       2u
+#define GR_FIB_CMD_ACL_ECMP_LSB       74u
+#define GR_FIB_CMD_ACL_TARGET_LSB     75u
+#define GR_FIB_CMD_ACL_TARGET_W       16u
+#define GR_FIB_CMD_ACL_TCLASS_LSB     91u
+#define GR_FIB_CMD_ACL_TCLASS_W       3u
+#define GR_FIB_CMD_ACL_VRF_LSB        96u
+#define GR_FIB_CMD_ACL_VRF_W          10u
+#define GR_FIB_CMD_ACL_FAMILY_LSB     106u
+#define GR_FIB_CMD_ACL_TUPLE_LSB      40u
+#define GR_FIB_CMD_ACL_TUPLE_W        20u
 #define GR_FIB_FAMILY_IPV4            0u
 #define GR_FIB_FAMILY_IPV6            1u
+
+/* ACL rule insert beat 3 fields: bit position and width */
+#define GR_FIB_RULE_SRC_LEN_LSB      0u
+#define GR_FIB_RULE_DST_LEN_LSB      8u
+#define GR_FIB_RULE_LEN_W            8u
+#define GR_FIB_RULE_SPORT_LO_LSB     16u
+#define GR_FIB_RULE_SPORT_HI_LSB     32u
+#define GR_FIB_RULE_DPORT_LO_LSB     48u
+#define GR_FIB_RULE_DPORT_HI_LSB     64u
+#define GR_FIB_RULE_PORT_W           16u
+#define GR_FIB_RULE_PROTOCOL_LSB     80u
+#define GR_FIB_RULE_PROTOCOL_W       8u
+#define GR_FIB_RULE_PROTOCOL_ANY_LSB 88u
+#define GR_FIB_RULE_DSCP_LSB         89u
+#define GR_FIB_RULE_DSCP_W           6u
+#define GR_FIB_RULE_DSCP_ANY_LSB     95u
+#define GR_FIB_RULE_PRIO_LSB         96u
+#define GR_FIB_RULE_PRIO_W           3u
+#define GR_FIB_RULE_PRIO_ANY_LSB     99u
 
 /* Completion fields: bit position and width */
 #define GR_FIB_CPL_TAG_LSB       0u
@@ -164,13 +233,21 @@ struct gr_fib_word128 {
 #define GR_FIB_CPL_NO_CHANGE_LSB 32u
 #define GR_FIB_CPL_LEVEL_LSB     33u
 #define GR_FIB_CPL_LEVEL_W       4u
-#define GR_FIB_CPL_DATA_LSB      64u
+#define GR_FIB_CPL_PACKETS_LSB   48u
+#define GR_FIB_CPL_PACKETS_W     32u
+#define GR_FIB_CPL_BYTES_LSB     80u
+#define GR_FIB_CPL_BYTES_W       48u
 
 /* Beats per command */
 #define GR_FIB_ROUTE_BEATS    2u
 #define GR_FIB_NH_WRITE_BEATS 2u
 #define GR_FIB_ECMP_BEATS     1u
 #define GR_FIB_BARRIER_BEATS  1u
+#define GR_FIB_ACL_INSERT_BEATS 4u
+#define GR_FIB_ACL_BEATS      1u
+#define GR_FIB_CNT_READ_BEATS 1u
+#define GR_FIB_ACL_TABLES     32u
+#define GR_FIB_ACL_RULE_IDS   32768u
 
 struct gr_fib_cpl {
   uint16_t tag;
@@ -178,7 +255,35 @@ struct gr_fib_cpl {
   uint8_t  code;
   uint8_t  no_change;
   uint8_t  level;
-  uint64_t data;
+  uint32_t packets;
+  uint64_t bytes;
+};
+
+/* ACL rule as given to an insert. Addresses hold bits 31:0 in word 0. */
+struct gr_fib_acl_rule {
+  uint32_t table;
+  uint32_t id;
+  uint32_t rank;
+  enum gr_fib_acl_action action;
+  uint32_t ecmp;
+  uint32_t target;
+  uint32_t tclass;
+  uint32_t vrf;
+  uint32_t family;
+  uint32_t src[4];
+  uint32_t dst[4];
+  uint32_t src_len;
+  uint32_t dst_len;
+  uint32_t sport_lo;
+  uint32_t sport_hi;
+  uint32_t dport_lo;
+  uint32_t dport_hi;
+  uint32_t protocol;
+  uint32_t protocol_any;
+  uint32_t dscp;
+  uint32_t dscp_any;
+  uint32_t prio;
+  uint32_t prio_any;
 };
 
 /* Insert a field of up to 32 bits at any bit position */
@@ -285,6 +390,63 @@ static inline void gr_fib_cmd_barrier(struct gr_fib_word128 *beat, uint16_t tag)
   gr_fib_cmd_head(beat, GR_FIB_OP_BARRIER, tag);
 }
 
+static inline void gr_fib_cmd_acl_insert(struct gr_fib_word128 beat[4], uint16_t tag,
+                                         const struct gr_fib_acl_rule *rule)
+{
+  gr_fib_cmd_head(&beat[0], GR_FIB_OP_ACL_INSERT, tag);
+  gr_fib_set_field(&beat[0], GR_FIB_CMD_ACL_TABLE_LSB, GR_FIB_CMD_ACL_TABLE_W, rule->table);
+  gr_fib_set_field(&beat[0], GR_FIB_CMD_ACL_ID_LSB, GR_FIB_CMD_ACL_ID_W, rule->id);
+  gr_fib_set_field(&beat[0], GR_FIB_CMD_ACL_RANK_LSB, GR_FIB_CMD_ACL_RANK_W, rule->rank);
+  gr_fib_set_field(&beat[0], GR_FIB_CMD_ACL_ACTION_LSB, GR_FIB_CMD_ACL_ACTION_W,
+                   (uint32_t)rule->action);
+  gr_fib_set_field(&beat[0], GR_FIB_CMD_ACL_ECMP_LSB, 1u, rule->ecmp);
+  gr_fib_set_field(&beat[0], GR_FIB_CMD_ACL_TARGET_LSB, GR_FIB_CMD_ACL_TARGET_W, rule->target);
+  gr_fib_set_field(&beat[0], GR_FIB_CMD_ACL_TCLASS_LSB, GR_FIB_CMD_ACL_TCLASS_W, rule->tclass);
+  gr_fib_set_field(&beat[0], GR_FIB_CMD_ACL_VRF_LSB, GR_FIB_CMD_ACL_VRF_W, rule->vrf);
+  gr_fib_set_field(&beat[0], GR_FIB_CMD_ACL_FAMILY_LSB, 1u, rule->family);
+  for (unsigned index = 0; index < 4u; index++) {
+    beat[1].word[index] = rule->src[index];
+    beat[2].word[index] = rule->dst[index];
+    beat[3].word[index] = 0;
+  }
+  gr_fib_set_field(&beat[3], GR_FIB_RULE_SRC_LEN_LSB, GR_FIB_RULE_LEN_W, rule->src_len);
+  gr_fib_set_field(&beat[3], GR_FIB_RULE_DST_LEN_LSB, GR_FIB_RULE_LEN_W, rule->dst_len);
+  gr_fib_set_field(&beat[3], GR_FIB_RULE_SPORT_LO_LSB, GR_FIB_RULE_PORT_W, rule->sport_lo);
+  gr_fib_set_field(&beat[3], GR_FIB_RULE_SPORT_HI_LSB, GR_FIB_RULE_PORT_W, rule->sport_hi);
+  gr_fib_set_field(&beat[3], GR_FIB_RULE_DPORT_LO_LSB, GR_FIB_RULE_PORT_W, rule->dport_lo);
+  gr_fib_set_field(&beat[3], GR_FIB_RULE_DPORT_HI_LSB, GR_FIB_RULE_PORT_W, rule->dport_hi);
+  gr_fib_set_field(&beat[3], GR_FIB_RULE_PROTOCOL_LSB, GR_FIB_RULE_PROTOCOL_W, rule->protocol);
+  gr_fib_set_field(&beat[3], GR_FIB_RULE_PROTOCOL_ANY_LSB, 1u, rule->protocol_any);
+  gr_fib_set_field(&beat[3], GR_FIB_RULE_DSCP_LSB, GR_FIB_RULE_DSCP_W, rule->dscp);
+  gr_fib_set_field(&beat[3], GR_FIB_RULE_DSCP_ANY_LSB, 1u, rule->dscp_any);
+  gr_fib_set_field(&beat[3], GR_FIB_RULE_PRIO_LSB, GR_FIB_RULE_PRIO_W, rule->prio);
+  gr_fib_set_field(&beat[3], GR_FIB_RULE_PRIO_ANY_LSB, 1u, rule->prio_any);
+}
+
+/* ACL rule delete or counter read of one rule identifier */
+static inline void gr_fib_cmd_acl_id(struct gr_fib_word128 *beat, enum gr_fib_opcode opcode,
+                                     uint16_t tag, uint32_t id)
+{
+  gr_fib_cmd_head(beat, opcode, tag);
+  gr_fib_set_field(beat, GR_FIB_CMD_ACL_ID_LSB, GR_FIB_CMD_ACL_ID_W, id);
+}
+
+/* ACL commit or discard */
+static inline void gr_fib_cmd_acl_control(struct gr_fib_word128 *beat, enum gr_fib_opcode opcode,
+                                          uint16_t tag)
+{
+  gr_fib_cmd_head(beat, opcode, tag);
+}
+
+/* The tuple uses the ACL_TUPLE register layout */
+static inline void gr_fib_cmd_acl_tuple(struct gr_fib_word128 *beat, uint16_t tag, uint32_t table,
+                                        uint32_t tuple)
+{
+  gr_fib_cmd_head(beat, GR_FIB_OP_ACL_TUPLE, tag);
+  gr_fib_set_field(beat, GR_FIB_CMD_ACL_TABLE_LSB, GR_FIB_CMD_ACL_TABLE_W, table);
+  gr_fib_set_field(beat, GR_FIB_CMD_ACL_TUPLE_LSB, GR_FIB_CMD_ACL_TUPLE_W, tuple);
+}
+
 static inline void gr_fib_cpl_unpack(const struct gr_fib_word128 *raw, struct gr_fib_cpl *cpl)
 {
   cpl->tag = (uint16_t)gr_fib_get_field(raw, GR_FIB_CPL_TAG_LSB, GR_FIB_CPL_TAG_W);
@@ -292,7 +454,9 @@ static inline void gr_fib_cpl_unpack(const struct gr_fib_word128 *raw, struct gr
   cpl->code = (uint8_t)gr_fib_get_field(raw, GR_FIB_CPL_CODE_LSB, GR_FIB_CPL_CODE_W);
   cpl->no_change = (uint8_t)gr_fib_get_field(raw, GR_FIB_CPL_NO_CHANGE_LSB, 1u);
   cpl->level = (uint8_t)gr_fib_get_field(raw, GR_FIB_CPL_LEVEL_LSB, GR_FIB_CPL_LEVEL_W);
-  cpl->data = ((uint64_t)raw->word[3] << 32) | raw->word[2];
+  cpl->packets = gr_fib_get_field(raw, GR_FIB_CPL_PACKETS_LSB, GR_FIB_CPL_PACKETS_W);
+  cpl->bytes = ((uint64_t)gr_fib_get_field(raw, GR_FIB_CPL_BYTES_LSB + 32u, 16u) << 32)
+      | gr_fib_get_field(raw, GR_FIB_CPL_BYTES_LSB, 32u);
 }
 
 #ifdef __cplusplus

@@ -48,15 +48,32 @@ module gr_cmd_chk
     input logic nhop_cpl_valid,
     input logic nhop_cpl_ready,
     input cpl_t nhop_cpl_data,
+    input logic acl_cmd_valid,
+    input logic acl_cmd_ready,
+    input cmd_t acl_cmd_data,
+    input logic acl_cpl_valid,
+    input logic acl_cpl_ready,
+    input cpl_t acl_cpl_data,
+    input logic cnt_cmd_valid,
+    input logic cnt_cmd_ready,
+    input cmd_t cnt_cmd_data,
+    input logic cnt_cpl_valid,
+    input logic cnt_cpl_ready,
+    input cpl_t cnt_cpl_data,
 
     // Completion queue input
     input logic cpl_push,
     input logic route_pushed,
     input logic nhop_pushed,
+    input logic acl_pushed,
+    input logic cnt_pushed,
     input logic local_push,
     input logic barrier_push,
     input logic [3:0] route_drain_count,
-    input logic [3:0] nhop_drain_count
+    input logic [3:0] nhop_drain_count,
+    input logic [3:0] acl_drain_count,
+    input logic [3:0] cnt_drain_count,
+    input logic [4:0] cpl_request
 );
 
   default clocking @(posedge clk);
@@ -85,6 +102,14 @@ module gr_cmd_chk
   assert property (nhop_cmd_valid && !nhop_cmd_ready |=> nhop_cmd_valid && $stable(nhop_cmd_data));
   a_nhop_cpl_hold :
   assert property (nhop_cpl_valid && !nhop_cpl_ready |=> nhop_cpl_valid && $stable(nhop_cpl_data));
+  a_acl_cmd_hold :
+  assert property (acl_cmd_valid && !acl_cmd_ready |=> acl_cmd_valid && $stable(acl_cmd_data));
+  a_acl_cpl_hold :
+  assert property (acl_cpl_valid && !acl_cpl_ready |=> acl_cpl_valid && $stable(acl_cpl_data));
+  a_cnt_cmd_hold :
+  assert property (cnt_cmd_valid && !cnt_cmd_ready |=> cnt_cmd_valid && $stable(cnt_cmd_data));
+  a_cnt_cpl_hold :
+  assert property (cnt_cpl_valid && !cnt_cpl_ready |=> cnt_cpl_valid && $stable(cnt_cpl_data));
 
   // AXI4-Lite channels
   a_aw_hold :
@@ -112,7 +137,15 @@ module gr_cmd_chk
   a_cmd_reset :
   assert property (@(posedge clk) disable iff (1'b0) rst |-> !cmd_tready && !cpl_tvalid);
   a_cmd_init :
-  assert property (!init_done |-> !cmd_tready && !route_cmd_valid && !nhop_cmd_valid);
+  assert property (!init_done |->
+      !cmd_tready && !route_cmd_valid && !nhop_cmd_valid && !acl_cmd_valid && !cnt_cmd_valid);
+
+  // Each engine port carries only its own opcodes
+  a_acl_opcode :
+  assert property (acl_cmd_valid |-> acl_cmd_data.opcode inside
+      {OP_ACL_INSERT, OP_ACL_DELETE, OP_ACL_COMMIT, OP_ACL_DISCARD, OP_ACL_TUPLE});
+  a_cnt_opcode :
+  assert property (cnt_cmd_valid |-> cnt_cmd_data.opcode == OP_CNT_READ);
 
   // Running counts
   logic [31:0] commands;
@@ -123,6 +156,12 @@ module gr_cmd_chk
   logic [31:0] nhop_dispatched;
   logic [31:0] nhop_returned;
   logic [31:0] nhop_queued;
+  logic [31:0] acl_dispatched;
+  logic [31:0] acl_returned;
+  logic [31:0] acl_queued;
+  logic [31:0] cnt_dispatched;
+  logic [31:0] cnt_returned;
+  logic [31:0] cnt_queued;
   logic        in_frame;
 
   always_ff @(posedge clk) begin
@@ -135,6 +174,12 @@ module gr_cmd_chk
       nhop_dispatched <= '0;
       nhop_returned <= '0;
       nhop_queued <= '0;
+      acl_dispatched <= '0;
+      acl_returned <= '0;
+      acl_queued <= '0;
+      cnt_dispatched <= '0;
+      cnt_returned <= '0;
+      cnt_queued <= '0;
       in_frame <= 1'b0;
     end else begin
       if (cmd_tvalid && cmd_tready) begin
@@ -148,6 +193,12 @@ module gr_cmd_chk
       nhop_dispatched <= nhop_dispatched + 32'(nhop_cmd_valid && nhop_cmd_ready);
       nhop_returned <= nhop_returned + 32'(nhop_cpl_valid && nhop_cpl_ready);
       nhop_queued <= nhop_queued + 32'(nhop_pushed);
+      acl_dispatched <= acl_dispatched + 32'(acl_cmd_valid && acl_cmd_ready);
+      acl_returned <= acl_returned + 32'(acl_cpl_valid && acl_cpl_ready);
+      acl_queued <= acl_queued + 32'(acl_pushed);
+      cnt_dispatched <= cnt_dispatched + 32'(cnt_cmd_valid && cnt_cmd_ready);
+      cnt_returned <= cnt_returned + 32'(cnt_cpl_valid && cnt_cpl_ready);
+      cnt_queued <= cnt_queued + 32'(cnt_pushed);
     end
   end
 
@@ -155,9 +206,29 @@ module gr_cmd_chk
   a_no_extra_completion :
   assert property (completions <= commands);
   a_one_push :
-  assert property ($onehot0({route_pushed, nhop_pushed, local_push}));
+  assert property ($onehot0({route_pushed, nhop_pushed, acl_pushed, cnt_pushed, local_push}));
   a_push_source :
-  assert property (cpl_push == (route_pushed || nhop_pushed || local_push));
+  assert property (cpl_push ==
+      (route_pushed || nhop_pushed || acl_pushed || cnt_pushed || local_push));
+
+  // Rotating grant: a waiting source is served before any other source is
+  // served twice, so it waits through at most four pushes
+  logic [4:0] pushed_by;
+  logic [2:0] pushes_waited[5];
+
+  assign pushed_by = {local_push, cnt_pushed, acl_pushed, nhop_pushed, route_pushed};
+
+  for (genvar source = 0; source < 5; source++) begin : g_fair
+    always_ff @(posedge clk) begin
+      if (rst || !cpl_request[source] || pushed_by[source]) begin
+        pushes_waited[source] <= '0;
+      end else if (cpl_push && (pushes_waited[source] != '1)) begin
+        pushes_waited[source] <= pushes_waited[source] + 1'b1;
+      end
+    end
+    a_fair :
+    assert property (pushes_waited[source] <= 3'd4);
+  end
 
   // Engine completions are never lost: every accepted one is queued or drains
   a_route_kept :
@@ -168,11 +239,20 @@ module gr_cmd_chk
   assert property (route_returned <= route_dispatched);
   a_nhop_no_spurious :
   assert property (nhop_returned <= nhop_dispatched);
+  a_acl_kept :
+  assert property (acl_returned == acl_queued + 32'(acl_drain_count));
+  a_cnt_kept :
+  assert property (cnt_returned == cnt_queued + 32'(cnt_drain_count));
+  a_acl_no_spurious :
+  assert property (acl_returned <= acl_dispatched);
+  a_cnt_no_spurious :
+  assert property (cnt_returned <= cnt_dispatched);
 
   // A barrier completes only after every earlier engine completion is queued
   a_barrier_order :
   assert property (barrier_push |->
-      (route_queued == route_dispatched) && (nhop_queued == nhop_dispatched));
+      (route_queued == route_dispatched) && (nhop_queued == nhop_dispatched)
+      && (acl_queued == acl_dispatched) && (cnt_queued == cnt_dispatched));
 
 endmodule
 
@@ -216,11 +296,28 @@ bind gr_cmd gr_cmd_chk u_gr_cmd_chk (
     .nhop_cpl_valid   (nhop.cpl_valid),
     .nhop_cpl_ready   (nhop.cpl_ready),
     .nhop_cpl_data    (nhop.cpl_data),
+    .acl_cmd_valid    (acl.cmd_valid),
+    .acl_cmd_ready    (acl.cmd_ready),
+    .acl_cmd_data     (acl.cmd_data),
+    .acl_cpl_valid    (acl.cpl_valid),
+    .acl_cpl_ready    (acl.cpl_ready),
+    .acl_cpl_data     (acl.cpl_data),
+    .cnt_cmd_valid    (cnt.cmd_valid),
+    .cnt_cmd_ready    (cnt.cmd_ready),
+    .cnt_cmd_data     (cnt.cmd_data),
+    .cnt_cpl_valid    (cnt.cpl_valid),
+    .cnt_cpl_ready    (cnt.cpl_ready),
+    .cnt_cpl_data     (cnt.cpl_data),
     .cpl_push         (cpl_push),
     .route_pushed     (route_done_valid && route_done_ready),
     .nhop_pushed      (nhop_done_valid && nhop_done_ready),
+    .acl_pushed       (acl_done_valid && acl_done_ready),
+    .cnt_pushed       (cnt_done_valid && cnt_done_ready),
     .local_push       (local_push),
     .barrier_push     (local_push && head.barrier),
-    .route_drain_count(u_route_drain.count),
-    .nhop_drain_count (u_nhop_drain.count)
+    .route_drain_count(route_drain_count),
+    .nhop_drain_count (nhop_drain_count),
+    .acl_drain_count  (acl_drain_count),
+    .cnt_drain_count  (cnt_drain_count),
+    .cpl_request      (cpl_request)
 );

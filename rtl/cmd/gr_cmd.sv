@@ -43,6 +43,8 @@ module gr_cmd
     // Engines, status and epoch state
     gr_cmd_if.cmd       route,
     gr_cmd_if.cmd       nhop,
+    gr_cmd_if.cmd       acl,
+    gr_cmd_if.cmd       cnt,
     gr_csr_if.csr       csr,
     gr_epoch_if.monitor epoch
 );
@@ -53,6 +55,7 @@ module gr_cmd
   localparam int unsigned CPL_DEPTH = 16;
   localparam int unsigned CPL_COUNT_W = $clog2(CPL_DEPTH + 1);
   localparam int unsigned DRAIN_DEPTH = 8;
+  localparam int unsigned DRAIN_COUNT_W = $clog2(DRAIN_DEPTH + 1);
   localparam int unsigned TIME_W = 16;
   localparam int unsigned OUTSTANDING_W = 6;
   localparam int unsigned INFLIGHT_W = 8;
@@ -62,6 +65,8 @@ module gr_cmd
     error_e code;
     logic   route;
     logic   nhop;
+    logic   acl;
+    logic   cnt;
     logic   barrier;
   } entry_t;
 
@@ -106,7 +111,9 @@ module gr_cmd
   logic   dec_ready;
   entry_t dec_entry;
 
-  gr_cmd_decode u_decode (
+  gr_cmd_decode #(
+      .ACL_EN(ACL_EN)
+  ) u_decode (
       .clk        (clk),
       .rst        (rst),
       .beat_valid (beat_valid),
@@ -119,6 +126,8 @@ module gr_cmd
       .dec_code   (dec_entry.code),
       .dec_route  (dec_entry.route),
       .dec_nhop   (dec_entry.nhop),
+      .dec_acl    (dec_entry.acl),
+      .dec_cnt    (dec_entry.cnt),
       .dec_barrier(dec_entry.barrier)
   );
 
@@ -143,8 +152,12 @@ module gr_cmd
   // Dispatch in order
   logic [OUTSTANDING_W-1:0] route_outstanding;
   logic [OUTSTANDING_W-1:0] nhop_outstanding;
+  logic [OUTSTANDING_W-1:0] acl_outstanding;
+  logic [OUTSTANDING_W-1:0] cnt_outstanding;
   logic                     route_dispatch;
   logic                     nhop_dispatch;
+  logic                     acl_dispatch;
+  logic                     cnt_dispatch;
   logic                     engines_idle;
   logic                     local_valid;
   logic                     local_push;
@@ -155,13 +168,21 @@ module gr_cmd
   assign route.cmd_data = head.cmd;
   assign nhop.cmd_valid = head_valid && head.nhop && (nhop_outstanding != '1);
   assign nhop.cmd_data = head.cmd;
+  assign acl.cmd_valid = head_valid && head.acl && (acl_outstanding != '1);
+  assign acl.cmd_data = head.cmd;
+  assign cnt.cmd_valid = head_valid && head.cnt && (cnt_outstanding != '1);
+  assign cnt.cmd_data = head.cmd;
   assign route_dispatch = route.cmd_valid && route.cmd_ready;
   assign nhop_dispatch = nhop.cmd_valid && nhop.cmd_ready;
+  assign acl_dispatch = acl.cmd_valid && acl.cmd_ready;
+  assign cnt_dispatch = cnt.cmd_valid && cnt.cmd_ready;
 
   // A barrier waits until every earlier engine completion has been queued
-  assign engines_idle = (route_outstanding == '0) && (nhop_outstanding == '0);
-  assign local_valid = head_valid && !head.route && !head.nhop && (!head.barrier || engines_idle);
-  assign head_ready = route_dispatch || nhop_dispatch || local_push;
+  assign engines_idle = (route_outstanding == '0) && (nhop_outstanding == '0)
+      && (acl_outstanding == '0) && (cnt_outstanding == '0);
+  assign local_valid = head_valid && !head.route && !head.nhop && !head.acl && !head.cnt
+      && (!head.barrier || engines_idle);
+  assign head_ready = route_dispatch || nhop_dispatch || acl_dispatch || cnt_dispatch || local_push;
 
   // Completion made here for errors and barriers
   always_comb begin
@@ -172,13 +193,26 @@ module gr_cmd
   end
 
   // Drain delay per engine
-  logic [TIME_W-1:0] now;
-  logic              route_done_valid;
-  logic              route_done_ready;
-  cpl_t              route_done;
-  logic              nhop_done_valid;
-  logic              nhop_done_ready;
-  cpl_t              nhop_done;
+  logic [       TIME_W-1:0] now;
+  logic                     route_done_valid;
+  logic                     route_done_ready;
+  cpl_t                     route_done;
+  logic                     nhop_done_valid;
+  logic                     nhop_done_ready;
+  cpl_t                     nhop_done;
+  logic                     acl_done_valid;
+  logic                     acl_done_ready;
+  cpl_t                     acl_done;
+  logic                     cnt_done_valid;
+  logic                     cnt_done_ready;
+  cpl_t                     cnt_done;
+  // verilator lint_off UNUSEDSIGNAL
+  // Queue occupancy is left for the bound checker.
+  logic [DRAIN_COUNT_W-1:0] route_drain_count;
+  logic [DRAIN_COUNT_W-1:0] nhop_drain_count;
+  logic [DRAIN_COUNT_W-1:0] acl_drain_count;
+  logic [DRAIN_COUNT_W-1:0] cnt_drain_count;
+  // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -201,7 +235,8 @@ module gr_cmd
       .cpl_data (route.cpl_data),
       .out_valid(route_done_valid),
       .out_ready(route_done_ready),
-      .out_data (route_done)
+      .out_data (route_done),
+      .count    (route_drain_count)
   );
 
   gr_cmd_drain #(
@@ -217,15 +252,84 @@ module gr_cmd
       .cpl_data (nhop.cpl_data),
       .out_valid(nhop_done_valid),
       .out_ready(nhop_done_ready),
-      .out_data (nhop_done)
+      .out_data (nhop_done),
+      .count    (nhop_drain_count)
   );
 
-  // Completion queue arbitration: route, then next hop, then local
+  if (ACL_EN) begin : g_acl_drain
+    gr_cmd_drain #(
+        .DEPTH (DRAIN_DEPTH),
+        .TIME_W(TIME_W)
+    ) u_acl_drain (
+        .clk      (clk),
+        .rst      (rst),
+        .enable   (init_done),
+        .now      (now),
+        .cpl_valid(acl.cpl_valid),
+        .cpl_ready(acl.cpl_ready),
+        .cpl_data (acl.cpl_data),
+        .out_valid(acl_done_valid),
+        .out_ready(acl_done_ready),
+        .out_data (acl_done),
+        .count    (acl_drain_count)
+    );
+
+    // Counter reads change nothing that lookups see, so they skip the wait
+    gr_cmd_drain #(
+        .DEPTH     (DRAIN_DEPTH),
+        .TIME_W    (TIME_W),
+        .DRAIN_WAIT(1'b0)
+    ) u_cnt_drain (
+        .clk      (clk),
+        .rst      (rst),
+        .enable   (init_done),
+        .now      (now),
+        .cpl_valid(cnt.cpl_valid),
+        .cpl_ready(cnt.cpl_ready),
+        .cpl_data (cnt.cpl_data),
+        .out_valid(cnt_done_valid),
+        .out_ready(cnt_done_ready),
+        .out_data (cnt_done),
+        .count    (cnt_drain_count)
+    );
+  end else begin : g_no_acl_drain
+    // verilator lint_off UNUSEDSIGNAL
+    // The route build dispatches nothing to these engines.
+    logic unused_cpl;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign unused_cpl = ^{acl.cpl_valid, acl.cpl_data, cnt.cpl_valid, cnt.cpl_data,
+                          acl_done_ready, cnt_done_ready};
+    assign acl.cpl_ready = 1'b0;
+    assign cnt.cpl_ready = 1'b0;
+    assign acl_done_valid = 1'b0;
+    assign acl_done = '0;
+    assign cnt_done_valid = 1'b0;
+    assign cnt_done = '0;
+    assign acl_drain_count = '0;
+    assign cnt_drain_count = '0;
+  end
+
+  // Completion queue arbitration
+  // The grant rotates over the sources, so a busy engine cannot hold off
+  // another engine or a local completion.
+  localparam int unsigned SOURCES = 5;
+  localparam int unsigned SOURCE_W = $clog2(SOURCES);
+  localparam int unsigned SRC_ROUTE = 0;
+  localparam int unsigned SRC_NHOP = 1;
+  localparam int unsigned SRC_ACL = 2;
+  localparam int unsigned SRC_CNT = 3;
+  localparam int unsigned SRC_LOCAL = 4;
+
   logic                   cpl_push_valid;
   logic                   cpl_queue_valid;
   logic                   cpl_push_ready;
   logic                   cpl_push;
   cpl_t                   cpl_push_data;
+  logic [    SOURCES-1:0] cpl_request;
+  logic [    SOURCES-1:0] cpl_grant;
+  logic [   SOURCE_W-1:0] last_source;
+  logic [   SOURCE_W-1:0] grant_source;
   // verilator lint_off UNUSEDSIGNAL
   // Queue occupancy is left for the bound checker.
   logic [CPL_COUNT_W-1:0] cpl_count;
@@ -234,20 +338,54 @@ module gr_cmd
   // Present nothing in reset
   assign cpl_tvalid = cpl_queue_valid && !rst;
 
-  assign route_done_ready = cpl_push_ready;
-  assign nhop_done_ready = cpl_push_ready && !route_done_valid;
-  assign local_push = local_valid && cpl_push_ready && !route_done_valid && !nhop_done_valid;
-  assign cpl_push_valid = route_done_valid || nhop_done_valid || local_valid;
+  assign cpl_request[SRC_ROUTE] = route_done_valid;
+  assign cpl_request[SRC_NHOP] = nhop_done_valid;
+  assign cpl_request[SRC_ACL] = acl_done_valid;
+  assign cpl_request[SRC_CNT] = cnt_done_valid;
+  assign cpl_request[SRC_LOCAL] = local_valid;
+
+  // Pick the first requester after the last one granted
+  always_comb begin
+    int unsigned source;
+    cpl_grant = '0;
+    grant_source = last_source;
+    for (int unsigned offset = SOURCES; offset >= 1; offset--) begin
+      source = 32'(last_source) + offset;
+      if (source >= SOURCES) begin
+        source -= SOURCES;
+      end
+      if (cpl_request[source]) begin
+        cpl_grant = '0;
+        cpl_grant[source] = 1'b1;
+        grant_source = SOURCE_W'(source);
+      end
+    end
+  end
+
+  assign cpl_push_valid = |cpl_request;
   assign cpl_push = cpl_push_valid && cpl_push_ready;
+  assign route_done_ready = cpl_push_ready && cpl_grant[SRC_ROUTE];
+  assign nhop_done_ready = cpl_push_ready && cpl_grant[SRC_NHOP];
+  assign acl_done_ready = cpl_push_ready && cpl_grant[SRC_ACL];
+  assign cnt_done_ready = cpl_push_ready && cpl_grant[SRC_CNT];
+  assign local_push = cpl_push_ready && cpl_grant[SRC_LOCAL];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      last_source <= SOURCE_W'(SOURCES - 1);
+    end else if (cpl_push) begin
+      last_source <= grant_source;
+    end
+  end
 
   always_comb begin
-    if (route_done_valid) begin
-      cpl_push_data = route_done;
-    end else if (nhop_done_valid) begin
-      cpl_push_data = nhop_done;
-    end else begin
-      cpl_push_data = local_cpl;
-    end
+    unique case (1'b1)
+      cpl_grant[SRC_ROUTE]: cpl_push_data = route_done;
+      cpl_grant[SRC_NHOP]: cpl_push_data = nhop_done;
+      cpl_grant[SRC_ACL]: cpl_push_data = acl_done;
+      cpl_grant[SRC_CNT]: cpl_push_data = cnt_done;
+      default: cpl_push_data = local_cpl;
+    endcase
   end
 
   gr_fifo #(
@@ -270,11 +408,17 @@ module gr_cmd
     if (rst) begin
       route_outstanding <= '0;
       nhop_outstanding  <= '0;
+      acl_outstanding   <= '0;
+      cnt_outstanding   <= '0;
     end else begin
       route_outstanding <= route_outstanding + OUTSTANDING_W'(route_dispatch)
           - OUTSTANDING_W'(route_done_valid && route_done_ready);
       nhop_outstanding <= nhop_outstanding + OUTSTANDING_W'(nhop_dispatch)
           - OUTSTANDING_W'(nhop_done_valid && nhop_done_ready);
+      acl_outstanding <= acl_outstanding + OUTSTANDING_W'(acl_dispatch)
+          - OUTSTANDING_W'(acl_done_valid && acl_done_ready);
+      cnt_outstanding <= cnt_outstanding + OUTSTANDING_W'(cnt_dispatch)
+          - OUTSTANDING_W'(cnt_done_valid && cnt_done_ready);
     end
   end
 

@@ -3,8 +3,10 @@
 module gr_cmd_drain
   import gr_pkg::*;
 #(
-    parameter int unsigned DEPTH  = 8,
-    parameter int unsigned TIME_W = 16
+    parameter int unsigned DEPTH      = 8,
+    parameter int unsigned TIME_W     = 16,
+    parameter bit          DRAIN_WAIT = 1'b1,
+    parameter int unsigned COUNT_W    = $clog2(DEPTH + 1)
 ) (
     input logic              clk,
     input logic              rst,
@@ -19,10 +21,11 @@ module gr_cmd_drain
     // Completions that have waited out the drain time
     output logic out_valid,
     input  logic out_ready,
-    output cpl_t out_data
-);
+    output cpl_t out_data,
 
-  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+    // Occupancy, for the bound checker
+    output logic [COUNT_W-1:0] count
+);
 
   typedef struct packed {
     logic              skip;
@@ -32,20 +35,15 @@ module gr_cmd_drain
 
   localparam int unsigned ENTRY_W = $bits(entry_t);
 
-  logic                 waiting;
-  logic   [ TIME_W-1:0] first_seen;
-  logic   [ TIME_W-1:0] stamp;
-  entry_t               entry_in;
-  entry_t               entry_out;
-  logic                 queue_ready;
-  logic                 queue_valid;
-  logic                 due;
-  logic   [ TIME_W-1:0] age;
-
-  // verilator lint_off UNUSEDSIGNAL
-  // Queue occupancy is left for the bound checker.
-  logic   [COUNT_W-1:0] count;
-  // verilator lint_on UNUSEDSIGNAL
+  logic                waiting;
+  logic   [TIME_W-1:0] first_seen;
+  logic   [TIME_W-1:0] stamp;
+  entry_t              entry_in;
+  entry_t              entry_out;
+  logic                queue_ready;
+  logic                queue_valid;
+  logic                due;
+  logic   [TIME_W-1:0] age;
 
   // Stamp the cycle in which the engine first presented the completion
   assign stamp = waiting ? first_seen : now;
@@ -86,7 +84,7 @@ module gr_cmd_drain
   // Release the head once its age reaches the drain time. The stamp wraps,
   // and a wrapped age only lengthens the wait, so release is never early.
   assign age = now - entry_out.stamp;
-  assign due = entry_out.skip || (age >= TIME_W'(DRAIN_CYCLES));
+  assign due = !DRAIN_WAIT || entry_out.skip || (age >= TIME_W'(DRAIN_CYCLES));
   assign out_valid = queue_valid && due;
   assign out_data = entry_out.cpl;
 

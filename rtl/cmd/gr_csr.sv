@@ -47,12 +47,12 @@ module gr_csr
   localparam logic [11:0] ADDR_LOOKUPS0 = 12'h050;
   localparam logic [11:0] ADDR_LOOKUPS1 = 12'h054;
   localparam logic [11:0] ADDR_COMMANDS = 12'h058;
+  localparam logic [11:0] ADDR_ACL_STATE = 12'h060;
   localparam logic [3:0] PAGE_LEVEL = 4'h1;
   localparam logic [4:0] BLOCK_TUPLE = 5'b00100;
 
   localparam logic [31:0] ID_VALUE = 32'h4752_4642;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
-  localparam int unsigned TUPLES = 32;
   localparam int unsigned IRQ_W = 2;
   localparam int unsigned ROTATE_W = 5;
 
@@ -110,7 +110,8 @@ module gr_csr
     if (rst) begin
       init_done <= 1'b0;
     end else begin
-      init_done <= csr.pool_init_done && csr.nhop_init_done && csr.alloc_init_done;
+      init_done <= csr.pool_init_done && csr.nhop_init_done && csr.alloc_init_done
+          && csr.acl_init_done && csr.cnt_init_done;
     end
   end
 
@@ -187,26 +188,36 @@ module gr_csr
     end
   end
 
-  // ACL tuple configuration
+  // ACL state and tuples, read as 0 in the route build
   logic [31:0] tuple_value;
+  logic [31:0] acl_state;
 
-  if (ACL_EN) begin : g_tuple
-    logic [TUPLES-1:0][31:0] tuple;
+  if (ACL_EN) begin : g_acl
+    acl_tuple_t tuple;
     logic [4:0] tuple_index;
 
     assign tuple_index = regs.addr[6:2];
+    assign tuple = (32'(tuple_index) < ACL_TABLES) ?
+        csr.acl_tuple[tuple_index[ACL_TABLE_W-1:0]] : '0;
+    assign tuple_value = {
+      12'd0,
+      tuple.dport_exact,
+      tuple.sport_exact,
+      tuple.protocol_exact,
+      tuple.family,
+      8'(tuple.dst_len),
+      8'(tuple.src_len)
+    };
+    assign acl_state = {16'(csr.acl_rules), 8'(csr.acl_staged), 7'd0, csr.acl_committed_gen};
+  end else begin : g_no_acl
+    // verilator lint_off UNUSEDSIGNAL
+    // The route build ties these off at the top and shows 0.
+    logic unused_acl;
+    // verilator lint_on UNUSEDSIGNAL
 
-    always_ff @(posedge clk) begin
-      if (rst) begin
-        tuple <= '0;
-      end else if (write_req && tuple_hit) begin
-        tuple[tuple_index] <= merge(tuple[tuple_index], regs.wdata, regs.wstrb);
-      end
-    end
-
-    assign tuple_value = tuple[tuple_index];
-  end else begin : g_no_tuple
+    assign unused_acl  = ^{csr.acl_tuple, csr.acl_rules, csr.acl_staged, csr.acl_committed_gen};
     assign tuple_value = '0;
+    assign acl_state   = '0;
   end
 
   // Read multiplexer
@@ -229,7 +240,14 @@ module gr_csr
         ADDR_SIZES: read_value = {8'(BUCKET_W), 8'(VRF_W), 8'(GROUP_W), 8'(NH_W)};
         ADDR_STATUS:
         read_value = {
-          27'd0, busy, csr.alloc_init_done, csr.nhop_init_done, csr.pool_init_done, init_done
+          25'd0,
+          csr.cnt_init_done,
+          csr.acl_init_done,
+          busy,
+          csr.alloc_init_done,
+          csr.nhop_init_done,
+          csr.pool_init_done,
+          init_done
         };
         ADDR_ERR_LOG: read_value = err_log;
         ADDR_ERR_COUNT: read_value = err_count;
@@ -243,6 +261,7 @@ module gr_csr
         ADDR_LOOKUPS0: read_value = lookups0;
         ADDR_LOOKUPS1: read_value = lookups1;
         ADDR_COMMANDS: read_value = commands;
+        ADDR_ACL_STATE: read_value = acl_state;
         default: mapped = 1'b0;
       endcase
     end

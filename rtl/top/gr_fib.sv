@@ -65,6 +65,8 @@ module gr_fib
   gr_alloc_if alloc_if ();
   gr_cmd_if route_cmd_if ();
   gr_cmd_if nhop_cmd_if ();
+  gr_cmd_if acl_cmd_if ();
+  gr_cmd_if cnt_cmd_if ();
   gr_lookup_if lane0_if[LEVELS+1] ();
   gr_lookup_if lane1_if[LEVELS+1] ();
   gr_pool_rd_if rd0_if[LEVELS] ();
@@ -134,6 +136,12 @@ module gr_fib
     assign csr_if.acl_committed_gen = 1'b0;
     assign csr_if.acl_staged = '0;
     assign csr_if.acl_rules = '0;
+    assign acl_cmd_if.cmd_ready = 1'b0;
+    assign acl_cmd_if.cpl_valid = 1'b0;
+    assign acl_cmd_if.cpl_data = '0;
+    assign cnt_cmd_if.cmd_ready = 1'b0;
+    assign cnt_cmd_if.cpl_valid = 1'b0;
+    assign cnt_cmd_if.cpl_data = '0;
   end
 
   // Resolve and result queues
@@ -185,6 +193,8 @@ module gr_fib
       .irq           (irq),
       .route         (route_cmd_if.cmd),
       .nhop          (nhop_cmd_if.cmd),
+      .acl           (acl_cmd_if.cmd),
+      .cnt           (cnt_cmd_if.cmd),
       .csr           (csr_if.csr),
       .epoch         (epoch_if.monitor)
   );

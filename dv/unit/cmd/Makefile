@@ -2,6 +2,7 @@
 
 ROOT  ?= $(abspath ../../..)
 BUILD ?= $(ROOT)/build/cmd
+JOBS  ?= 2
 
 RTL := \
 	$(ROOT)/rtl/pkg/gr_pkg.sv \
@@ -28,7 +29,7 @@ TB := \
 # unit does not use. The RTL is linted on its own without these waivers.
 TB_WAIVERS := -Wno-PROCASSINIT -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM
 
-VERILATOR_FLAGS := --binary --timing --assert -Wall $(TB_WAIVERS) --x-assign unique --x-initial unique -j 4 \
+VERILATOR_FLAGS := --binary --timing --assert -Wall $(TB_WAIVERS) --x-assign unique --x-initial unique -j $(JOBS) \
 	--top-module gr_cmd_tb --timescale 1ns/1ps -CFLAGS "-O1 -I$(ROOT)/sw"
 
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7

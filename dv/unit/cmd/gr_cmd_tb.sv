@@ -19,11 +19,20 @@ module gr_cmd_tb
     input int beat_index,
     input int word_index
   );
+  import "DPI-C" function int gr_tb_header_acl(
+    input int kind,
+    input int field[24],
+    input int beat_index,
+    input int word_index
+  );
 
   localparam longint WATCHDOG_CYCLES = 2_000_000;
   localparam int DEST_LOCAL = 0;
   localparam int DEST_ROUTE = 1;
   localparam int DEST_NHOP = 2;
+  localparam int DEST_ACL = 3;
+  localparam int DEST_CNT = 4;
+  localparam int CNT_CPL_CYCLES = 2;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
@@ -74,6 +83,8 @@ module gr_cmd_tb
 
   gr_cmd_if route_if ();
   gr_cmd_if nhop_if ();
+  gr_cmd_if acl_if ();
+  gr_cmd_if cnt_if ();
   gr_csr_if csr_if ();
   gr_epoch_if epoch_if ();
 
@@ -109,12 +120,14 @@ module gr_cmd_tb
       .irq           (irq),
       .route         (route_if.cmd),
       .nhop          (nhop_if.cmd),
+      .acl           (acl_if.cmd),
+      .cnt           (cnt_if.cmd),
       .csr           (csr_if.csr),
       .epoch         (epoch_if.monitor)
   );
 
   gr_cmd_tb_engine #(
-      .NHOP(1'b0)
+      .ERROR_CODE(ERR_POOL_FULL)
   ) u_route_engine (
       .clk (clk),
       .rst (rst),
@@ -122,17 +135,40 @@ module gr_cmd_tb
   );
 
   gr_cmd_tb_engine #(
-      .NHOP(1'b1)
+      .ERROR_CODE(ERR_NOT_MEMBER)
   ) u_nhop_engine (
       .clk (clk),
       .rst (rst),
       .port(nhop_if.engine)
   );
 
+  // The route build dispatches nothing here, and the engines check that
+  gr_cmd_tb_engine #(
+      .ERROR_CODE(ERR_TABLE_FULL)
+  ) u_acl_engine (
+      .clk (clk),
+      .rst (rst),
+      .port(acl_if.engine)
+  );
+
+  gr_cmd_tb_engine #(
+      .ERROR_CODE(ERR_NOT_FOUND)
+  ) u_cnt_engine (
+      .clk (clk),
+      .rst (rst),
+      .port(cnt_if.engine)
+  );
+
   // Status driver for the unit-side inputs
   logic                            pool_done = 1'b0;
   logic                            nhop_done = 1'b0;
   logic                            alloc_done = 1'b0;
+  logic                            acl_done = 1'b0;
+  logic                            cnt_done = 1'b0;
+  acl_tuple_t [ACL_TABLES-1:0]     acl_tuple = '0;
+  logic                            acl_gen = 1'b0;
+  logic [$clog2(ACL_STAGE_DEPTH+1)-1:0] acl_staged = '0;
+  logic [RULE_ID_W:0]              acl_rules = '0;
   logic   [ LEVELS-1:0][NODE_AW:0] node_used = '0;
   logic   [ LEVELS-1:0][ RUN_AW:0] run_used = '0;
   logic   [       15:0]            limbo_used = '0;
@@ -145,6 +181,15 @@ module gr_cmd_tb
   assign csr_if.pool_init_done = pool_done;
   assign csr_if.nhop_init_done = nhop_done;
   assign csr_if.alloc_init_done = alloc_done;
+
+  // The route build ties the ACL status high at the top. The ACL state is
+  // driven in both builds, so the route build shows that the registers hide it.
+  assign csr_if.acl_init_done = ACL_EN ? acl_done : 1'b1;
+  assign csr_if.cnt_init_done = ACL_EN ? cnt_done : 1'b1;
+  assign csr_if.acl_tuple = acl_tuple;
+  assign csr_if.acl_committed_gen = acl_gen;
+  assign csr_if.acl_staged = acl_staged;
+  assign csr_if.acl_rules = acl_rules;
   assign csr_if.node_used = node_used;
   assign csr_if.run_used = run_used;
   assign csr_if.limbo_used = limbo_used;
@@ -225,7 +270,15 @@ module gr_cmd_tb
 
   function automatic bit is_known(input logic [7:0] opcode);
     return opcode inside {8'h01, 8'h02, 8'h10, 8'h11, 8'h12, 8'h13, 8'h14, 8'h20, 8'h30, 8'h31,
-                          8'h32, 8'h33, 8'h40};
+                          8'h32, 8'h33, 8'h34, 8'h40};
+  endfunction
+
+  function automatic bit is_acl(input logic [7:0] opcode);
+    return opcode inside {8'h30, 8'h31, 8'h32, 8'h33, 8'h34, 8'h40};
+  endfunction
+
+  function automatic int family_max(input bit family);
+    return family ? 128 : 32;
   endfunction
 
   function automatic logic [127:0] model_prefix(input logic [127:0] raw, input bit family,
@@ -251,6 +304,7 @@ module gr_cmd_tb
     int len;
     int cover_len;
     int index;
+    logic [127:0] tail;
     head = beats[0];
     record.seq = 0;
     record.code = ERR_NONE;
@@ -317,13 +371,69 @@ module gr_cmd_tb
         record.dest = DEST_NHOP;
       end
       8'h20: record.barrier = 1'b1;
+      8'h30: begin
+        need = 4;
+        record.cmd.acl_table = head[36:32];
+        record.cmd.acl_rule.id = head[54:40];
+        record.cmd.acl_rule.rank = head[71:56];
+        record.cmd.acl_rule.action = acl_action_e'(head[73:72]);
+        if (head[73:72] == 2'd2) begin
+          record.cmd.acl_rule.target.ecmp = head[74];
+          record.cmd.acl_rule.target.index = head[90:75];
+        end
+        if (head[73:72] == 2'd3) begin
+          record.cmd.acl_rule.tclass = head[93:91];
+        end
+        record.cmd.acl_rule.vrf = head[105:96];
+        record.cmd.acl_rule.family = head[106];
+        bad_field = head[55] || ((head[73:72] == 2'd2) && head[74] && (32'(head[90:75]) >= GROUPS));
+        if (beats.size() >= 4) begin
+          tail = beats[3];
+          record.cmd.acl_rule.src_len = tail[7:0];
+          record.cmd.acl_rule.dst_len = tail[15:8];
+          record.cmd.acl_rule.src = model_prefix(beats[1], head[106], int'(tail[7:0]));
+          record.cmd.acl_rule.dst = model_prefix(beats[2], head[106], int'(tail[15:8]));
+          record.cmd.acl_rule.sport_lo = tail[31:16];
+          record.cmd.acl_rule.sport_hi = tail[47:32];
+          record.cmd.acl_rule.dport_lo = tail[63:48];
+          record.cmd.acl_rule.dport_hi = tail[79:64];
+          record.cmd.acl_rule.protocol = tail[87:80];
+          record.cmd.acl_rule.protocol_any = tail[88];
+          record.cmd.acl_rule.dscp = tail[94:89];
+          record.cmd.acl_rule.dscp_any = tail[95];
+          record.cmd.acl_rule.prio = tail[98:96];
+          record.cmd.acl_rule.prio_any = tail[99];
+          bad_field = bad_field || (int'(tail[7:0]) > family_max(head[106])) ||
+              (int'(tail[15:8]) > family_max(head[106])) || (tail[31:16] > tail[47:32]) ||
+              (tail[63:48] > tail[79:64]);
+        end
+        record.dest = DEST_ACL;
+      end
+      8'h31, 8'h40: begin
+        record.cmd.acl_rule.id = head[54:40];
+        bad_field = head[55];
+        record.dest = (head[7:0] == 8'h40) ? DEST_CNT : DEST_ACL;
+      end
+      8'h32, 8'h33: record.dest = DEST_ACL;
+      8'h34: begin
+        record.cmd.acl_table = head[36:32];
+        record.cmd.acl_tuple.src_len = head[47:40];
+        record.cmd.acl_tuple.dst_len = head[55:48];
+        record.cmd.acl_tuple.family = head[56];
+        record.cmd.acl_tuple.protocol_exact = head[57];
+        record.cmd.acl_tuple.sport_exact = head[58];
+        record.cmd.acl_tuple.dport_exact = head[59];
+        bad_field = (int'(head[47:40]) > family_max(head[56])) ||
+            (int'(head[55:48]) > family_max(head[56]));
+        record.dest = DEST_ACL;
+      end
       default: begin
       end
     endcase
 
     if (!is_known(head[7:0])) begin
       record.code = ERR_BAD_OPCODE;
-    end else if (head[7:0] inside {8'h30, 8'h31, 8'h32, 8'h33, 8'h40}) begin
+    end else if (is_acl(head[7:0]) && !ACL_EN) begin
       record.code = ERR_UNSUPPORTED;
     end else if (beats.size() != need) begin
       record.code = ERR_BAD_FRAME;
@@ -347,6 +457,8 @@ module gr_cmd_tb
   beat_t tx_queue[$];
   int route_order[$];
   int nhop_order[$];
+  int acl_order[$];
+  int cnt_order[$];
   int local_order[$];
   int cpl_count = 0;
   int error_cpl_count = 0;
@@ -377,6 +489,8 @@ module gr_cmd_tb
     case (record.dest)
       DEST_ROUTE: route_order.push_back(seq);
       DEST_NHOP: nhop_order.push_back(seq);
+      DEST_ACL: acl_order.push_back(seq);
+      DEST_CNT: cnt_order.push_back(seq);
       default: local_order.push_back(seq);
     endcase
     foreach (beats[index]) begin
@@ -419,6 +533,141 @@ module gr_cmd_tb
     send(beats);
   endfunction
 
+  // ACL commands with chosen fields over random beats
+  typedef struct {
+    int id;
+    bit family;
+    int src_len;
+    int dst_len;
+    int action;
+    bit ecmp;
+    int index;
+    int sport_lo;
+    int sport_hi;
+    int dport_lo;
+    int dport_hi;
+  } rule_fields_t;
+
+  function automatic rule_fields_t random_rule();
+    rule_fields_t rule;
+    rule.id = $urandom_range(0, 32767);
+    rule.family = 1'($urandom());
+    rule.src_len = $urandom_range(0, family_max(rule.family));
+    rule.dst_len = $urandom_range(0, family_max(rule.family));
+    rule.action = $urandom_range(0, 3);
+    rule.ecmp = 1'($urandom());
+    rule.index = rule.ecmp ? $urandom_range(0, GROUPS - 1) : $urandom_range(0, 65535);
+    rule.sport_lo = $urandom_range(0, 65535);
+    rule.sport_hi = $urandom_range(rule.sport_lo, 65535);
+    rule.dport_lo = $urandom_range(0, 65535);
+    rule.dport_hi = $urandom_range(rule.dport_lo, 65535);
+    return rule;
+  endfunction
+
+  function automatic void fit_beats(ref logic [CMD_W-1:0] beats[$], input int beat_count);
+    while (beats.size() > beat_count) void'(beats.pop_back());
+    while (beats.size() < beat_count) beats.push_back(random_beat());
+  endfunction
+
+  function automatic void send_acl_insert(input rule_fields_t rule, input int beat_count);
+    logic [CMD_W-1:0] beats[$];
+    logic [127:0] head;
+    logic [127:0] tail;
+    head = random_beat();
+    head[7:0] = 8'h30;
+    head[55:40] = 16'(rule.id);
+    head[73:72] = 2'(rule.action);
+    head[74] = rule.ecmp;
+    head[90:75] = 16'(rule.index);
+    head[106] = rule.family;
+    tail = random_beat();
+    tail[7:0] = 8'(rule.src_len);
+    tail[15:8] = 8'(rule.dst_len);
+    tail[31:16] = 16'(rule.sport_lo);
+    tail[47:32] = 16'(rule.sport_hi);
+    tail[63:48] = 16'(rule.dport_lo);
+    tail[79:64] = 16'(rule.dport_hi);
+    beats.push_back(head);
+    beats.push_back(random_beat());
+    beats.push_back(random_beat());
+    beats.push_back(tail);
+    fit_beats(beats, beat_count);
+    send(beats);
+  endfunction
+
+  // Rule delete and counter read carry an identifier, commit and discard nothing
+  function automatic void send_acl_id(input logic [7:0] opcode, input int id,
+                                      input int beat_count);
+    logic [CMD_W-1:0] beats[$];
+    logic [127:0] head;
+    head = random_beat();
+    head[7:0] = opcode;
+    head[55:40] = 16'(id);
+    beats.push_back(head);
+    fit_beats(beats, beat_count);
+    send(beats);
+  endfunction
+
+  function automatic void send_acl_tuple(input int table_index, input bit family,
+                                         input int src_len, input int dst_len,
+                                         input int beat_count);
+    logic [CMD_W-1:0] beats[$];
+    logic [127:0] head;
+    head = random_beat();
+    head[7:0] = 8'h34;
+    head[36:32] = 5'(table_index);
+    head[47:40] = 8'(src_len);
+    head[55:48] = 8'(dst_len);
+    head[56] = family;
+    beats.push_back(head);
+    fit_beats(beats, beat_count);
+    send(beats);
+  endfunction
+
+  function automatic void send_random_acl();
+    bit family;
+    case ($urandom_range(0, 5))
+      0, 1: send_acl_insert(random_rule(), 4);
+      2: send_acl_id(8'h31, $urandom_range(0, 32767), 1);
+      3: send_acl_id(8'h32 + 8'($urandom_range(0, 1)), $urandom_range(0, 65535), 1);
+      4: begin
+        family = 1'($urandom());
+        send_acl_tuple($urandom_range(0, 31), family, $urandom_range(0, family_max(family)),
+                       $urandom_range(0, family_max(family)), 1);
+      end
+      default: send_acl_id(8'h40, $urandom_range(0, 32767), 1);
+    endcase
+  endfunction
+
+  // ACL command with one bad field, or an identifier of 32,768 or more
+  function automatic void send_bad_acl();
+    rule_fields_t rule;
+    rule = random_rule();
+    case ($urandom_range(0, 6))
+      0: rule.id = $urandom_range(32768, 65535);
+      1: rule.src_len = $urandom_range(family_max(rule.family) + 1, 255);
+      2: rule.dst_len = $urandom_range(family_max(rule.family) + 1, 255);
+      3: begin
+        rule.sport_hi = $urandom_range(0, 65534);
+        rule.sport_lo = $urandom_range(rule.sport_hi + 1, 65535);
+      end
+      4: begin
+        rule.dport_hi = $urandom_range(0, 65534);
+        rule.dport_lo = $urandom_range(rule.dport_hi + 1, 65535);
+      end
+      5: begin
+        rule.action = 2;
+        rule.ecmp = 1'b1;
+        rule.index = $urandom_range(GROUPS, 65535);
+      end
+      default: begin
+        send_acl_id(($urandom_range(0, 1) == 0) ? 8'h31 : 8'h40, $urandom_range(32768, 65535), 1);
+        return;
+      end
+    endcase
+    send_acl_insert(rule, 4);
+  endfunction
+
   // Random legal or illegal command
   function automatic void send_random(input int error_percent);
     int choice;
@@ -431,8 +680,9 @@ module gr_cmd_tb
     choice = $urandom_range(0, 99);
     if (choice < error_percent) begin
       case ($urandom_range(
-          0, 6
+          0, 7
       ))
+        7: send_bad_acl();
         0: begin
           do opcode = 8'($urandom()); while (is_known(opcode));
           send_simple(opcode, $urandom_range(0, 3));
@@ -440,7 +690,7 @@ module gr_cmd_tb
         1: send_simple(8'h01 + 8'($urandom_range(0, 1)), 0);
         2: send_simple(8'h10, 2 + $urandom_range(0, 2));
         3: send_simple(8'h11 + 8'($urandom_range(0, 3)), $urandom_range(1, 3));
-        4: send_simple(8'h30 + 8'($urandom_range(0, 3)), $urandom_range(0, 4));
+        4: send_simple(8'h30 + 8'($urandom_range(0, 4)), $urandom_range(1, 4));
         5: begin
           family = 1'($urandom());
           len = family ? $urandom_range(129, 255) : $urandom_range(33, 255);
@@ -454,7 +704,7 @@ module gr_cmd_tb
       return;
     end
     case ($urandom_range(
-        0, 9
+        0, 11
     ))
       0, 1, 2: begin
         family = 1'($urandom());
@@ -473,7 +723,7 @@ module gr_cmd_tb
       6: send_simple(8'h12 + 8'($urandom_range(0, 1)), 0);
       7: send_simple(8'h14, 0);
       8: send_simple(8'h20, 0);
-      default: send_simple(8'h40, 0);
+      default: send_random_acl();
     endcase
   endfunction
 
@@ -553,6 +803,7 @@ module gr_cmd_tb
             fail($sformatf(
                  "seq %0d passed barrier %0d before seq %0d completed", seq, barrier, earlier));
           end else if ((records[earlier].engine_cpl.code == ERR_NONE) &&
+                       (records[earlier].dest != DEST_CNT) &&
                        (cycle < records[earlier].present_cycle + longint'(DRAIN_CYCLES) + 1)) begin
             fail($sformatf(
                  "seq %0d passed barrier %0d before seq %0d drained", seq, barrier, earlier));
@@ -581,6 +832,8 @@ module gr_cmd_tb
 
   logic route_cpl_ready_low_seen = 1'b0;
   logic nhop_cpl_ready_low_seen = 1'b0;
+  logic acl_cpl_ready_low_seen = 1'b0;
+  logic cnt_cpl_ready_low_seen = 1'b0;
 
   always @(posedge clk) begin
     if (!rst) begin
@@ -600,6 +853,24 @@ module gr_cmd_tb
         check_engine_cpl(DEST_NHOP, nhop_if.cpl_data, nhop_if.cpl_ready);
         if (!nhop_if.cpl_ready) begin
           nhop_cpl_ready_low_seen <= 1'b1;
+        end
+      end
+      if (acl_if.cmd_valid && acl_if.cmd_ready) begin
+        check_dispatch(DEST_ACL, acl_if.cmd_data);
+      end
+      if (cnt_if.cmd_valid && cnt_if.cmd_ready) begin
+        check_dispatch(DEST_CNT, cnt_if.cmd_data);
+      end
+      if (acl_if.cpl_valid) begin
+        check_engine_cpl(DEST_ACL, acl_if.cpl_data, acl_if.cpl_ready);
+        if (!acl_if.cpl_ready) begin
+          acl_cpl_ready_low_seen <= 1'b1;
+        end
+      end
+      if (cnt_if.cpl_valid) begin
+        check_engine_cpl(DEST_CNT, cnt_if.cpl_data, cnt_if.cpl_ready);
+        if (!cnt_if.cpl_ready) begin
+          cnt_cpl_ready_low_seen <= 1'b1;
         end
       end
     end
@@ -631,12 +902,13 @@ module gr_cmd_tb
     end
 
     case (records[seq].dest)
-      DEST_ROUTE, DEST_NHOP: begin
-        if (records[seq].dest == DEST_ROUTE) begin
-          expected = (route_order.size() != 0) ? route_order.pop_front() : -1;
-        end else begin
-          expected = (nhop_order.size() != 0) ? nhop_order.pop_front() : -1;
-        end
+      DEST_ROUTE, DEST_NHOP, DEST_ACL, DEST_CNT: begin
+        case (records[seq].dest)
+          DEST_ROUTE: expected = (route_order.size() != 0) ? route_order.pop_front() : -1;
+          DEST_NHOP: expected = (nhop_order.size() != 0) ? nhop_order.pop_front() : -1;
+          DEST_ACL: expected = (acl_order.size() != 0) ? acl_order.pop_front() : -1;
+          default: expected = (cnt_order.size() != 0) ? cnt_order.pop_front() : -1;
+        endcase
         if (expected != seq) begin
           fail($sformatf(
                "engine %0d completed seq %0d, expected seq %0d", records[seq].dest, seq, expected));
@@ -649,7 +921,8 @@ module gr_cmd_tb
                  "seq %0d completion %h, engine gave %h", seq, cpl, records[seq].engine_cpl));
           end
           last_latency = cycle - records[seq].present_cycle;
-          if ((cpl.code == ERR_NONE) && (last_latency < longint'(DRAIN_CYCLES) + 1)) begin
+          if ((cpl.code == ERR_NONE) && (records[seq].dest != DEST_CNT) &&
+              (last_latency < longint'(DRAIN_CYCLES) + 1)) begin
             fail($sformatf(
                  "seq %0d left after %0d cycles, drain needs %0d",
                  seq,
@@ -690,16 +963,19 @@ module gr_cmd_tb
     int waited;
     waited = 0;
     while (((tx_queue.size() != 0) || (route_order.size() != 0) || (nhop_order.size() != 0) ||
-            (local_order.size() != 0)) && (waited < limit)) begin
+            (acl_order.size() != 0) || (cnt_order.size() != 0) || (local_order.size() != 0)) &&
+           (waited < limit)) begin
       @(negedge clk);
       waited++;
     end
     if (waited >= limit) begin
       fail($sformatf(
-           "timeout: %0d beats, %0d route, %0d nhop, %0d local outstanding",
+           "timeout: %0d beats, %0d route, %0d nhop, %0d acl, %0d cnt, %0d local outstanding",
            tx_queue.size(),
            route_order.size(),
            nhop_order.size(),
+           acl_order.size(),
+           cnt_order.size(),
            local_order.size()
            ));
     end
@@ -814,6 +1090,8 @@ module gr_cmd_tb
     tx_queue.delete();
     route_order.delete();
     nhop_order.delete();
+    acl_order.delete();
+    cnt_order.delete();
     local_order.delete();
     cpl_count = 0;
     error_cpl_count = 0;
@@ -827,6 +1105,8 @@ module gr_cmd_tb
     pool_done = 1'b0;
     nhop_done = 1'b0;
     alloc_done = 1'b0;
+    acl_done = 1'b0;
+    cnt_done = 1'b0;
     repeat (length) @(negedge clk);
     clear_model();
     rst = 1'b0;
@@ -837,8 +1117,15 @@ module gr_cmd_tb
     pool_done  = 1'b1;
     nhop_done  = 1'b1;
     alloc_done = 1'b1;
+    acl_done   = 1'b1;
+    cnt_done   = 1'b1;
     wait_cycles(2);
   endtask
+
+  // STATUS bits 5 and 6 read 1 in the route build from the start
+  function automatic logic [31:0] status_value(input logic [31:0] route_bits);
+    return route_bits | (ACL_EN ? 32'h0 : 32'h60);
+  endfunction
 
   function automatic logic [31:0] build_value();
     return {8'(V4_LEVELS), 8'(STRIDE), 8'(LEVELS), 7'd0, ACL_EN};
@@ -853,7 +1140,7 @@ module gr_cmd_tb
     expect_read(12'h004, 32'h0001_0000, RESP_OKAY);
     expect_read(12'h008, build_value(), RESP_OKAY);
     expect_read(12'h00C, {8'(BUCKET_W), 8'(VRF_W), 8'(GROUP_W), 8'(NH_W)}, RESP_OKAY);
-    expect_read(12'h010, 32'h0, RESP_OKAY);
+    expect_read(12'h010, status_value(32'h0), RESP_OKAY);
     expect_read(12'h014, 32'h0, RESP_OKAY);
     expect_read(12'h018, 32'h0, RESP_OKAY);
     expect_read(12'h020, 32'h0, RESP_OKAY);
@@ -872,22 +1159,36 @@ module gr_cmd_tb
     @(negedge clk);
     pool_done = 1'b1;
     wait_cycles(3);
-    expect_read(12'h010, 32'h2, RESP_OKAY);
+    expect_read(12'h010, status_value(32'h2), RESP_OKAY);
     nhop_done = 1'b1;
     wait_cycles(3);
-    expect_read(12'h010, 32'h6, RESP_OKAY);
+    expect_read(12'h010, status_value(32'h6), RESP_OKAY);
     if ((tx_queue.size() != 1) || csr_if.init_done) begin
       fail("command taken or init_done set before initialization finished");
     end
     @(negedge clk);
     alloc_done = 1'b1;
+
+    // The ACL build also waits for the ACL slots and the rule counters
+    if (ACL_EN) begin
+      wait_cycles(3);
+      expect_read(12'h010, 32'he, RESP_OKAY);
+      acl_done = 1'b1;
+      wait_cycles(3);
+      expect_read(12'h010, 32'h2e, RESP_OKAY);
+      if ((tx_queue.size() != 1) || csr_if.init_done) begin
+        fail("command taken or init_done set before the rule counters were cleared");
+      end
+      @(negedge clk);
+      cnt_done = 1'b1;
+    end
     @(negedge clk);
     if (csr_if.init_done !== 1'b1) begin
       fail("init_done not set one cycle after the last unit finished");
     end
     drain_all(200);
     axil_read(12'h010, data, resp);
-    if (data[3:0] !== 4'hf) begin
+    if ((data[3:0] !== 4'hf) || (data[6:5] !== 2'b11)) begin
       fail($sformatf("STATUS %08h after initialization", data));
     end
     test_end();
@@ -956,22 +1257,39 @@ module gr_cmd_tb
     expect_read(12'h048, {epoch_inflight[7], epoch_inflight[6], epoch_inflight[5], epoch_inflight[4]
                 }, RESP_OKAY);
 
-    // ACL tuple block
-    for (int tuple = 0; tuple < 32; tuple += 7) begin
+    // ACL tuples and state are read-only and read 0 in the route build
+    for (int table_index = 0; table_index < ACL_TABLES; table_index++) begin
+      acl_tuple[table_index] = acl_tuple_t'($urandom());
+    end
+    acl_gen = 1'b1;
+    acl_staged = 7'd64;
+    acl_rules = 16'h8000;
+    for (int tuple = 0; tuple < 32; tuple += 5) begin
       expect_write(12'h200 + 12'(4 * tuple), 32'h1234_5600 + 32'(tuple), 4'hf, RESP_OKAY);
     end
-    expect_write(12'h200 + 12'(4 * 14), 32'hffff_ffff, 4'b1000, RESP_OKAY);
+    expect_write(12'h060, 32'hffff_ffff, 4'hf, RESP_OKAY);
     for (int tuple = 0; tuple < 32; tuple++) begin
-      if (!ACL_EN) begin
-        expect_read(12'h200 + 12'(4 * tuple), 32'h0, RESP_OKAY);
-      end else if (tuple == 14) begin
-        expect_read(12'h200 + 12'(4 * tuple), 32'hff34_560e, RESP_OKAY);
-      end else if ((tuple % 7) == 0) begin
-        expect_read(12'h200 + 12'(4 * tuple), 32'h1234_5600 + 32'(tuple), RESP_OKAY);
-      end else begin
-        expect_read(12'h200 + 12'(4 * tuple), 32'h0, RESP_OKAY);
+      logic [31:0] expected;
+      expected = '0;
+      if (ACL_EN) begin
+        expected[7:0] = 8'(acl_tuple[tuple].src_len);
+        expected[15:8] = 8'(acl_tuple[tuple].dst_len);
+        expected[16] = acl_tuple[tuple].family;
+        expected[17] = acl_tuple[tuple].protocol_exact;
+        expected[18] = acl_tuple[tuple].sport_exact;
+        expected[19] = acl_tuple[tuple].dport_exact;
       end
+      expect_read(12'h200 + 12'(4 * tuple), expected, RESP_OKAY);
     end
+    expect_read(12'h060, ACL_EN ? 32'h8000_4001 : 32'h0, RESP_OKAY);
+    acl_gen = 1'b0;
+    acl_staged = 7'd3;
+    acl_rules = 16'd1234;
+    expect_read(12'h060, ACL_EN ? {16'd1234, 8'd3, 8'd0} : 32'h0, RESP_OKAY);
+    expect_read(12'h064, 32'h0, RESP_SLVERR);
+    acl_tuple = '0;
+    acl_rules = '0;
+    acl_staged = '0;
     test_end();
   endtask
 
@@ -1053,13 +1371,14 @@ module gr_cmd_tb
       send(beats);
     end
 
-    // Unsupported commands of every length
+    // ACL commands of every length: unsupported in the route build
     for (int length = 0; length < 5; length++) begin
-      send_simple(8'h30, length);
-      send_simple(8'h31, length);
-      send_simple(8'h32, length);
-      send_simple(8'h33, length);
-      send_simple(8'h40, length);
+      send_acl_insert(random_rule(), length + 1);
+      send_acl_id(8'h31, $urandom_range(0, 32767), length + 1);
+      send_acl_id(8'h32, $urandom_range(0, 65535), length + 1);
+      send_acl_id(8'h33, $urandom_range(0, 65535), length + 1);
+      send_acl_tuple($urandom_range(0, 31), 1'b0, 32, 0, length + 1);
+      send_acl_id(8'h40, $urandom_range(0, 32767), length + 1);
       send_simple(8'h11, 0);
     end
     drain_all(20000);
@@ -1093,6 +1412,94 @@ module gr_cmd_tb
     test_end();
   endtask
 
+  // Field limits of the ACL commands, each beside its legal neighbour
+  task automatic test_acl_decode();
+    rule_fields_t rule;
+    test_begin("ACL field checks and dispatch");
+    u_acl_engine.error_percent = 0;
+    u_cnt_engine.error_percent = 0;
+
+    // Rule and counter identifiers
+    rule = random_rule();
+    rule.id = 32767;
+    send_acl_insert(rule, 4);
+    rule.id = 32768;
+    send_acl_insert(rule, 4);
+    rule.id = 65535;
+    send_acl_insert(rule, 4);
+    send_acl_id(8'h31, 0, 1);
+    send_acl_id(8'h31, 32767, 1);
+    send_acl_id(8'h31, 32768, 1);
+    send_acl_id(8'h40, 32767, 1);
+    send_acl_id(8'h40, 32768, 1);
+    send_acl_id(8'h40, 65535, 1);
+
+    // Prefix lengths against the family maximum
+    for (int family = 0; family < 2; family++) begin
+      rule = random_rule();
+      rule.family = 1'(family);
+      rule.src_len = family_max(rule.family);
+      rule.dst_len = family_max(rule.family);
+      send_acl_insert(rule, 4);
+      rule.src_len = family_max(rule.family) + 1;
+      send_acl_insert(rule, 4);
+      rule.src_len = 0;
+      rule.dst_len = family_max(rule.family) + 1;
+      send_acl_insert(rule, 4);
+      rule.dst_len = 255;
+      send_acl_insert(rule, 4);
+      send_acl_tuple(family * 31, 1'(family), family_max(1'(family)), 0, 1);
+      send_acl_tuple(7, 1'(family), family_max(1'(family)) + 1, 0, 1);
+      send_acl_tuple(8, 1'(family), 0, family_max(1'(family)) + 1, 1);
+      send_acl_tuple(9, 1'(family), 0, family_max(1'(family)), 1);
+    end
+
+    // Port ranges
+    rule = random_rule();
+    rule.sport_lo = 80;
+    rule.sport_hi = 80;
+    rule.dport_lo = 0;
+    rule.dport_hi = 65535;
+    send_acl_insert(rule, 4);
+    rule.sport_lo = 81;
+    send_acl_insert(rule, 4);
+    rule.sport_lo = 0;
+    rule.dport_lo = 65535;
+    rule.dport_hi = 65534;
+    send_acl_insert(rule, 4);
+
+    // Redirect targets; the target is ignored for other actions
+    rule = random_rule();
+    rule.action = 2;
+    rule.ecmp = 1'b1;
+    rule.index = GROUPS - 1;
+    send_acl_insert(rule, 4);
+    rule.index = GROUPS;
+    send_acl_insert(rule, 4);
+    rule.ecmp = 1'b0;
+    rule.index = 65535;
+    send_acl_insert(rule, 4);
+    for (int action = 0; action < 4; action++) begin
+      rule.action = action;
+      rule.ecmp = 1'b1;
+      rule.index = 65535;
+      send_acl_insert(rule, 4);
+    end
+
+    // Framing beats a bad field
+    rule.id = 40000;
+    send_acl_insert(rule, 3);
+    send_acl_id(8'h40, 40000, 2);
+
+    // Commit, discard and a mix of legal commands to both engines
+    send_acl_id(8'h32, 0, 1);
+    send_acl_id(8'h33, 0, 1);
+    repeat (40) send_random_acl();
+    drain_all(20000);
+    $display("  %0d commands, %0d error completions", cpl_count, error_cpl_count);
+    test_end();
+  endtask
+
   task automatic test_drain();
     longint measured;
     test_begin("drain wait");
@@ -1121,6 +1528,30 @@ module gr_cmd_tb
     $display("  route add: completion %0d cycles after the engine presented it", measured);
     if (measured != longint'(DRAIN_CYCLES) + 1) begin
       fail($sformatf("route drain %0d cycles, expected %0d", measured, longint'(DRAIN_CYCLES) + 1));
+    end
+
+    // The rule engine waits like the others, counter reads do not
+    if (ACL_EN) begin
+      u_acl_engine.ready_percent = 100;
+      u_cnt_engine.ready_percent = 100;
+      u_acl_engine.latency_min = 5;
+      u_acl_engine.latency_max = 5;
+      u_cnt_engine.latency_min = 5;
+      u_cnt_engine.latency_max = 5;
+      send_acl_id(8'h32, 0, 1);
+      drain_all(1000);
+      measured = last_latency;
+      $display("  ACL commit: completion %0d cycles after the engine presented it", measured);
+      if (measured != longint'(DRAIN_CYCLES) + 1) begin
+        fail($sformatf("ACL drain %0d cycles, expected %0d", measured, longint'(DRAIN_CYCLES) + 1));
+      end
+      send_acl_id(8'h40, 12345, 1);
+      drain_all(1000);
+      measured = last_latency;
+      $display("  counter read: completion %0d cycles after the engine presented it", measured);
+      if (measured != longint'(CNT_CPL_CYCLES)) begin
+        fail($sformatf("counter read took %0d cycles, expected %0d", measured, CNT_CPL_CYCLES));
+      end
     end
 
     // Engine error skips the wait
@@ -1159,15 +1590,35 @@ module gr_cmd_tb
     u_nhop_engine.latency_max = 60;
     u_route_engine.ready_percent = 60;
     u_nhop_engine.ready_percent = 60;
+    u_acl_engine.latency_min = 100;
+    u_acl_engine.latency_max = 400;
+    u_cnt_engine.latency_min = 1;
+    u_cnt_engine.latency_max = 16;
+    u_acl_engine.ready_percent = 60;
+    u_cnt_engine.ready_percent = 60;
     for (int round = 0; round < 6; round++) begin
       repeat (3) send_route(8'h01, 1'b0, 24, 1'b0, 1, 0);
       repeat (3) send_simple(8'h10, 1);
+      send_acl_insert(random_rule(), 4);
+      send_acl_id(8'h32, 0, 1);
+      send_acl_id(8'h40, $urandom_range(0, 32767), 1);
       send_simple(8'h99, 0);
       barrier_seq = next_seq;
       send_simple(8'h20, 0);
       send_simple(8'h11, 0);
       send_route(8'h02, 1'b0, 24, 1'b0, 1, 0);
+      send_acl_id(8'h31, $urandom_range(0, 32767), 1);
     end
+
+    // A barrier behind a lone rule command waits for it alone
+    send_acl_id(8'h33, 0, 1);
+    barrier_seq = next_seq;
+    send_simple(8'h20, 0);
+    send_acl_id(8'h40, 1, 1);
+    send_acl_id(8'h40, 2, 1);
+    barrier_seq = next_seq;
+    send_simple(8'h20, 0);
+    send_simple(8'h12, 0);
     drain_all(50000);
     if (checked_barrier < barrier_seq) begin
       fail("no command was dispatched behind the last barrier");
@@ -1188,13 +1639,27 @@ module gr_cmd_tb
     u_nhop_engine.latency_max = 4;
     u_route_engine.ready_percent = 100;
     u_nhop_engine.ready_percent = 100;
+    u_acl_engine.latency_min = 1;
+    u_acl_engine.latency_max = 4;
+    u_cnt_engine.latency_min = 1;
+    u_cnt_engine.latency_max = 4;
+    u_acl_engine.ready_percent = 100;
+    u_cnt_engine.ready_percent = 100;
     route_cpl_ready_low_seen = 1'b0;
     nhop_cpl_ready_low_seen = 1'b0;
+    acl_cpl_ready_low_seen = 1'b0;
+    cnt_cpl_ready_low_seen = 1'b0;
     cpl_ready_percent = 0;
     for (int index = 0; index < 40; index++) begin
       send_simple(8'h10, 1);
       send_route(8'h01, 1'b0, 16, 1'b0, index, 0);
-      if ((index % 4) == 0) begin
+      if (ACL_EN) begin
+        send_acl_id(8'h40, index, 1);
+        send_acl_id(8'h32, 0, 1);
+      end
+      // In the ACL build a local completion early on would stop the rule and
+      // counter engines before their drain queues fill
+      if (((index % 4) == 0) && (!ACL_EN || (index >= 36))) begin
         send_simple(8'h33, 1);
       end
     end
@@ -1205,6 +1670,9 @@ module gr_cmd_tb
     end
     if (!route_cpl_ready_low_seen || !nhop_cpl_ready_low_seen) begin
       fail("engine cpl_ready never dropped while the completion queue was full");
+    end
+    if (ACL_EN && (!acl_cpl_ready_low_seen || !cnt_cpl_ready_low_seen)) begin
+      fail("ACL engine cpl_ready never dropped while the completion queue was full");
     end
     if (cpl_count != start_count) begin
       fail("completion sent while cpl_tready was low");
@@ -1287,6 +1755,14 @@ module gr_cmd_tb
     u_nhop_engine.ready_percent = 70;
     u_route_engine.error_percent = 10;
     u_nhop_engine.error_percent = 10;
+    u_acl_engine.latency_min = 1;
+    u_acl_engine.latency_max = 300;
+    u_cnt_engine.latency_min = 1;
+    u_cnt_engine.latency_max = 12;
+    u_acl_engine.ready_percent = 60;
+    u_cnt_engine.ready_percent = 80;
+    u_acl_engine.error_percent = 10;
+    u_cnt_engine.error_percent = 5;
     stream_valid_percent = 80;
     cpl_ready_percent = 60;
     admit_random = 1'b1;
@@ -1309,10 +1785,12 @@ module gr_cmd_tb
     admit_random = 1'b0;
     u_route_engine.error_percent = 0;
     u_nhop_engine.error_percent = 0;
+    u_acl_engine.error_percent = 0;
+    u_cnt_engine.error_percent = 0;
     stream_valid_percent = 100;
     cpl_ready_percent = 100;
     wait_cycles(4);
-    expect_read(12'h010, 32'h0000_000f, RESP_OKAY);
+    expect_read(12'h010, 32'h0000_006f, RESP_OKAY);
     expect_read(12'h050, 32'(admitted[0]), RESP_OKAY);
     expect_read(12'h054, 32'(admitted[1]), RESP_OKAY);
     test_end();
@@ -1373,6 +1851,8 @@ module gr_cmd_tb
     pool_done = 1'b0;
     nhop_done = 1'b0;
     alloc_done = 1'b0;
+    acl_done = 1'b0;
+    cnt_done = 1'b0;
     repeat (5) @(negedge clk);
     clear_model();
     rst = 1'b0;
@@ -1418,7 +1898,7 @@ module gr_cmd_tb
     s_axil_rready = 1'b0;
     s_axil_bready = 1'b0;
     expect_read(12'h030, 32'h0bad_cafe, RESP_OKAY);
-    expect_read(12'h010, 32'h0, RESP_OKAY);
+    expect_read(12'h010, status_value(32'h0), RESP_OKAY);
     expect_read(12'h058, 32'h0, RESP_OKAY);
     if (cmd_tready !== 1'b0) begin
       fail("cmd_tready high before initialization");
@@ -1512,7 +1992,7 @@ module gr_cmd_tb
     for (int trial = 0; trial < 50; trial++) begin
       cpl_t cpl;
       cpl = cpl_t'({$urandom(), $urandom(), $urandom(), $urandom()});
-      for (int word = 0; word < 4; word++) begin
+      for (int word = 0; word < 5; word++) begin
         int value;
         value = gr_tb_header_beat(
             6 + word,
@@ -1529,9 +2009,63 @@ module gr_cmd_tb
         case (word)
           0: if (value != int'({cpl.opcode, cpl.tag})) fail("header tag or opcode");
           1: if (value != int'({cpl.level, cpl.no_change, cpl.code})) fail("header code or level");
-          2: if (value != int'(cpl.data[31:0])) fail("header data low");
-          default: if (value != int'(cpl.data[63:32])) fail("header data high");
+          2: if (value != int'(cpl.data[31:0])) fail("header packet count");
+          3: if (value != int'(cpl.data[63:32])) fail("header byte count low");
+          default: if (value != int'(cpl.data[79:64])) fail("header byte count high");
         endcase
+      end
+    end
+
+    // ACL commands
+    for (int trial = 0; trial < 300; trial++) begin
+      int kind;
+      int field[24];
+      logic [127:0] expected_beats[4];
+      int beat_count;
+      kind = $urandom_range(0, 5);
+      foreach (field[index]) field[index] = int'($urandom());
+      foreach (expected_beats[index]) expected_beats[index] = '0;
+      expected_beats[0][23:8] = field[0][15:0];
+      beat_count = 1;
+      case (kind)
+        0: begin
+          beat_count = 4;
+          expected_beats[0][7:0] = 8'h30;
+          expected_beats[0][36:32] = field[1][4:0];
+          expected_beats[0][55:40] = field[2][15:0];
+          expected_beats[0][71:56] = field[3][15:0];
+          expected_beats[0][73:72] = field[4][1:0];
+          expected_beats[0][74] = field[5][0];
+          expected_beats[0][90:75] = field[6][15:0];
+          expected_beats[0][93:91] = field[7][2:0];
+          expected_beats[0][105:96] = field[8][9:0];
+          expected_beats[0][106] = field[9][0];
+          expected_beats[1] = {field[13], field[12], field[11], field[10]};
+          expected_beats[2] = {field[17], field[16], field[15], field[14]};
+          expected_beats[3][15:0] = field[18][15:0];
+          expected_beats[3][47:16] = field[19];
+          expected_beats[3][79:48] = field[20];
+          expected_beats[3][99:80] = field[21][19:0];
+        end
+        1, 5: begin
+          expected_beats[0][7:0] = (kind == 1) ? 8'h31 : 8'h40;
+          expected_beats[0][55:40] = field[2][15:0];
+        end
+        2, 3: expected_beats[0][7:0] = (kind == 2) ? 8'h32 : 8'h33;
+        default: begin
+          expected_beats[0][7:0] = 8'h34;
+          expected_beats[0][36:32] = field[1][4:0];
+          expected_beats[0][59:40] = field[2][19:0];
+        end
+      endcase
+      for (int beat_index = 0; beat_index < beat_count; beat_index++) begin
+        for (int word = 0; word < 4; word++) begin
+          beat[32*word+:32] = 32'(gr_tb_header_acl(kind, field, beat_index, word));
+        end
+        if (beat !== expected_beats[beat_index]) begin
+          fail($sformatf("header ACL kind %0d packs beat %0d %h, expected %h", kind, beat_index,
+                         beat, expected_beats[beat_index]));
+        end
       end
     end
     test_end();
@@ -1546,6 +2080,7 @@ module gr_cmd_tb
     test_header();
     test_decode();
     test_local_errors();
+    test_acl_decode();
     test_drain();
     test_barrier();
     test_irq();

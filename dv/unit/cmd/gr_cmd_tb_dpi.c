@@ -60,13 +60,77 @@ int gr_tb_header_beat(int kind, int field0, int field1, int field2, int field3, 
         case 1:
           return (int)(((uint32_t)cpl.level << 9) | ((uint32_t)cpl.no_change << 8) | cpl.code);
         case 2:
-          return (int)(uint32_t)cpl.data;
+          return (int)cpl.packets;
+        case 3:
+          return (int)(uint32_t)cpl.bytes;
         default:
-          return (int)(uint32_t)(cpl.data >> 32);
+          return (int)(uint32_t)(cpl.bytes >> 32);
       }
     }
   }
   return (int)beat[beat_index & 1].word[word_index & 3];
+}
+
+/*
+ * Kinds 0 to 5 pack an ACL insert, delete, commit, discard, tuple and
+ * counter read through the header and return one word of one beat.
+ */
+int gr_tb_header_acl(int kind, const int* field, int beat_index, int word_index)
+{
+  struct gr_fib_word128 beat[4];
+  struct gr_fib_acl_rule rule;
+  uint16_t tag = (uint16_t)field[0];
+  const uint32_t* value = (const uint32_t*)field;
+
+  for (unsigned index = 0; index < 4u; index++) {
+    beat[index] = (struct gr_fib_word128){{0, 0, 0, 0}};
+  }
+  switch (kind) {
+    case 0:
+      rule.table = value[1] & 0x1fu;
+      rule.id = value[2] & 0xffffu;
+      rule.rank = value[3] & 0xffffu;
+      rule.action = (enum gr_fib_acl_action)(value[4] & 3u);
+      rule.ecmp = value[5] & 1u;
+      rule.target = value[6] & 0xffffu;
+      rule.tclass = value[7] & 7u;
+      rule.vrf = value[8] & 0x3ffu;
+      rule.family = value[9] & 1u;
+      for (unsigned index = 0; index < 4u; index++) {
+        rule.src[index] = value[10 + index];
+        rule.dst[index] = value[14 + index];
+      }
+      rule.src_len = value[18] & 0xffu;
+      rule.dst_len = (value[18] >> 8) & 0xffu;
+      rule.sport_lo = value[19] & 0xffffu;
+      rule.sport_hi = value[19] >> 16;
+      rule.dport_lo = value[20] & 0xffffu;
+      rule.dport_hi = value[20] >> 16;
+      rule.protocol = value[21] & 0xffu;
+      rule.protocol_any = (value[21] >> 8) & 1u;
+      rule.dscp = (value[21] >> 9) & 0x3fu;
+      rule.dscp_any = (value[21] >> 15) & 1u;
+      rule.prio = (value[21] >> 16) & 7u;
+      rule.prio_any = (value[21] >> 19) & 1u;
+      gr_fib_cmd_acl_insert(beat, tag, &rule);
+      break;
+    case 1:
+      gr_fib_cmd_acl_id(&beat[0], GR_FIB_OP_ACL_DELETE, tag, value[2] & 0xffffu);
+      break;
+    case 2:
+      gr_fib_cmd_acl_control(&beat[0], GR_FIB_OP_ACL_COMMIT, tag);
+      break;
+    case 3:
+      gr_fib_cmd_acl_control(&beat[0], GR_FIB_OP_ACL_DISCARD, tag);
+      break;
+    case 4:
+      gr_fib_cmd_acl_tuple(&beat[0], tag, value[1] & 0x1fu, value[2] & GR_FIB_TUPLE_MASK);
+      break;
+    default:
+      gr_fib_cmd_acl_id(&beat[0], GR_FIB_OP_CNT_READ, tag, value[2] & 0xffffu);
+      break;
+  }
+  return (int)beat[beat_index & 3].word[word_index & 3];
 }
 
 #ifdef __cplusplus

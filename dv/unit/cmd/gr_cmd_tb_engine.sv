@@ -3,7 +3,7 @@
 module gr_cmd_tb_engine
   import gr_pkg::*;
 #(
-    parameter bit NHOP = 1'b0
+    parameter error_e ERROR_CODE = ERR_POOL_FULL
 ) (
     input logic clk,
     input logic rst,
@@ -33,11 +33,11 @@ module gr_cmd_tb_engine
     cpl = '0;
     cpl.tag = cmd.tag;
     cpl.opcode = cmd.opcode;
-    cpl.data = {$urandom(), $urandom()};
+    cpl.data = {16'($urandom()), $urandom(), $urandom()};
     cpl.level = 4'($urandom_range(0, 15));
     cpl.no_change = 1'($urandom_range(0, 1));
     if ($urandom_range(0, 99) < error_percent) begin
-      cpl.code = NHOP ? ERR_NOT_MEMBER : ERR_POOL_FULL;
+      cpl.code = ERROR_CODE;
     end else begin
       cpl.code = ERR_NONE;
     end
