@@ -2,13 +2,14 @@
 
 SHELL := /bin/bash
 BUILD ?= build
-JOBS ?= 4
+JOBS ?= 2
+CI_JOBS ?= 8
 VERILATOR ?= verilator
 ROUTE_F := rtl/gr_fib_route.f
 RUMUR_CFLAGS := -O2 -mcx16
 
 RESULTS := $(BUILD)/results
-UNIT_TESTS := cmd nhop_upd lookup walk alloc build build_model
+UNIT_TESTS := cmd nhop_upd lookup walk alloc build build_model ram
 TOP_TESTS := registers smoke lookup route errors ecmp barrier reset random1 random2 random3 fill fanout dense
 ACL_TOP_TESTS := smoke lookup random1 reset registers actions priority ranges tuple stash commit \
 	discard generation stage counters reset_traffic
@@ -19,46 +20,74 @@ MUTANT_UNITS := alloc cmd lkfe nhop pool walk build
 
 all: lint elab test
 
+# Verilator build slots
+# Every Verilator run waits for one of VERILATOR_SLOTS slots in .ci/bin, so
+# that parallel model builds stay within the memory of the machine.
+VERILATOR_SLOTS ?= 3
+export VERILATOR_SLOTS
+export VERILATOR_SLOT_DIR := $(abspath $(BUILD))/slots
+export PATH := $(CURDIR)/.ci/bin:$(PATH)
+
+# Run one step, keep its log, status and time, and fail with its status
+define run_step
+	@mkdir -p $(RESULTS)
+	@echo "$(1): started"
+	@start=$$(date +%s); set -o pipefail; ( $(2) ) > $(RESULTS)/$(1).log 2>&1; status=$$?; \
+	  echo $$status > $(RESULTS)/$(1).status; echo $$(( $$(date +%s) - start )) > $(RESULTS)/$(1).time; \
+	  if [ $$status -eq 0 ]; then echo "$(1): passed in $$(cat $(RESULTS)/$(1).time) s"; \
+	  else tail -n 20 $(RESULTS)/$(1).log; echo "$(1): FAILED, exit $$status, log in $(RESULTS)/$(1).log"; fi; \
+	  exit $$status
+endef
+
 # Every step runs, and the run fails if any step failed
+# Tests, proofs and mutants share one job pool. A step that cannot start
+# because what it needs failed to build has no status and counts as failed.
+CI_STEPS = mutants $(addprefix test-,$(ALL_TESTS)) $(FORMAL_STEPS) lint elab
+CI_NAMES = lint elab $(ALL_TESTS) $(FORMAL_STEPS) mutants
+
 ci:
-	@passed=0; failed=0; \
-	for step in lint elab "-j3 test" formal mutants; do \
-	  echo "ci: make $$step"; \
-	  if $(MAKE) --no-print-directory $$step; then passed=$$((passed + 1)); \
-	  else echo "ci: make $$step FAILED"; failed=$$((failed + 1)); fi; \
-	done; \
-	echo "ci: steps lint, elab, test, formal and mutants"; \
-	echo "$$passed passed, $$failed failed"; \
-	test $$failed -eq 0
+	@mkdir -p $(RESULTS)
+	@rm -f $(RESULTS)/*.status $(RESULTS)/*.time
+	@echo "ci: $(words $(CI_NAMES)) steps, $(CI_JOBS) jobs, $(VERILATOR_SLOTS) Verilator builds at a time"
+	@start=$$(date +%s); $(MAKE) --no-print-directory -k -j$(CI_JOBS) $(CI_STEPS) || true; \
+	  echo "ci: all steps ended after $$(( $$(date +%s) - start )) s"
+	@python3 dv/summary.py --title ci $(RESULTS) dv/known_failures.txt $(CI_NAMES)
 
 # Verilator -Wall and slang on each shipped build
-lint:
-	@echo "lint: verilator route build"
-	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(ROUTE_F) --top-module gr_fib -GACL_EN=0
-	@echo "lint: slang route build"
-	slang -q -f $(ROUTE_F) --top gr_fib -G ACL_EN=0
-	@echo "lint: slang formal parameter set"
+LINT_COMMANDS = \
+	echo "lint: verilator route build" && \
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(ROUTE_F) --top-module gr_fib -GACL_EN=0 && \
+	echo "lint: slang route build" && \
+	slang -q -f $(ROUTE_F) --top gr_fib -G ACL_EN=0 && \
+	echo "lint: slang formal parameter set" && \
 	slang -q -DGR_FORMAL_CFG -f $(ROUTE_F) --top gr_fib
-	@echo "lint: passed"
+
+lint:
+	$(call run_step,lint,$(LINT_COMMANDS))
 
 # Latches, loops, undriven and multiply driven nets
 elab:
-	@mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys > /dev/null
-	@grep -E "Found and reported 0 problems" $(BUILD)/elab/yosys.log
-	@echo "elab: passed"
+	$(call run_step,elab,mkdir -p $(BUILD)/elab && TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys > /dev/null && grep -E "Found and reported 0 problems" $(BUILD)/elab/yosys.log)
 
 # Unit and top-level tests
 # Each test leaves its log and its exit status in $(RESULTS). A test listed in
-# dv/known_failures.txt is reported but does not fail the run.
-test: $(addprefix test-,$(UNIT_TESTS)) $(addprefix test-top_,$(TOP_TESTS)) test-perf
+# dv/known_failures.txt is reported but does not fail the run. A test that
+# runs longer than TEST_TIMEOUT seconds is stopped and fails.
+TEST_TIMEOUT ?= 1800
+
+test:
+	@mkdir -p $(RESULTS)
+	@rm -f $(foreach name,$(ALL_TESTS),$(RESULTS)/$(name).status)
+	@$(MAKE) --no-print-directory -k $(addprefix test-,$(ALL_TESTS)) || true
 	@python3 dv/summary.py $(RESULTS) dv/known_failures.txt $(ALL_TESTS)
 
 define run_test
 	@mkdir -p $(RESULTS) $(BUILD)/$(2)
 	@echo "test $(1): started"
-	@set -o pipefail; ( $(3) ) > $(RESULTS)/$(1).log 2>&1; echo $$? > $(RESULTS)/$(1).status
-	@echo "test $(1): $$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(RESULTS)/$(1).log | tail -n 1), exit $$(cat $(RESULTS)/$(1).status)"
+	@start=$$(date +%s); set -o pipefail; \
+	  ( timeout -k 30 $(TEST_TIMEOUT) bash -c '$(subst ','\'',$(3))' ) > $(RESULTS)/$(1).log 2>&1; \
+	  echo $$? > $(RESULTS)/$(1).status; echo $$(( $$(date +%s) - start )) > $(RESULTS)/$(1).time
+	@echo "test $(1): $$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(RESULTS)/$(1).log | tail -n 1), exit $$(cat $(RESULTS)/$(1).status), $$(cat $(RESULTS)/$(1).time) s"
 endef
 
 test-cmd:
@@ -126,7 +155,9 @@ TOP_ARGS_fanout := +test=fanout +seed=1
 TOP_ARGS_dense := +test=dense +seed=1
 
 # Measured targets: keys at two per clock while the churn runs
-perf: test-perf test-perf_acl
+perf:
+	@rm -f $(RESULTS)/perf.status $(RESULTS)/perf_acl.status
+	@$(MAKE) --no-print-directory -k test-perf test-perf_acl || true
 	@python3 dv/summary.py $(RESULTS) dv/known_failures.txt perf perf_acl
 
 test-perf: $(TOP_TB) $(TABLES)/done
@@ -181,24 +212,38 @@ acl_load: $(ACL_TOP_TB)
 test-build_model:
 	$(call run_test,build_model,build,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) -DGR_TB_ALLOC_MODEL --Mdir $(BUILD)/build/obj_model --top-module tb_build -Idv/unit/build -f dv/unit/build/tb_build.f -o tb_build && $(BUILD)/build/obj_model/tb_build +verilator+rand+reset+2)
 
+# RAM wrappers in the macro mapping, with behavioural tile models
+test-ram:
+	$(call run_test,ram,ram,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) -DGR_ASAP7_MACROS --Mdir $(BUILD)/ram/obj --top-module tb_gr_ram rtl/prim/gr_ram_1r1w.sv rtl/prim/gr_ram_sp.sv rtl/prim/gr_ram_1r1w_pack.sv dv/unit/ram/*.sv -o tb_gr_ram && $(BUILD)/ram/obj/tb_gr_ram +verilator+rand+reset+2)
+
 # Deliberate one-line faults of the units whose own tests pass
+# The runner takes its jobs from the pool of the calling make, or runs
+# MUTANT_JOBS at a time when make was started without -j.
+MUTANT_JOBS ?= 3
+
 mutants:
-	python3 dv/mutants/run.py $(MUTANT_UNITS)
+	$(call run_step,mutants,python3 dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) $(MUTANT_UNITS))
+
 
 # SymbiYosys proofs at the small parameter set
 FORMAL_JOBS := gr_order:lane0 gr_order:lane1 gr_order:cover gr_credit:lane0 \
 	gr_credit:lane1 gr_credit:ready gr_epoch: gr_alloc:prove gr_alloc:cover \
 	gr_overlap:prove gr_overlap:cover
 
+FORMAL_TIMEOUT ?= 900
+FORMAL_STEPS = $(foreach job,$(FORMAL_JOBS),formal-$(subst :,.,$(patsubst %:,%,$(job))))
+
 formal:
-	@mkdir -p $(BUILD)/formal
-	@status=0; for job in $(FORMAL_JOBS); do \
-	  file=$${job%%:*}; task=$${job#*:}; name=$$file$${task:+_$$task}; \
-	  echo "formal: $$name started"; \
-	  if TMPDIR=/tmp timeout 900 sby -f -d $(BUILD)/formal/$$name formal/$$file.sby $$task \
-	      > $(BUILD)/formal/$$name.log 2>&1; then echo "formal: $$name PASS"; \
-	  else echo "formal: $$name $$(grep -oE 'DONE \([A-Z]+' $(BUILD)/formal/$$name.log | tail -1 | cut -c7-)"; status=1; fi; \
-	done; exit $$status
+	@mkdir -p $(RESULTS)
+	@rm -f $(foreach name,$(FORMAL_STEPS),$(RESULTS)/$(name).status)
+	@$(MAKE) --no-print-directory -k $(FORMAL_STEPS) || true
+	@python3 dv/summary.py --title formal $(RESULTS) /dev/null $(FORMAL_STEPS)
+
+# One proof or cover task, named formal-<file>.<task>
+# A proof that ends undecided or runs out of time fails like a failed proof.
+formal-%:
+	$(call run_step,formal-$*,mkdir -p $(BUILD)/formal && TMPDIR=/tmp timeout -k 30 $(FORMAL_TIMEOUT) \
+	  sby -f -d $(BUILD)/formal/$* formal/$(basename $*).sby $(patsubst .%,%,$(suffix $*)))
 
 # ORFS synthesis and post-synthesis timing of one unit, outside CI
 UNIT ?= gr_walk

@@ -1,45 +1,61 @@
 #!/usr/bin/env python3
-"""Test summary over the results folder."""
+"""Summary over the results folder."""
 
+import argparse
 import pathlib
 import sys
 
 
 def main():
-    results = pathlib.Path(sys.argv[1])
-    known_file = pathlib.Path(sys.argv[2])
-    tests = sys.argv[3:]
+    parser = argparse.ArgumentParser(description="Summarize test and CI results")
+    parser.add_argument("--title", default="summary")
+    parser.add_argument("results", type=pathlib.Path)
+    parser.add_argument("known_file", type=pathlib.Path)
+    parser.add_argument("names", nargs="*")
+    arguments = parser.parse_args()
+    results = arguments.results
+    title = arguments.title
 
     # Read the known failures and their reasons
     known = {}
-    for line in known_file.read_text().splitlines():
+    for line in arguments.known_file.read_text().splitlines():
         line = line.strip()
         if line and not line.startswith("#"):
             name, _, reason = line.partition(" ")
             known[name] = reason.strip()
 
-    passed, failed, known_failed, fixed = [], [], [], []
-    for test in tests:
-        status_file = results / f"{test}.status"
-        status = status_file.read_text().strip() if status_file.exists() else "missing"
-        if status == "0":
-            (fixed if test in known else passed).append(test)
-        elif test in known:
-            known_failed.append(test)
+    passed, failed, known_failed, fixed, missing = [], [], [], [], []
+    for name in arguments.names:
+        status_file = results / f"{name}.status"
+        status = status_file.read_text().strip() if status_file.exists() else None
+        if status is None:
+            missing.append(name)
+        elif status == "0":
+            (fixed if name in known else passed).append(name)
+        elif name in known:
+            known_failed.append(name)
         else:
-            failed.append(test)
+            failed.append(name)
 
-    # Report every test, then the closing line
-    for test in passed:
-        print(f"summary: {test} passed")
-    for test in known_failed:
-        print(f"summary: {test} failed, known issue: {known[test]}")
-    for test in fixed:
-        print(f"summary: {test} passed but is listed as a known failure, remove it from the list")
-    for test in failed:
-        print(f"summary: {test} FAILED, see its log in {results}")
-    print(f"{len(passed)} passed, {len(failed) + len(fixed)} failed")
-    return 1 if failed or fixed else 0
+    def took(name):
+        time_file = results / f"{name}.time"
+        return f" in {time_file.read_text().strip()} s" if time_file.exists() else ""
+
+    # Report every step, then the closing line
+    for name in passed:
+        print(f"{title}: {name} passed{took(name)}")
+    for name in known_failed:
+        print(f"{title}: {name} failed, known issue: {known[name]}")
+    for name in fixed:
+        print(f"{title}: {name} passed but is listed as a known failure, remove it from the list")
+    for name in failed:
+        print(f"{title}: {name} FAILED{took(name)}, see {results / name}.log")
+    for name in missing:
+        print(f"{title}: {name} FAILED, it did not run because a step it needs failed")
+    bad = len(failed) + len(fixed) + len(missing)
+    print(f"{len(passed)} passed, {bad} failed"
+          + (f", {len(known_failed)} known failures" if known_failed else ""))
+    return 1 if bad else 0
 
 
 if __name__ == "__main__":
