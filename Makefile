@@ -9,7 +9,7 @@ ROUTE_F := rtl/gr_fib_route.f
 RUMUR_CFLAGS := -O2 -mcx16
 
 RESULTS := $(BUILD)/results
-UNIT_TESTS := cmd nhop_upd lookup walk alloc build build_model ram cnt
+UNIT_TESTS := cmd nhop_upd lookup walk alloc build build_model ram cnt acl
 TOP_TESTS := registers smoke lookup route errors ecmp barrier reset random1 random2 random3 fill fanout dense
 ACL_TOP_TESTS := smoke lookup random1 reset registers actions priority ranges tuple stash commit \
 	discard generation stage counters reset_traffic
@@ -107,6 +107,10 @@ test-alloc:
 
 test-cnt:
 	$(call run_test,cnt,cnt,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) --Mdir $(BUILD)/cnt/obj --top-module gr_cnt_tb -f dv/unit/cnt/gr_cnt_tb.f -o gr_cnt_tb && $(BUILD)/cnt/obj/gr_cnt_tb +verilator+rand+reset+2)
+
+# The classifier's generated C++ is large and builds faster without optimization
+test-acl:
+	$(call run_test,acl,acl,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) --timescale 1ns/1ps -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Idv/unit/acl --Mdir $(BUILD)/acl/obj --top-module gr_acl_tb -f dv/unit/acl/gr_acl_tb.f -o gr_acl_tb && $(BUILD)/acl/obj/gr_acl_tb +verilator+rand+reset+2)
 
 test-build:
 	$(call run_test,build,build,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) --Mdir $(BUILD)/build/obj --top-module tb_build -Idv/unit/build -f dv/unit/build/tb_build.f -o tb_build && $(BUILD)/build/obj/tb_build +verilator+rand+reset+2)

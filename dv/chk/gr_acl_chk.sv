@@ -1,0 +1,163 @@
+// ACL classifier checker
+
+module gr_acl_chk
+  import gr_pkg::*;
+  import gr_acl_pkg::*;
+(
+    input logic                                            clk,
+    input logic                                            rst,
+    input logic        [LANES-1:0]                         key_valid,
+    input key_t        [LANES-1:0]                         key,
+    input logic                                            committed_gen,
+    input acl_slot_t   [ACL_TABLES-1:0][ACL_STASH-1:0]     stash,
+    input acl_bucket_t [LANES-1:0][ACL_TABLES-1:0][1:0]    bucket_data,
+    input logic        [LANES-1:0]                         win_valid,
+    input acl_res_t    [LANES-1:0]                         res,
+    input logic        [LANES-1:0]                         inc_valid,
+    input logic        [LANES-1:0][RULE_ID_W-1:0]          inc_id,
+    input logic        [LANES-1:0][15:0]                   inc_bytes
+);
+
+  localparam int unsigned READ = ACL_READ_CYCLES;
+  localparam int unsigned WIN = ACL_WIN_CYCLES;
+  localparam int unsigned LAST = ACL_RES_CYCLES;
+
+  // Best visible rule that matches a key, searched slot by slot
+  typedef struct packed {
+    logic                   hit;
+    logic [RULE_PRIO_W-1:0] rank;
+    acl_res_t               res;
+  } best_t;
+
+  // Rules carry their result fields and keys their reserved bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic rule_matches(input acl_rule_t rule, input key_t probe);
+    logic [ADDR_W-1:0] src_mask;
+    logic [ADDR_W-1:0] dst_mask;
+    src_mask = prefix_mask(rule.family, rule.src_len);
+    dst_mask = prefix_mask(rule.family, rule.dst_len);
+    return (rule.vrf == probe.vrf) && (rule.family == probe.family) &&
+        ((probe.src & src_mask) == (rule.src & src_mask)) &&
+        ((probe.dst & dst_mask) == (rule.dst & dst_mask)) &&
+        (probe.src_port >= rule.sport_lo) && (probe.src_port <= rule.sport_hi) &&
+        (probe.dst_port >= rule.dport_lo) && (probe.dst_port <= rule.dport_hi) &&
+        (rule.protocol_any || (rule.protocol == probe.protocol)) &&
+        (rule.dscp_any || (rule.dscp == probe.dscp)) && (rule.prio_any || (rule.prio == probe.prio));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic best_t offer(input best_t best, input acl_slot_t slot, input logic gen,
+                                  input key_t probe);
+    best_t next;
+    next = best;
+    if (acl_slot_visible(slot, gen) && rule_matches(slot.rule, probe)) begin
+      if (!best.hit || (slot.rule.rank > best.rank) ||
+          ((slot.rule.rank == best.rank) && (slot.rule.id < best.res.rule_id))) begin
+        next.hit         = 1'b1;
+        next.rank        = slot.rule.rank;
+        next.res.hit     = 1'b1;
+        next.res.action  = slot.rule.action;
+        next.res.target  = slot.rule.target;
+        next.res.tclass  = slot.rule.tclass;
+        next.res.rule_id = slot.rule.id;
+      end
+    end
+    return next;
+  endfunction
+
+  logic [LANES-1:0][LAST:1] valid_q;
+  key_t [LANES-1:0][READ+1:1] key_q;
+  logic [LANES-1:0][WIN:1][15:0] bytes_q;
+  logic gen_q;
+
+  // Track the lookups and their keys
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      valid_q <= '0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        valid_q[lane] <= {valid_q[lane][LAST-1:1], key_valid[lane]};
+      end
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      key_q[lane]   <= {key_q[lane][READ:1], key[lane]};
+      bytes_q[lane] <= {bytes_q[lane][WIN-1:1], key[lane].pkt_len};
+    end
+    gen_q <= committed_gen;
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    best_t stash_best;
+    best_t stash_best_q;
+    best_t best;
+    acl_res_t [LAST:READ+2] expect_q;
+
+    // Search the stash in the snapshot cycle
+    always_comb begin
+      stash_best = '0;
+      for (int table_index = 0; table_index < ACL_TABLES; table_index++) begin
+        for (int entry = 0; entry < ACL_STASH; entry++) begin
+          stash_best = offer(stash_best, stash[table_index][entry], committed_gen, key_q[lane][READ]);
+        end
+      end
+    end
+
+    // Add the bucket slots that the lane read
+    always_comb begin
+      best = stash_best_q;
+      for (int table_index = 0; table_index < ACL_TABLES; table_index++) begin
+        for (int way = 0; way < 2; way++) begin
+          for (int slot = 0; slot < ACL_SLOTS; slot++) begin
+            best = offer(best, bucket_data[lane][table_index][way][slot], gen_q,
+                         key_q[lane][READ+1]);
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      stash_best_q <= stash_best;
+      expect_q     <= {expect_q[LAST-1:READ+2], best.res};
+    end
+
+    // A lookup without a visible matching rule never hits
+    a_miss :
+    assert property (@(posedge clk) disable iff (rst)
+        valid_q[lane][LAST] && !expect_q[LAST].hit |-> !res[lane].hit);
+
+    // A hit returns the best rule exactly at the resolve stage
+    a_hit :
+    assert property (@(posedge clk) disable iff (rst)
+        valid_q[lane][LAST] && expect_q[LAST].hit |-> res[lane] == expect_q[LAST]);
+
+    // The winner stage carries exactly the admitted lookups
+    a_win_valid :
+    assert property (@(posedge clk) disable iff (rst) win_valid[lane] == valid_q[lane][WIN]);
+
+    // Count every hit once, with the winner and the packet length
+    a_count :
+    assert property (@(posedge clk) disable iff (rst)
+        inc_valid[lane] == (valid_q[lane][WIN] && expect_q[WIN].hit));
+
+    a_count_rule :
+    assert property (@(posedge clk) disable iff (rst)
+        inc_valid[lane] |-> inc_id[lane] == expect_q[WIN].rule_id &&
+        inc_bytes[lane] == bytes_q[lane][WIN]);
+  end
+
+endmodule
+
+bind gr_acl gr_acl_chk u_acl_chk (
+    .clk          (clk),
+    .rst          (rst),
+    .key_valid    (key.valid),
+    .key          (key.key),
+    .committed_gen(tbl.committed_gen),
+    .stash        (tbl.stash),
+    .bucket_data  ({g_lane[1].u_lane.bucket_data, g_lane[0].u_lane.bucket_data}),
+    .win_valid    (win_valid),
+    .res          (res.res),
+    .inc_valid    (cnt.inc_valid),
+    .inc_id       (cnt.inc_id),
+    .inc_bytes    (cnt.inc_bytes)
+);

@@ -1,0 +1,127 @@
+// ACL classifier
+
+module gr_acl
+  import gr_pkg::*;
+  import gr_acl_pkg::*;
+(
+    input logic                clk,
+    input logic                rst,
+          gr_acl_key_if.acl    key,
+          gr_acl_tbl_if.acl    tbl,
+          gr_acl_res_if.acl    res,
+          gr_cnt_if.acl        cnt
+);
+
+  localparam int unsigned DELAY = ACL_RES_CYCLES - ACL_WIN_CYCLES;
+  localparam int unsigned RES_W = $bits(acl_res_t);
+
+  logic      [ACL_TABLES-1:0][1:0] wr_en;
+  logic      [     LANES-1:0]      win_valid;
+  acl_cand_t [     LANES-1:0]      winner;
+  logic      [     LANES-1:0][15:0] win_bytes;
+  acl_res_t  [     LANES-1:0]      win_res;
+
+  if (ACL_WIN_CYCLES > ACL_RES_CYCLES) begin : g_too_slow
+    $error("ACL winner arrives after the resolve stage");
+  end
+
+  // Steer the bucket write to its table and way, or to all of them
+  always_comb begin
+    for (int table_index = 0; table_index < ACL_TABLES; table_index++) begin
+      for (int way = 0; way < 2; way++) begin
+        wr_en[table_index][way] = tbl.wr_en && (tbl.wr_all ||
+            ((tbl.wr_table == ACL_TABLE_W'(table_index)) && (tbl.wr_way == way[0])));
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    // Reserved key bits are not classified
+    /* verilator lint_off UNUSEDSIGNAL */
+    key_t           lane_key;
+    /* verilator lint_on UNUSEDSIGNAL */
+    acl_match_key_t match_key;
+
+    assign lane_key = key.key[lane];
+
+    always_comb begin
+      match_key.vrf      = lane_key.vrf;
+      match_key.family   = lane_key.family;
+      match_key.src      = lane_key.src;
+      match_key.dst      = lane_key.dst;
+      match_key.src_port = lane_key.src_port;
+      match_key.dst_port = lane_key.dst_port;
+      match_key.protocol = lane_key.protocol;
+      match_key.dscp     = lane_key.dscp;
+      match_key.prio     = lane_key.prio;
+    end
+
+    gr_acl_lane u_lane (
+        .clk          (clk),
+        .rst          (rst),
+        .key_valid    (key.valid[lane]),
+        .key          (match_key),
+        .key_bytes    (lane_key.pkt_len),
+        .tuple        (tbl.tuple),
+        .committed_gen(tbl.committed_gen),
+        .stash        (tbl.stash),
+        .wr_en        (wr_en),
+        .wr_bucket    (tbl.wr_bucket),
+        .wr_data      (tbl.wr_data),
+        .win_valid    (win_valid[lane]),
+        .winner       (winner[lane]),
+        .win_bytes    (win_bytes[lane])
+    );
+
+    // Count every hit once, straight from the winner
+    assign cnt.inc_valid[lane] = win_valid[lane] && winner[lane].valid;
+    assign cnt.inc_id[lane]    = winner[lane].id;
+    assign cnt.inc_bytes[lane] = win_bytes[lane];
+
+    always_comb begin
+      win_res[lane].hit     = winner[lane].valid;
+      win_res[lane].action  = winner[lane].action;
+      win_res[lane].target  = winner[lane].target;
+      win_res[lane].tclass  = winner[lane].tclass;
+      win_res[lane].rule_id = winner[lane].id;
+    end
+  end
+
+  // Hold the results until the token reaches the resolve stage
+  if (DELAY == 0) begin : g_direct
+    assign res.res = win_res;
+  end else if (DELAY == 1) begin : g_register
+    always_ff @(posedge clk) begin
+      res.res <= win_res;
+    end
+  end else begin : g_ring
+    // The ring reads the entry that it overwrites in the same cycle, and the
+    // read register adds the last cycle of the delay.
+    localparam int unsigned DEPTH = DELAY - 1;
+    localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+
+    logic [AW-1:0] pointer;
+
+    always_ff @(posedge clk) begin
+      if (rst || (pointer == AW'(DEPTH - 1))) begin
+        pointer <= '0;
+      end else begin
+        pointer <= pointer + 1'b1;
+      end
+    end
+
+    gr_ram_1r1w #(
+        .WIDTH(LANES * RES_W),
+        .DEPTH(DEPTH)
+    ) u_ring (
+        .clk  (clk),
+        .we   (1'b1),
+        .waddr(pointer),
+        .wdata(win_res),
+        .re   (1'b1),
+        .raddr(pointer),
+        .rdata(res.res)
+    );
+  end
+
+endmodule
