@@ -15,7 +15,8 @@ module gr_lkfe
            gr_epoch_if.lkfe              epoch,
            gr_credit_if.lkfe             credit,
            gr_lookup_if.src              out0,
-           gr_lookup_if.src              out1
+           gr_lookup_if.src              out1,
+           gr_acl_key_if.lkfe            acl_key
 );
 
   localparam int unsigned CREDIT_W = $clog2(RESULT_QUEUE_DEPTH + 1);
@@ -48,10 +49,7 @@ module gr_lkfe
     logic                skid_in_ready;
     logic                skid_valid;
     logic                admit;
-    // DSCP, packet length and the reserved bits serve the ACL build only
-    /* verilator lint_off UNUSEDSIGNAL */
     key_t                key;
-    /* verilator lint_on UNUSEDSIGNAL */
     logic [  HASH_W-1:0] hash_data;
     logic [        31:0] crc;
     logic [        63:0] crc_twice;
@@ -120,6 +118,10 @@ module gr_lkfe
     end
 
     assign token_valid[lane] = admit;
+
+    // Hand the key to the ACL classifier with its token
+    assign acl_key.valid[lane] = admit;
+    assign acl_key.key[lane]   = key;
   end
 
   assign epoch.admit = token_valid;
