@@ -9,7 +9,7 @@ ROUTE_F := rtl/gr_fib_route.f
 RUMUR_CFLAGS := -O2 -mcx16
 
 RESULTS := $(BUILD)/results
-UNIT_TESTS := cmd nhop_upd lookup walk alloc build build_model ram cnt acl
+UNIT_TESTS := cmd nhop_upd lookup walk alloc build build_model ram cnt aclupd_smoke acl
 TOP_TESTS := registers smoke lookup route errors ecmp barrier reset random1 random2 random3 fill fanout dense
 ACL_TOP_TESTS := smoke lookup random1 reset registers actions priority ranges tuple stash commit \
 	discard generation stage counters reset_traffic
@@ -107,6 +107,10 @@ test-alloc:
 
 test-cnt:
 	$(call run_test,cnt,cnt,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) --Mdir $(BUILD)/cnt/obj --top-module gr_cnt_tb -f dv/unit/cnt/gr_cnt_tb.f -o gr_cnt_tb && $(BUILD)/cnt/obj/gr_cnt_tb +verilator+rand+reset+2)
+
+# The rule engine's generated C++ is large, so its smoke test builds with light optimization
+test-aclupd_smoke:
+	$(call run_test,aclupd_smoke,aclupd_smoke,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --Mdir $(BUILD)/aclupd_smoke/obj --top-module gr_aclupd_smoke_tb -f dv/unit/aclupd_smoke/gr_aclupd_smoke_tb.f -o gr_aclupd_smoke_tb && $(BUILD)/aclupd_smoke/obj/gr_aclupd_smoke_tb +verilator+rand+reset+2)
 
 # The classifier's generated C++ is large and builds faster without optimization
 test-acl:

@@ -304,17 +304,18 @@ Code  Name            Condition
                       reclamation. Level gives the level. Nothing is
                       published and every block is returned
 6     Unsupported     ACL, tuple or counter command in the route build
-7     Not found       ACL rule delete of a rule identifier that is not
-                      present
-8     Table full      ACL insert found no slot after 64 moves and a full
-                      stash
+7     Not found       ACL rule delete of an identifier that is not
+                      present or whose delete is staged already
+8     Table full      ACL insert that fits neither bucket nor a path of
+                      at most 64 moves while its table's stash is full
 9     Stage full      ACL insert or delete with 64 changes staged already
 10    Not member      ECMP remove or replace of a next hop that is not a
                       member
 11    Group full      ECMP member add to a group with 128 members
 12    Member exists   ECMP replace whose new next hop is already a member
 13    Rule exists     ACL insert of a rule identifier that is present
-14    Table busy      ACL tuple change of a table that holds a rule
+14    Table busy      ACL tuple change of a table that holds a live or
+                      staged rule
 ====  ==============  ========================================================
 
 The checks are made in this order: opcode, frame, fields. A command with a
@@ -436,9 +437,11 @@ Tuples
    buckets and the rest go to the stash. Spread such rules over tables or
    make more of their fields exact.
 
-   The ACL tuple command sets the tuple of one table. It fails with Table
-   busy, and changes nothing, while the table holds a live or staged rule.
-   It fails with Bad field if a length exceeds 32 (IPv4) or 128 (IPv6).
+   The ACL tuple command sets the tuple of one table. It fails with Bad
+   field if a length exceeds 32 (IPv4) or 128 (IPv6), and otherwise with
+   Table busy while the table holds a live or staged rule. A rule whose
+   delete is staged still counts, and a staged insert that was deleted
+   again does not. Either failure changes nothing.
 
 Staging and commit
    Inserts and deletes are staged. A staged insert is invisible to lookups
@@ -447,6 +450,11 @@ Staging and commit
    change of a commit or none of them. At most 64 changes can be staged at
    once. An insert or delete beyond that fails with Stage full and changes
    nothing. A commit or discard empties the list.
+
+   The staged list holds one entry per successful insert or delete, also
+   when a delete removes a staged insert. A commit or discard therefore
+   reports a change (no-change bit clear) whenever the list is not empty,
+   even if such a pair leaves no slot to rewrite.
 
    An ACL commit completes after every lookup admitted before its visible
    switch has made its last table read, so you can reuse a next hop or
@@ -499,8 +507,9 @@ ACL rule insert (0x30)
    that does not fit its table's tuple. It fails with Rule exists when the
    identifier is present (installed, or staged as an insert or a delete),
    with Stage full as above, and with Table full when neither bucket, nor
-   a path of at most 64 moves, nor the stash has room. Each of these
-   changes nothing.
+   a path of at most 64 moves, nor the stash has room. The checks are made
+   in this order, and the first that fails gives the code. Each of these
+   failures changes nothing.
 
    The engine first tries the rule's two buckets. If both are full it
    moves rules along a path of at most 64 moves, each rule to its other
@@ -510,10 +519,17 @@ ACL rule insert (0x30)
    lookup during the moves finds every rule at least once. Moves never
    change what a lookup returns.
 
+   A move relocates one rule that is already in the table, and the write
+   of the new rule is not counted. A moved rule keeps its state, so a
+   staged insert or delete stays staged in its new place. Only a slot in
+   the free state takes a rule, so the slot of a staged delete is reused
+   only after the commit. Which free slot a rule takes and which rules a
+   path moves are chosen by the engine and are not specified.
+
 ACL rule delete (0x31)
    Stages the delete of the rule with this identifier. It fails with Not
    found when the identifier is absent or its delete is already staged,
-   and with Stage full as above. Deleting a rule whose insert is still
+   and otherwise with Stage full as above. Deleting a rule whose insert is still
    staged removes the staged insert at once, and the identifier is absent
    from then on. This takes one entry of the staged list, the same as any
    other delete. The slot of a deleted rule is reused only after the
@@ -536,12 +552,33 @@ Counter read (0x40)
    may include increments of lookups in flight. A counter read completes
    within 16 cycles of its dispatch when the completion queue has room.
 
-The rule engine takes one command at a time, in order. After a commit or a
-discard it rewrites every slot that was staged to a plain live or free
-state before it takes the next command, which takes at most 4 cycles per
-staged change. An insert takes at most 1,200 cycles, including 64 moves. A
+The rule engine takes one command at a time, in order. A commit switches
+the committed generation in one write and then, like a discard, rewrites
+every slot on the staged list to a plain live or free state before the
+engine takes the next command, which takes at most 4 cycles per staged
+change. An insert takes at most 1,200 cycles, including 64 moves. A
 delete, a commit, a discard or a tuple command takes at most 300 cycles
 before the drain.
+
+The engine's own times are counted from the cycle after it accepts a
+command to the first cycle in which it offers the completion. In the table,
+m is the number of moves and n the number of staged-list entries.
+
+======================================  ================================
+Command                                 Cycles
+======================================  ================================
+Insert into a free slot of its buckets  8
+Insert with m moves, m up to 64         11 + 9m, so 587 for 64 moves
+Insert that fails with Table full       At most 392
+Insert that fails an earlier check      6
+Delete                                  5, or 4 for a rule in the stash
+Commit or discard of n entries          At most 2 + 3n, so 194 for 64
+Commit or discard with nothing staged   1
+Tuple                                   2
+======================================  ================================
+
+After reset the rule engine clears its rule directory, and its command
+ready rises 4,098 cycles after reset ends.
 
 What a lookup sees during an update
 -----------------------------------

@@ -57,12 +57,12 @@ module gr_aclupd_chk
   // Number a slot of a table, bucket slots first, then the stash
   function automatic logic [NUMBER_W-1:0] slot_number(input logic [SLOT_ID_W-1:0] id);
     localparam int unsigned INDEX_W = SLOT_ID_W - 2 - ACL_BUCKET_AW;
-    logic stash;
+    logic in_stash;
     logic way;
     logic [ACL_BUCKET_AW-1:0] bucket;
     logic [INDEX_W-1:0] index;
-    {stash, way, bucket, index} = id;
-    if (stash) begin
+    {in_stash, way, bucket, index} = id;
+    if (in_stash) begin
       return NUMBER_W'(BUCKET_SLOTS + int'(index));
     end
     return NUMBER_W'((int'(way) * ACL_BUCKETS + int'(bucket)) * ACL_SLOTS + int'(index));

@@ -104,17 +104,17 @@ module gr_aclupd
 
   // Rule checks that need the table's tuple
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic rule_bad(input acl_rule_t rule, input acl_tuple_t tuple);
+  function automatic logic rule_bad(input acl_rule_t rule, input acl_tuple_t fit);
     logic [LEN_W-1:0] max_len;
     max_len = family_max_len(rule.family);
     return rule.src_len > max_len || rule.dst_len > max_len || rule.sport_lo > rule.sport_hi ||
         rule.dport_lo > rule.dport_hi ||
         (rule.action == ACT_REDIRECT && rule.target.ecmp &&
-         (32'(rule.target.index) >> GROUP_W) != 0) || rule.family != tuple.family ||
-        rule.src_len < tuple.src_len || rule.dst_len < tuple.dst_len ||
-        (tuple.protocol_exact && rule.protocol_any) ||
-        (tuple.sport_exact && rule.sport_lo != rule.sport_hi) ||
-        (tuple.dport_exact && rule.dport_lo != rule.dport_hi);
+         (32'(rule.target.index) >> GROUP_W) != 0) || rule.family != fit.family ||
+        rule.src_len < fit.src_len || rule.dst_len < fit.dst_len ||
+        (fit.protocol_exact && rule.protocol_any) ||
+        (fit.sport_exact && rule.sport_lo != rule.sport_hi) ||
+        (fit.dport_exact && rule.dport_lo != rule.dport_hi);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
