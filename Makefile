@@ -26,6 +26,7 @@ all: lint elab test
 VERILATOR_SLOTS ?= 3
 export VERILATOR_SLOTS
 export VERILATOR_SLOT_DIR := $(abspath $(BUILD))/slots
+export VERILATOR_OPT_FAST ?= -O1
 export PATH := $(CURDIR)/.ci/bin:$(PATH)
 
 # Run one step, keep its log, status and time, and fail with its status

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 # Mutant runner
 
+import argparse
 import concurrent.futures
 import os
 import pathlib
@@ -16,7 +17,6 @@ TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 BUILD = ROOT / "build" / "mutants"
 COLUMNS = ["id", "file", "line", "old", "new", "operator", "class", "test", "status"]
 COPIED = ["rtl", "dv", "sw"]
-JOBS = min(int(os.environ.get("MUTANTS_JOBS", "3")), 3)
 TIMEOUT = int(os.environ.get("MUTANTS_TIMEOUT", "1200"))
 
 SIM_FLAGS = "+verilator+rand+reset+2 +verilator+seed+7"
@@ -35,6 +35,71 @@ TESTS = {
 }
 
 print_lock = threading.Lock()
+
+
+class JobSlots:
+    """Job slots taken from the jobserver of the calling make, or a fixed count.
+
+    The runner holds one implicit slot as a make job. Every further job reads
+    one token from the jobserver and writes it back when it ends.
+    """
+
+    def __init__(self, jobs):
+        self.lock = threading.Lock()
+        self.implicit_free = True
+        self.read_fd = self.write_fd = None
+        self.local = None
+        for flag in os.environ.get("MAKEFLAGS", "").split():
+            if flag.startswith("--jobserver-auth="):
+                self.connect(flag.split("=", 1)[1])
+        if self.read_fd is None:
+            self.local = threading.Semaphore(max(jobs, 1))
+
+    def connect(self, auth):
+        try:
+            if auth.startswith("fifo:"):
+                self.read_fd = self.write_fd = os.open(auth[5:], os.O_RDWR)
+            else:
+                read_fd, write_fd = (int(number) for number in auth.split(","))
+                os.fstat(read_fd)
+                os.fstat(write_fd)
+                self.read_fd, self.write_fd = read_fd, write_fd
+        except (OSError, ValueError):
+            # Make closes the pipe of a recipe that it does not see as recursive
+            self.read_fd = self.write_fd = None
+
+    def describe(self, jobs):
+        return "jobs from make" if self.local is None else f"{jobs} at a time"
+
+    def acquire(self):
+        if self.local is not None:
+            self.local.acquire()
+            return None
+        with self.lock:
+            if self.implicit_free:
+                self.implicit_free = False
+                return b""
+        return os.read(self.read_fd, 1)
+
+    def release(self, token):
+        if self.local is not None:
+            self.local.release()
+        elif token == b"":
+            with self.lock:
+                self.implicit_free = True
+        else:
+            os.write(self.write_fd, token)
+
+
+slots = None
+
+
+def in_slot(function, *arguments):
+    token = slots.acquire()
+    try:
+        return function(*arguments)
+    finally:
+        slots.release(token)
 
 
 def say(text):
@@ -94,8 +159,14 @@ def apply(folder, row):
 def run_test(folder, test, log):
     """Run one unit test in a copy and return passed, failed, build error or time-out."""
     command = TESTS[test]
+
+    # Hide the calling make, whose command-line variables would override those of the unit makefiles
+    hidden = {"MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES"}
+    overrides = os.environ.get("MAKEFLAGS", "").partition(" -- ")[2]
+    hidden |= {word.split("=", 1)[0] for word in overrides.split() if "=" in word}
+    environment = {name: value for name, value in os.environ.items() if name not in hidden}
     with open(log, "w") as handle:
-        process = subprocess.Popen(["bash", "-c", command], cwd=folder, stdout=handle,
+        process = subprocess.Popen(["bash", "-c", command], cwd=folder, stdout=handle, env=environment,
                                    stderr=subprocess.STDOUT, start_new_session=True)
         try:
             returncode = process.wait(timeout=TIMEOUT)
@@ -136,32 +207,47 @@ def mutant(row):
 
 
 def main():
+    global BUILD, slots
+    parser = argparse.ArgumentParser(description="Run the mutation table")
+    parser.add_argument("--build", type=pathlib.Path, default=BUILD)
+    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("units", nargs="*")
+    arguments = parser.parse_args()
+    BUILD = arguments.build.resolve()
+    slots = JobSlots(arguments.jobs)
+
     rows = read_table()
-    units = sys.argv[1:] or sorted({unit_of(row) for row in rows})
+    units = arguments.units or sorted({unit_of(row) for row in rows})
     selected = [row for row in rows if unit_of(row) in units and not row["status"].startswith("gone")]
     if not selected:
         print(f"mutants: no rows for units {' '.join(units)}")
         return 1
-    print(f"mutants: {len(selected)} rows of units {' '.join(units)}, {JOBS} at a time, "
-          f"{TIMEOUT} s limit each")
+    print(f"mutants: {len(selected)} rows of units {' '.join(units)}, {slots.describe(arguments.jobs)}, "
+          f"{TIMEOUT} s limit each", flush=True)
 
     # Snapshot the sources once, so that every run sees the same RTL
     shutil.rmtree(BUILD / "source", ignore_errors=True)
     for name in COPIED:
         shutil.copytree(ROOT / name, BUILD / "source" / name, symlinks=True)
 
-    # Check every catching test on the unmodified copy
+    # Check each catching test on the unmodified copy, then run its mutants
+    # A test starts its mutants as soon as its own baseline has passed, so
+    # that one slow baseline does not hold back the others.
     tests = sorted({row["test"] for row in selected})
-    with concurrent.futures.ThreadPoolExecutor(JOBS) as pool:
-        base = dict(pool.map(baseline, tests))
-    runnable = [row for row in selected if base[row["test"]] == "passed"]
-    for row in selected:
-        if row not in runnable:
-            say(f"{row['id']} {unit_of(row):6} not run, {row['test']} fails on the unmodified RTL")
-
-    # Run the mutants
-    with concurrent.futures.ThreadPoolExecutor(JOBS) as pool:
-        results = list(pool.map(mutant, runnable))
+    futures = []
+    with concurrent.futures.ThreadPoolExecutor(len(selected) + len(tests)) as pool:
+        base = {pool.submit(in_slot, baseline, test): test for test in tests}
+        for done in concurrent.futures.as_completed(base):
+            test, outcome = done.result()
+            own = [row for row in selected if row["test"] == test]
+            if outcome == "passed":
+                futures += [pool.submit(in_slot, mutant, row) for row in own]
+                continue
+            for row in own:
+                say(f"{row['id']} {unit_of(row):6} not run, {test} fails on the unmodified RTL")
+        results = [future.result() for future in futures]
+    runnable = [row for row, _, _ in results]
+    results.sort(key=lambda result: selected.index(result[0]))
 
     # Report per unit and in total
     with open(BUILD / "results.tsv", "w") as handle:
