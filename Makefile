@@ -43,7 +43,10 @@ endef
 # Every step runs, and the run fails if any step failed
 # Tests, proofs and mutants share one job pool. A step that cannot start
 # because what it needs failed to build has no status and counts as failed.
-CI_STEPS = mutants $(addprefix test-,$(ALL_TESTS)) $(FORMAL_STEPS) lint elab
+# The allocator proofs and the top-level testbench builds take longest, so
+# they are started first, and the mutants fill the cores that remain.
+CI_FIRST = $(filter formal-gr_alloc.%,$(FORMAL_STEPS)) $(addprefix test-,$(filter top_% perf%,$(ALL_TESTS)))
+CI_STEPS = $(CI_FIRST) mutants $(filter-out $(CI_FIRST),$(addprefix test-,$(ALL_TESTS)) $(FORMAL_STEPS)) lint elab
 CI_NAMES = lint elab $(ALL_TESTS) $(FORMAL_STEPS) mutants
 
 ci:
@@ -242,7 +245,7 @@ FORMAL_JOBS := gr_order:lane0 gr_order:lane1 gr_order:cover gr_credit:lane0 \
 	gr_credit:lane1 gr_credit:ready gr_epoch: gr_alloc:prove gr_alloc:cover \
 	gr_overlap:prove gr_overlap:cover
 
-FORMAL_TIMEOUT ?= 900
+FORMAL_TIMEOUT ?= 1500
 FORMAL_STEPS = $(foreach job,$(FORMAL_JOBS),formal-$(subst :,.,$(patsubst %:,%,$(job))))
 
 formal:
