@@ -382,3 +382,59 @@ Not covered in the route-ACL build
   meet a moving rule.
 * The 16-cycle bound on a counter read and the cycle bounds of the rule
   engine are not measured.
+
+Continuous integration
+----------------------
+
+``bash .ci/run`` installs what is missing and then runs ``make ci``. Every
+check is a make target of its own, and ``make ci`` runs all of them in one
+``make -k -j8``: lint, elab, every unit and top-level test, every SymbiYosys
+task (``formal-<file>.<task>``, for example ``formal-gr_alloc.prove``) and the
+mutant runner. The allocator proofs and the top-level testbench builds are
+started first because they take longest. The mutant runner takes further jobs
+from the make jobserver as they come free, so the mutants fill the cores that
+the tests and proofs leave. Without a jobserver it runs ``MUTANT_JOBS`` at a
+time.
+
+Each top-level testbench variant (route, route-ACL and small pools) is built
+once and shared by all of its tests. A unit testbench is built once by its
+test target and reused by the seeds and parameter sets of that target. The
+mutant runner checks each catching test on an unmodified copy of the sources
+and starts that test's mutants as soon as this baseline passes. Every mutant
+needs its own model build, because its RTL differs.
+
+A step passes only when its command exits with status 0. A missing tool, a
+crash, a time-out or a proof that ends undecided makes the command exit with
+another status, so the step fails. A step that cannot start because the
+testbench it needs failed to build leaves no status and is reported as
+failed. Each step writes its log, its exit status and its run time to
+``build/results/<step>.log``, ``.status`` and ``.time``. You will see one line
+per step as it ends, then one line per step from the summary, and a closing
+line with the counts, for example ``64 passed, 1 failed``. ``make ci`` fails
+when any step failed, apart from tests listed in ``dv/known_failures.txt``.
+
+Verilator builds are the largest users of memory. The wrapper
+``.ci/bin/verilator``, which the makefile puts first on the path, lets only
+``VERILATOR_SLOTS`` builds run at a time and holds the slot until the C++
+build of the model is done. One top-level model built with ``-j 2`` needs
+2.5 GB at its peak. The wrapper also builds the model code at ``-O1``, which
+takes about a third less compile time than the Verilator default ``-Os`` and
+runs as fast.
+
+You can change the limits on the make command line.
+
+===================  =======  ==============================================
+Variable             Default  Meaning
+===================  =======  ==============================================
+``CI_JOBS``          8        Jobs of ``make ci``
+``VERILATOR_SLOTS``  3        Verilator builds at a time
+``JOBS``             2        C++ compile jobs of one Verilator build
+``TEST_TIMEOUT``     1800     Seconds before a test is stopped and fails
+``FORMAL_TIMEOUT``   1500     Seconds before a proof is stopped and fails
+``MUTANTS_TIMEOUT``  1200     Seconds per mutant run (environment variable)
+``MUTANT_JOBS``      3        Mutant jobs when make runs without ``-j``
+===================  =======  ==============================================
+
+To rerun a single step, call its target, for example
+``make formal-gr_order.lane0`` or ``make test-top_random1``. ``make formal``
+runs every proof, and ``make -j8 formal`` runs them in parallel.
