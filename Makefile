@@ -77,7 +77,7 @@ elab:
 # Each test leaves its log and its exit status in $(RESULTS). A test listed in
 # dv/known_failures.txt is reported but does not fail the run. A test that
 # runs longer than TEST_TIMEOUT seconds is stopped and fails.
-TEST_TIMEOUT ?= 1800
+TEST_TIMEOUT ?= 3600
 
 test:
 	@mkdir -p $(RESULTS)

@@ -429,7 +429,7 @@ Variable             Default  Meaning
 ``CI_JOBS``          8        Jobs of ``make ci``
 ``VERILATOR_SLOTS``  3        Verilator builds at a time
 ``JOBS``             2        C++ compile jobs of one Verilator build
-``TEST_TIMEOUT``     1800     Seconds before a test is stopped and fails
+``TEST_TIMEOUT``     3600     Seconds before a test is stopped and fails
 ``FORMAL_TIMEOUT``   1500     Seconds before a proof is stopped and fails
 ``MUTANTS_TIMEOUT``  1200     Seconds per mutant run (environment variable)
 ``MUTANT_JOBS``      3        Mutant jobs when make runs without ``-j``
