@@ -64,14 +64,26 @@ LINT_COMMANDS = \
 	echo "lint: slang route build" && \
 	slang -q -f $(ROUTE_F) --top gr_fib -G ACL_EN=0 && \
 	echo "lint: slang formal parameter set" && \
-	slang -q -DGR_FORMAL_CFG -f $(ROUTE_F) --top gr_fib
+	slang -q -DGR_FORMAL_CFG -f $(ROUTE_F) --top gr_fib && \
+	echo "lint: verilator route-ACL build" && \
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(ACL_F) --top-module gr_fib -GACL_EN=1 && \
+	echo "lint: slang route-ACL build" && \
+	slang -q -f $(ACL_F) --top gr_fib -G ACL_EN=1 && \
+	echo "lint: slang formal parameter set of the route-ACL build" && \
+	slang -q -DGR_FORMAL_CFG -f $(ACL_F) --top gr_fib -G ACL_EN=1
 
 lint:
 	$(call run_step,lint,$(LINT_COMMANDS))
 
 # Latches, loops, undriven and multiply driven nets
 elab:
-	$(call run_step,elab,mkdir -p $(BUILD)/elab && TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys > /dev/null && grep -E "Found and reported 0 problems" $(BUILD)/elab/yosys.log)
+	$(call run_step,elab,mkdir -p $(BUILD)/elab && \
+	  echo "elab: route build" && \
+	  TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys > /dev/null && \
+	  grep -E "Found and reported 0 problems" $(BUILD)/elab/yosys.log && \
+	  echo "elab: route-ACL build" && \
+	  TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys_acl.log -s syn/elab_acl.ys > /dev/null && \
+	  grep -E "Found and reported 0 problems" $(BUILD)/elab/yosys_acl.log)
 
 # Unit and top-level tests
 # Each test leaves its log and its exit status in $(RESULTS). A test listed in

@@ -1,5 +1,6 @@
 rtl/pkg/gr_pkg.sv
 rtl/if/gr_acl_res_if.sv
+rtl/if/gr_acl_key_if.sv
 rtl/if/gr_alloc_if.sv
 rtl/if/gr_cmd_if.sv
 rtl/if/gr_credit_if.sv

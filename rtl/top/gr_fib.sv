@@ -62,6 +62,7 @@ module gr_fib
   gr_epoch_if epoch_if ();
   gr_credit_if credit_if ();
   gr_acl_res_if acl_if ();
+  gr_acl_key_if acl_key_if ();
   gr_alloc_if alloc_if ();
   gr_cmd_if route_cmd_if ();
   gr_cmd_if nhop_cmd_if ();
@@ -88,7 +89,8 @@ module gr_fib
       .epoch      (epoch_if.lkfe),
       .credit     (credit_if.lkfe),
       .out0       (lane0_if[0]),
-      .out1       (lane1_if[0])
+      .out1       (lane1_if[0]),
+      .acl_key    (acl_key_if.lkfe)
   );
 
   // Level stages and pools
@@ -127,8 +129,44 @@ module gr_fib
 
   assign csr_if.pool_init_done = pool_init_done[0];
 
+  // Classifier, rule engine and rule counters
+  if (ACL_EN) begin : g_acl
+    gr_acl_tbl_if tbl_if ();
+    gr_cnt_if cnt_if ();
+
+    gr_acl u_acl (
+        .clk(clk),
+        .rst(rst),
+        .key(acl_key_if.acl),
+        .tbl(tbl_if.acl),
+        .res(acl_if.acl),
+        .cnt(cnt_if.acl)
+    );
+
+    gr_aclupd u_aclupd (
+        .clk(clk),
+        .rst(rst),
+        .cmd(acl_cmd_if.engine),
+        .tbl(tbl_if.upd),
+        .csr(csr_if.aclupd)
+    );
+
+    gr_cnt u_cnt (
+        .clk(clk),
+        .rst(rst),
+        .cmd(cnt_cmd_if.engine),
+        .inc(cnt_if.cnt),
+        .csr(csr_if.cnt)
+    );
+
   // ACL result of the route build: no rule matches
-  if (!ACL_EN) begin : g_no_acl
+  end else begin : g_no_acl
+    // verilator lint_off UNUSEDSIGNAL
+    // The route build has no classifier to take the intake's keys.
+    logic unused_key;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign unused_key = ^{acl_key_if.valid, acl_key_if.key};
     assign acl_if.res = '0;
     assign csr_if.acl_init_done = 1'b1;
     assign csr_if.cnt_init_done = 1'b1;
