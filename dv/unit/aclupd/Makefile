@@ -12,7 +12,8 @@ TB_FILES  := dv/unit/aclupd/gr_aclupd_tb.vlt dv/unit/aclupd/gr_aclupd_tb_pkg.sv 
 SOURCES   := $(addprefix $(ROOT)/,$(RTL_FILES) $(TB_FILES)) $(ROOT)/dv/unit/aclupd/gr_aclupd_tests.svh
 
 # The design is linted on its own, so its warnings do not stop the testbench build
-VERILATOR_FLAGS := --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique -j $(JOBS)
+VERILATOR_FLAGS := --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique -j $(JOBS) \
+                   --unroll-count 4
 
 .PHONY: test build clean
 
@@ -22,6 +23,7 @@ test: $(BUILD)/tb/Vtb
 build: $(BUILD)/tb/Vtb
 
 $(BUILD)/tb/Vtb: $(SOURCES)
+	@mkdir -p $(BUILD)
 	@echo "aclupd: building the testbench"
 	cd $(ROOT) && verilator --binary $(VERILATOR_FLAGS) --Mdir $(BUILD)/tb \
 	  -Idv/unit/aclupd --top-module gr_aclupd_tb -o Vtb $(RTL_FILES) $(TB_FILES) \

@@ -107,6 +107,7 @@ module gr_aclupd_tb;
   int unsigned longest_path;
   longint unsigned slowest_insert;
   int unsigned slowest_insert_moves;
+  longint unsigned slowest_failed_insert;
   longint unsigned slowest_other[string];
   longint unsigned slowest_normalize;
   int unsigned path_histogram[int unsigned];
@@ -568,8 +569,14 @@ module gr_aclupd_tb;
         slowest_insert = latency;
         slowest_insert_moves = flight_moves;
       end
-    end else if (!slowest_other.exists(name) || (latency > slowest_other[name])) begin
-      slowest_other[name] = latency;
+    end else begin
+      if ((flight.opcode == OP_ACL_INSERT) && (latency > slowest_failed_insert)) begin
+        slowest_failed_insert = latency;
+      end
+      if ((flight.opcode != OP_ACL_INSERT)
+          && (!slowest_other.exists(name) || (latency > slowest_other[name]))) begin
+        slowest_other[name] = latency;
+      end
     end
 
     apply(flight, cpl.code);
@@ -1079,6 +1086,7 @@ module gr_aclupd_tb;
     slowest_insert = 0;
     slowest_insert_moves = 0;
     slowest_normalize = 0;
+    slowest_failed_insert = 0;
     insert_moves_total = 0;
     inserts_done = 0;
     reset_model();
@@ -1100,6 +1108,8 @@ module gr_aclupd_tb;
     end
     $display("slowest insert: %0d cycles with %0d moves (bound %0d)", slowest_insert,
              slowest_insert_moves, INSERT_CYCLES_MAX);
+    $display("slowest failed insert: %0d cycles (bound %0d)", slowest_failed_insert,
+             INSERT_CYCLES_MAX);
     foreach (slowest_other[name]) begin
       $display("slowest %s: %0d cycles (bound %0d)", name, slowest_other[name], OTHER_CYCLES_MAX);
     end

@@ -399,14 +399,11 @@
     end
     queue.delete();
     queue.push_back(tuple_command(7, make_tuple(FAMILY_V4, 24, 24, 1'b1, 1'b0, 1'b0)));
-    while (!checking) begin
+    while (!checking || flight_valid || (queue.size() != 0)) begin
       @(posedge clk);
     end
     $display("[%0d] first command taken %0d cycles after initialization", cycle,
              first_accept_delay);
-    while (flight_valid || (queue.size() != 0)) begin
-      @(posedge clk);
-    end
     expect_code(insert_command(7, random_rule(7, 10000)), ERR_NONE, "insert after the reset");
     commit();
     end_case("reset_in_move");
@@ -421,7 +418,7 @@
     int unsigned id;
     int unsigned choice;
     int unsigned ids[$];
-    acl_tuple_t expect_tuple;
+    acl_tuple_t new_tuple;
     name = $sformatf("random_seed%0d", seed);
     random = new(seed);
     begin_case(name);
@@ -463,9 +460,9 @@
       end else if (choice < 96) begin
         send(new_command(OP_ACL_DISCARD));
       end else begin
-        expect_tuple = make_tuple(table_index[0], random.range(0, 12), random.range(0, 12),
+        new_tuple = make_tuple(table_index[0], random.range(0, 12), random.range(0, 12),
                                   random.chance(50), random.chance(30), random.chance(30));
-        send(tuple_command(table_index, expect_tuple));
+        send(tuple_command(table_index, new_tuple));
         if (last_cpl.code == ERR_NONE) begin
           bases[table_index].delete();
           for (int unsigned key = 0; key < 24; key++) begin
