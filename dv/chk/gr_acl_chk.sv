@@ -4,18 +4,18 @@ module gr_acl_chk
   import gr_pkg::*;
   import gr_acl_pkg::*;
 (
-    input logic                                            clk,
-    input logic                                            rst,
-    input logic        [LANES-1:0]                         key_valid,
-    input key_t        [LANES-1:0]                         key,
-    input logic                                            committed_gen,
-    input acl_slot_t   [ACL_TABLES-1:0][ACL_STASH-1:0]     stash,
-    input acl_bucket_t [LANES-1:0][ACL_TABLES-1:0][1:0]    bucket_data,
-    input logic        [LANES-1:0]                         win_valid,
-    input acl_res_t    [LANES-1:0]                         res,
-    input logic        [LANES-1:0]                         inc_valid,
-    input logic        [LANES-1:0][RULE_ID_W-1:0]          inc_id,
-    input logic        [LANES-1:0][15:0]                   inc_bytes
+    input logic                                              clk,
+    input logic                                              rst,
+    input logic        [     LANES-1:0]                      key_valid,
+    input key_t        [     LANES-1:0]                      key,
+    input logic                                              committed_gen,
+    input acl_slot_t   [ACL_TABLES-1:0][ ACL_STASH-1:0]      stash,
+    input acl_bucket_t [     LANES-1:0][ACL_TABLES-1:0][1:0] bucket_data,
+    input logic        [     LANES-1:0]                      win_valid,
+    input acl_res_t    [     LANES-1:0]                      res,
+    input logic        [     LANES-1:0]                      inc_valid,
+    input logic        [     LANES-1:0][ RULE_ID_W-1:0]      inc_id,
+    input logic        [     LANES-1:0][          15:0]      inc_bytes
 );
 
   localparam int unsigned READ = ACL_READ_CYCLES;
@@ -97,7 +97,8 @@ module gr_acl_chk
       stash_best = '0;
       for (int table_index = 0; table_index < ACL_TABLES; table_index++) begin
         for (int entry = 0; entry < ACL_STASH; entry++) begin
-          stash_best = offer(stash_best, stash[table_index][entry], committed_gen, key_q[lane][READ]);
+          stash_best =
+              offer(stash_best, stash[table_index][entry], committed_gen, key_q[lane][READ]);
         end
       end
     end
@@ -108,8 +109,8 @@ module gr_acl_chk
       for (int table_index = 0; table_index < ACL_TABLES; table_index++) begin
         for (int way = 0; way < 2; way++) begin
           for (int slot = 0; slot < ACL_SLOTS; slot++) begin
-            best = offer(best, bucket_data[lane][table_index][way][slot], gen_q,
-                         key_q[lane][READ+1]);
+            best =
+                offer(best, bucket_data[lane][table_index][way][slot], gen_q, key_q[lane][READ+1]);
           end
         end
       end

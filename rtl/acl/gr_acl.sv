@@ -4,22 +4,22 @@ module gr_acl
   import gr_pkg::*;
   import gr_acl_pkg::*;
 (
-    input logic                clk,
-    input logic                rst,
-          gr_acl_key_if.acl    key,
-          gr_acl_tbl_if.acl    tbl,
-          gr_acl_res_if.acl    res,
-          gr_cnt_if.acl        cnt
+    input logic             clk,
+    input logic             rst,
+          gr_acl_key_if.acl key,
+          gr_acl_tbl_if.acl tbl,
+          gr_acl_res_if.acl res,
+          gr_cnt_if.acl     cnt
 );
 
   localparam int unsigned DELAY = ACL_RES_CYCLES - ACL_WIN_CYCLES;
   localparam int unsigned RES_W = $bits(acl_res_t);
 
-  logic      [ACL_TABLES-1:0][1:0] wr_en;
-  logic      [     LANES-1:0]      win_valid;
-  acl_cand_t [     LANES-1:0]      winner;
+  logic      [ACL_TABLES-1:0][ 1:0] wr_en;
+  logic      [     LANES-1:0]       win_valid;
+  acl_cand_t [     LANES-1:0]       winner;
   logic      [     LANES-1:0][15:0] win_bytes;
-  acl_res_t  [     LANES-1:0]      win_res;
+  acl_res_t  [     LANES-1:0]       win_res;
 
   if (ACL_WIN_CYCLES > ACL_RES_CYCLES) begin : g_too_slow
     $error("ACL winner arrives after the resolve stage");

@@ -4,11 +4,11 @@ module gr_acl_hash
   import gr_pkg::*;
   import gr_acl_pkg::*;
 (
-    input  logic                                clk,
-    input  acl_tuple_t                          tuple,
+    input  logic                                    clk,
+    input  acl_tuple_t                              tuple,
     // Family, DSCP and priority are not hashed
     /* verilator lint_off UNUSEDSIGNAL */
-    input  acl_match_key_t                      key,
+    input  acl_match_key_t                          key,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic           [1:0][ACL_BUCKET_AW-1:0] bucket
 );
@@ -19,9 +19,8 @@ module gr_acl_hash
 
   // Mask and fold the key to the tuple
   always_ff @(posedge clk) begin
-    hash_data <= acl_hash_input(
-        tuple, key.vrf, key.src, key.dst, key.protocol, key.src_port, key.dst_port
-    );
+    hash_data <=
+        acl_hash_input(tuple, key.vrf, key.src, key.dst, key.protocol, key.src_port, key.dst_port);
   end
 
   gr_crc32 #(

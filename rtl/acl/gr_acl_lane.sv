@@ -8,17 +8,17 @@ module gr_acl_lane
     input logic rst,
 
     // Key, in the cycle its token enters level 0
-    input logic           key_valid,
-    input acl_match_key_t key,
-    input logic    [15:0] key_bytes,
+    input logic                  key_valid,
+    input acl_match_key_t        key,
+    input logic           [15:0] key_bytes,
 
     // Table state from the rule engine
-    input acl_tuple_t [ACL_TABLES-1:0]               tuple,
-    input logic                                      committed_gen,
-    input acl_slot_t  [ACL_TABLES-1:0][ACL_STASH-1:0] stash,
-    input logic       [ACL_TABLES-1:0][          1:0] wr_en,
-    input logic       [ ACL_BUCKET_AW-1:0]            wr_bucket,
-    input acl_bucket_t                                wr_data,
+    input acl_tuple_t  [   ACL_TABLES-1:0]                tuple,
+    input logic                                           committed_gen,
+    input acl_slot_t   [   ACL_TABLES-1:0][ACL_STASH-1:0] stash,
+    input logic        [   ACL_TABLES-1:0][          1:0] wr_en,
+    input logic        [ACL_BUCKET_AW-1:0]                wr_bucket,
+    input acl_bucket_t                                    wr_data,
 
     // Winner, ACL_WIN_CYCLES after the key
     output logic             win_valid,
@@ -28,12 +28,12 @@ module gr_acl_lane
 
   localparam int unsigned CANDS = ACL_LANE_CANDS;
 
-  logic           [ACL_WIN_CYCLES:1]           valid_q;
-  acl_match_key_t [ACL_READ_CYCLES+1:1]        key_q;
-  logic           [ACL_WIN_CYCLES:1][15:0]     bytes_q;
-  logic           [    ACL_TABLES-1:0][1:0][ACL_BUCKET_AW-1:0] bucket;
-  acl_bucket_t    [    ACL_TABLES-1:0][1:0]    bucket_data;
-  acl_cand_t      [ACL_TABLES-1:0][ACL_TABLE_CANDS-1:0] table_cand;
+  logic           [   ACL_WIN_CYCLES:1]                                         valid_q;
+  acl_match_key_t [ACL_READ_CYCLES+1:1]                                         key_q;
+  logic           [   ACL_WIN_CYCLES:1][               15:0]                    bytes_q;
+  logic           [     ACL_TABLES-1:0][                1:0][ACL_BUCKET_AW-1:0] bucket;
+  acl_bucket_t    [     ACL_TABLES-1:0][                1:0]                    bucket_data;
+  acl_cand_t      [     ACL_TABLES-1:0][ACL_TABLE_CANDS-1:0]                    table_cand;
 
   // Carry the valid bits to the winner
   always_ff @(posedge clk) begin

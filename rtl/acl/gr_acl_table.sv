@@ -7,7 +7,7 @@ module gr_acl_table
     input logic clk,
 
     // Snapshot cycle: stash and committed generation
-    input logic                          committed_gen,
+    input logic                           committed_gen,
     input acl_slot_t      [ACL_STASH-1:0] stash,
     input acl_match_key_t                 stash_key,
 
@@ -22,16 +22,16 @@ module gr_acl_table
   localparam int unsigned STASH_HALF = (ACL_STASH + 1) / 2;
 
   logic                            gen_q;
-  acl_check_t [    ACL_STASH-1:0] stash_check;
-  acl_cand_t  [    ACL_STASH-1:0] stash_cand;
-  acl_cand_t  [   STASH_HALF-1:0] stash_half;
-  acl_cand_t  [   STASH_HALF-1:0] stash_half_q;
+  acl_check_t [     ACL_STASH-1:0] stash_check;
+  acl_cand_t  [     ACL_STASH-1:0] stash_cand;
+  acl_cand_t  [    STASH_HALF-1:0] stash_half;
+  acl_cand_t  [    STASH_HALF-1:0] stash_half_q;
   acl_cand_t  [ACL_STASH_KEEP-1:0] stash_keep;
   acl_cand_t  [ACL_STASH_KEEP-1:0] stash_keep_q;
-  acl_check_t [    WAY_SLOTS-1:0] slot_check;
-  acl_cand_t  [    WAY_SLOTS-1:0] slot_cand;
-  acl_cand_t  [    ACL_SLOTS-1:0] slot_keep;
-  acl_cand_t  [    ACL_SLOTS-1:0] slot_keep_q;
+  acl_check_t [     WAY_SLOTS-1:0] slot_check;
+  acl_cand_t  [     WAY_SLOTS-1:0] slot_cand;
+  acl_cand_t  [     ACL_SLOTS-1:0] slot_keep;
+  acl_cand_t  [     ACL_SLOTS-1:0] slot_keep_q;
 
   // Compare the stash in the snapshot cycle, keeping only the outcome
   always_ff @(posedge clk) begin

@@ -3,23 +3,23 @@
 module gr_acl_wrap
   import gr_pkg::*;
 (
-    input  logic                                       clk,
-    input  logic                                       rst,
-    input  logic        [LANES-1:0]                    key_valid,
-    input  key_t        [LANES-1:0]                    key,
-    input  logic                                       wr_en,
-    input  logic                                       wr_all,
-    input  logic        [ACL_TABLE_W-1:0]              wr_table,
-    input  logic                                       wr_way,
-    input  logic        [ACL_BUCKET_AW-1:0]            wr_bucket,
-    input  acl_bucket_t                                wr_data,
-    input  acl_slot_t   [ACL_TABLES-1:0][ACL_STASH-1:0] stash,
-    input  logic                                       committed_gen,
-    input  acl_tuple_t  [ACL_TABLES-1:0]               tuple,
-    output acl_res_t    [LANES-1:0]                    res,
-    output logic        [LANES-1:0]                    inc_valid,
-    output logic        [LANES-1:0][RULE_ID_W-1:0]     inc_id,
-    output logic        [LANES-1:0][15:0]              inc_bytes
+    input  logic                                           clk,
+    input  logic                                           rst,
+    input  logic        [        LANES-1:0]                key_valid,
+    input  key_t        [        LANES-1:0]                key,
+    input  logic                                           wr_en,
+    input  logic                                           wr_all,
+    input  logic        [  ACL_TABLE_W-1:0]                wr_table,
+    input  logic                                           wr_way,
+    input  logic        [ACL_BUCKET_AW-1:0]                wr_bucket,
+    input  acl_bucket_t                                    wr_data,
+    input  acl_slot_t   [   ACL_TABLES-1:0][ACL_STASH-1:0] stash,
+    input  logic                                           committed_gen,
+    input  acl_tuple_t  [   ACL_TABLES-1:0]                tuple,
+    output acl_res_t    [        LANES-1:0]                res,
+    output logic        [        LANES-1:0]                inc_valid,
+    output logic        [        LANES-1:0][RULE_ID_W-1:0] inc_id,
+    output logic        [        LANES-1:0][         15:0] inc_bytes
 );
 
   gr_acl_key_if key_if ();
