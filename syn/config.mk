@@ -74,6 +74,10 @@ else ifeq ($(UNIT),gr_build)
   export RAM_INPUTS = ctl_node_rdata* ctl_root_rdata* ctl_run_rdata*
   export RAM_OUTPUTS = ctl_node_en* ctl_node_we* ctl_node_addr* ctl_node_wdata* ctl_root_wdata* \
                        ctl_run_en* ctl_run_we* ctl_run_row* ctl_run_wmask* ctl_run_wdata*
+else ifeq ($(UNIT),gr_run_pair)
+  # One pair of banks of the deepest run pool, 1,600 tile rows
+  export DESIGN_NAME = gr_ram_1r1w_pack
+  export VERILOG_TOP_PARAMS = WIDTH 26 DEPTH 204800 BANKS 2
 else ifeq ($(UNIT),gr_run_pool)
   # One lane copy of the deepest run pool, eight banks packed in pairs
   export DESIGN_NAME = gr_run_pool_syn
@@ -100,6 +104,12 @@ else ifeq ($(UNIT),gr_fib)
   # Whole route build
   export DESIGN_NAME = gr_fib
   export VERILOG_TOP_PARAMS = ACL_EN 0
+  export SYNTH_MEMORY_MAX_BITS = 8192
+else ifeq ($(UNIT),gr_fib_small)
+  # Whole route build with the small pools of the pool tests
+  export DESIGN_NAME = gr_fib
+  export VERILOG_TOP_PARAMS = ACL_EN 0
+  export VERILOG_DEFINES += -D GR_SMALL_POOLS
   export SYNTH_MEMORY_MAX_BITS = 8192
 else ifeq ($(UNIT),gr_fib_acl)
   # Whole route-ACL build

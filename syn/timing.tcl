@@ -27,6 +27,7 @@ if { $stage == "1_synth" } {
   # the fan-out trees that placement would build, without wire parasitics.
   set_wire_rc -signal -resistance 0 -capacitance 0
   set_wire_rc -clock -resistance 0 -capacitance 0
+  buffer_ports -inputs -outputs
   repair_design
 } else {
   estimate_parasitics -placement
