@@ -309,12 +309,19 @@ module gr_aclupd
     end
   end
 
+  // Skip slots that the path already holds. Executing a path through one slot
+  // twice would overwrite a rule that had just moved there.
   assign cur_eligible = ~cur_free & ~on_path;
-  assign home_choice = (home_free != '0) ? first_set(
-      home_free
-  ) : rotate_pick(
-      '1, lfsr[CANDIDATE_W-1:0]
-  );
+
+  // Take the first free home slot, or else start the path at a random one
+  always_comb begin
+    if (home_free != '0) begin
+      home_choice = first_set(home_free);
+    end else begin
+      home_choice = rotate_pick('1, lfsr[CANDIDATE_W-1:0]);
+    end
+  end
+
   assign {home_way, home_slot} = home_choice;
   assign cur_free_slot = ACL_SLOT_W'(first_set(CANDIDATES'(cur_free)));
   assign cur_choice = rotate_pick({cur_eligible, cur_eligible}, lfsr[CANDIDATE_W-1:0]);
