@@ -418,7 +418,7 @@ module gr_cmd_decode
         end
       end
 
-      // Hold the prefixes of a rule insert; a short frame ends it early
+      // Hold the prefixes of a rule insert, or end a short frame
       ST_RULE_SRC, ST_RULE_DST: begin
         dec_cmd = head_cmd;
         if (beat_last) begin
