@@ -38,8 +38,9 @@ package gr_acl_pkg;
   } acl_check_t;
 
   // Pipeline shape
-  // Every table passes its bucket slots and the stash survivors of three
-  // pick levels to the lane tree, which picks two levels per cycle.
+  // Every table hands the lane tree the survivors of one pick level over its
+  // bucket slots and of three over its stash. The tree picks two levels per
+  // cycle.
   localparam int unsigned ACL_STASH_KEEP = (ACL_STASH + 7) / 8;
   localparam int unsigned ACL_TABLE_CANDS = ACL_SLOTS + ACL_STASH_KEEP;
   localparam int unsigned ACL_LANE_CANDS = ACL_TABLES * ACL_TABLE_CANDS;

@@ -6,7 +6,7 @@ module gr_acl_table
 (
     input logic clk,
 
-    // Snapshot cycle: stash and committed generation
+    // Stash and generation in the snapshot cycle
     input logic                           committed_gen,
     input acl_slot_t      [ACL_STASH-1:0] stash,
     input acl_match_key_t                 stash_key,
