@@ -13,7 +13,7 @@ SOURCES   := $(addprefix $(ROOT)/,$(RTL_FILES) $(TB_FILES)) $(ROOT)/dv/unit/aclu
 
 # The design is linted on its own, so its warnings do not stop the testbench build
 VERILATOR_FLAGS := --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique -j $(JOBS) \
-                   --unroll-count 4
+                   --unroll-count 4 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 .PHONY: test build clean
 

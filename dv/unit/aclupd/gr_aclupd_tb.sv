@@ -8,6 +8,20 @@ module gr_aclupd_tb;
   localparam int unsigned INIT_CYCLES_MAX = 6500;
   localparam int unsigned INSERT_CYCLES_MAX = 1200;
   localparam int unsigned OTHER_CYCLES_MAX = 300;
+  localparam int unsigned READY_AFTER_RESET = 4098;
+
+  // Engine cycles from acceptance to the first completion cycle
+  localparam int unsigned CYCLES_INSERT_FREE = 8;
+  localparam int unsigned CYCLES_INSERT_BASE = 11;
+  localparam int unsigned CYCLES_PER_MOVE = 9;
+  localparam int unsigned CYCLES_TABLE_FULL_MAX = 392;
+  localparam int unsigned CYCLES_INSERT_REFUSED = 6;
+  localparam int unsigned CYCLES_DELETE = 5;
+  localparam int unsigned CYCLES_DELETE_STASH = 4;
+  localparam int unsigned CYCLES_NORMALIZE_BASE = 2;
+  localparam int unsigned CYCLES_PER_ENTRY = 3;
+  localparam int unsigned CYCLES_NOTHING_STAGED = 1;
+  localparam int unsigned CYCLES_TUPLE = 2;
   localparam int unsigned NORMALIZE_CYCLES_PER_CHANGE = 4;
   localparam int unsigned FIRST_COMMAND_DELAY_MAX = 2;
   localparam longint unsigned COMMAND_TIMEOUT = 20_000;
@@ -41,7 +55,6 @@ module gr_aclupd_tb;
   logic gen_seen;
   int unsigned holders[ACL_RULES][$];
   int unsigned staged_slots;
-  bit freed_since_commit[int unsigned];
 
   // Bucket write of the previous cycle, read by lookups from this cycle on
   logic write_valid;
@@ -66,6 +79,7 @@ module gr_aclupd_tb;
   longint unsigned init_done_cycle;
   int unsigned reset_request;
   bit in_reset;
+  bit ready_seen;
 
   // Command in flight
   cmd_t queue[$];
@@ -77,7 +91,17 @@ module gr_aclupd_tb;
   cpl_t flight_cpl;
   int unsigned flight_changes;
   int unsigned flight_moves;
+  bit flight_in_stash;
+  longint unsigned flight_latency;
+  bit moves_open;
+  bit finish_pending;
+  cmd_t finish_command;
+  error_e finish_code;
+  longint unsigned finish_latency;
+  bit finish_in_stash;
+  int unsigned finish_staged;
   int unsigned last_moves;
+  int unsigned timing_errors;
   int unsigned flight_staged;
   bit commit_open;
   logic commit_gen;
@@ -267,13 +291,10 @@ module gr_aclupd_tb;
     // Count the changes and moves of the command in flight
     if (flight_valid) begin
       flight_changes++;
-      if ((old_slot.state != SLOT_FREE)
-          && ((new_slot.state == SLOT_FREE) || (new_slot.rule.id != old_slot.rule.id))) begin
-        flight_moves += (flight.opcode == OP_ACL_INSERT) ? 1 : 0;
-      end
-      if ((flight.opcode == OP_ACL_DELETE) && (new_slot.state == SLOT_FREE)) begin
-        freed_since_commit[location] = 1'b1;
-      end
+    end
+    if (moves_open && (old_slot.state != SLOT_FREE)
+        && ((new_slot.state == SLOT_FREE) || (new_slot.rule.id != old_slot.rule.id))) begin
+      flight_moves++;
     end
     if (normalize_open) begin
       normalize_changes++;
@@ -294,21 +315,16 @@ module gr_aclupd_tb;
   // Table full is allowed only with both buckets and the stash taken
   function automatic bit table_full_possible(int unsigned table_index, acl_rule_t rule);
     int unsigned bucket;
-    int unsigned location;
     for (int unsigned way = 0; way < WAYS; way++) begin
       bucket = rule_bucket(tuples[table_index], rule, way);
       for (int unsigned slot = 0; slot < ACL_SLOTS; slot++) begin
-        location = bucket_location(table_index, way, bucket, slot);
-        if ((shadow[table_index][way][bucket][slot].state == SLOT_FREE)
-            && !freed_since_commit.exists(location)) begin
+        if (shadow[table_index][way][bucket][slot].state == SLOT_FREE) begin
           return 1'b0;
         end
       end
     end
     for (int unsigned entry = 0; entry < ACL_STASH; entry++) begin
-      location = stash_location(table_index, entry);
-      if ((stash_seen[table_index][entry].state == SLOT_FREE)
-          && !freed_since_commit.exists(location)) begin
+      if (stash_seen[table_index][entry].state == SLOT_FREE) begin
         return 1'b0;
       end
     end
@@ -337,29 +353,22 @@ module gr_aclupd_tb;
       OP_ACL_INSERT: begin
         if (rule_fields_bad(rule) || !rule_fits(tuples[table_index], rule)) begin
           outcome.codes = code_bit(ERR_BAD_FIELD);
+        end else if (rules.exists(rule.id)) begin
+          outcome.codes = code_bit(ERR_RULE_EXISTS);
+        end else if (staged_count >= ACL_STAGE_DEPTH) begin
+          outcome.codes = code_bit(ERR_STAGE_FULL);
+        end else if (table_full_possible(table_index, rule)) begin
+          outcome.codes = code_bit(ERR_NONE) | code_bit(ERR_TABLE_FULL);
         end else begin
-          if (rules.exists(rule.id)) begin
-            outcome.codes |= code_bit(ERR_RULE_EXISTS);
-          end
-          if (staged_count >= ACL_STAGE_DEPTH) begin
-            outcome.codes |= code_bit(ERR_STAGE_FULL);
-          end
-          if (outcome.codes == '0) begin
-            outcome.codes = code_bit(ERR_NONE);
-          end
-          if (table_full_possible(table_index, rule)) begin
-            outcome.codes |= code_bit(ERR_TABLE_FULL);
-          end
+          outcome.codes = code_bit(ERR_NONE);
         end
       end
       OP_ACL_DELETE: begin
         if (!rules.exists(rule.id) || (rules[rule.id].state == RULE_STAGED_DELETE)) begin
-          outcome.codes |= code_bit(ERR_NOT_FOUND);
-        end
-        if (staged_count >= ACL_STAGE_DEPTH) begin
-          outcome.codes |= code_bit(ERR_STAGE_FULL);
-        end
-        if (outcome.codes == '0) begin
+          outcome.codes = code_bit(ERR_NOT_FOUND);
+        end else if (staged_count >= ACL_STAGE_DEPTH) begin
+          outcome.codes = code_bit(ERR_STAGE_FULL);
+        end else begin
           outcome.codes = code_bit(ERR_NONE);
         end
       end
@@ -421,7 +430,6 @@ module gr_aclupd_tb;
           rules.delete(forget[index]);
         end
         staged_count = 0;
-        freed_since_commit.delete();
       end
       OP_ACL_TUPLE: tuples[command.acl_table] = command.acl_tuple;
       default: ;
@@ -524,6 +532,97 @@ module gr_aclupd_tb;
     end
   endfunction
 
+  // Report a command time that differs from the specification
+  function automatic void time_error(string what, longint unsigned seen, string expected);
+    if (timing_errors < 10) begin
+      error($sformatf("%s took %0d cycles, specified %s", what, seen, expected));
+    end else begin
+      errors++;
+    end
+    timing_errors++;
+  endfunction
+
+  // Moves, statistics and command times of the last completed command
+  function automatic void finish();
+    string name;
+    longint unsigned cycles;
+    int unsigned moves;
+    name = finish_command.opcode.name();
+    cycles = finish_latency;
+    moves = flight_moves;
+    moves_open = 1'b0;
+    finish_pending = 1'b0;
+    last_moves = moves;
+    if (moves > ACL_MAX_MOVES) begin
+      error($sformatf("insert made %0d moves", moves));
+    end
+
+    // Record the statistics
+    if ((finish_command.opcode == OP_ACL_INSERT) && (finish_code == ERR_NONE)) begin
+      path_histogram[moves]++;
+      insert_moves_total += moves;
+      inserts_done++;
+      if (moves > longest_path) begin
+        longest_path = moves;
+      end
+      if (cycles > slowest_insert) begin
+        slowest_insert = cycles;
+        slowest_insert_moves = moves;
+      end
+    end else if (finish_command.opcode == OP_ACL_INSERT) begin
+      if (cycles > slowest_failed_insert) begin
+        slowest_failed_insert = cycles;
+      end
+    end else if (!slowest_other.exists(name) || (cycles > slowest_other[name])) begin
+      slowest_other[name] = cycles;
+    end
+
+    // Compare with the command time table
+    unique case (finish_command.opcode)
+      OP_ACL_INSERT: begin
+        if ((finish_code == ERR_NONE) && (moves == 0) && (cycles != CYCLES_INSERT_FREE)) begin
+          time_error("insert without moves", cycles, $sformatf("%0d", CYCLES_INSERT_FREE));
+        end else if ((finish_code == ERR_NONE) && (moves != 0)
+                     && (cycles != CYCLES_INSERT_BASE + CYCLES_PER_MOVE * moves)) begin
+          time_error($sformatf("insert with %0d moves", moves), cycles,
+                     $sformatf("%0d", CYCLES_INSERT_BASE + CYCLES_PER_MOVE * moves));
+        end else if ((finish_code == ERR_TABLE_FULL) && (cycles > CYCLES_TABLE_FULL_MAX)) begin
+          time_error("insert failing with table full", cycles,
+                     $sformatf("at most %0d", CYCLES_TABLE_FULL_MAX));
+        end else if (!(finish_code inside {ERR_NONE, ERR_TABLE_FULL})
+                     && (cycles != CYCLES_INSERT_REFUSED)) begin
+          time_error($sformatf("insert failing with %s", code_name(finish_code)), cycles,
+                     $sformatf("%0d", CYCLES_INSERT_REFUSED));
+        end
+      end
+      OP_ACL_DELETE: begin
+        if ((finish_code == ERR_NONE)
+            && (cycles != (finish_in_stash ? CYCLES_DELETE_STASH : CYCLES_DELETE))) begin
+          time_error(finish_in_stash ? "delete of a stash rule" : "delete", cycles,
+                     $sformatf("%0d", finish_in_stash ? CYCLES_DELETE_STASH : CYCLES_DELETE));
+        end else if (cycles > OTHER_CYCLES_MAX) begin
+          time_error("failed delete", cycles, $sformatf("at most %0d", OTHER_CYCLES_MAX));
+        end
+      end
+      OP_ACL_COMMIT, OP_ACL_DISCARD: begin
+        if ((finish_staged == 0) && (cycles != CYCLES_NOTHING_STAGED)) begin
+          time_error($sformatf("%s with nothing staged", name), cycles,
+                     $sformatf("%0d", CYCLES_NOTHING_STAGED));
+        end else if (cycles > CYCLES_NORMALIZE_BASE + CYCLES_PER_ENTRY * finish_staged) begin
+          time_error($sformatf("%s of %0d entries", name, finish_staged), cycles,
+                     $sformatf("at most %0d", CYCLES_NORMALIZE_BASE
+                                              + CYCLES_PER_ENTRY * finish_staged));
+        end
+      end
+      OP_ACL_TUPLE: begin
+        if (cycles != CYCLES_TUPLE) begin
+          time_error("tuple", cycles, $sformatf("%0d", CYCLES_TUPLE));
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
   // Check a completion against the prediction
   function automatic void complete(cpl_t cpl);
     string name;
@@ -552,32 +651,15 @@ module gr_aclupd_tb;
       error($sformatf("%s failed with %s but changed %0d slots", name, code_name(cpl.code),
                       flight_changes));
     end
-    if (flight_moves > ACL_MAX_MOVES) begin
-      error($sformatf("insert made %0d moves", flight_moves));
-    end
     outcome_seen[$sformatf("%s %s", name, code_name(cpl.code))]++;
 
-    // Record the statistics
-    if ((flight.opcode == OP_ACL_INSERT) && (cpl.code == ERR_NONE)) begin
-      path_histogram[flight_moves]++;
-      insert_moves_total += flight_moves;
-      inserts_done++;
-      if (flight_moves > longest_path) begin
-        longest_path = flight_moves;
-      end
-      if (latency > slowest_insert) begin
-        slowest_insert = latency;
-        slowest_insert_moves = flight_moves;
-      end
-    end else begin
-      if ((flight.opcode == OP_ACL_INSERT) && (latency > slowest_failed_insert)) begin
-        slowest_failed_insert = latency;
-      end
-      if ((flight.opcode != OP_ACL_INSERT)
-          && (!slowest_other.exists(name) || (latency > slowest_other[name]))) begin
-        slowest_other[name] = latency;
-      end
-    end
+    // Check the moves and times once the last write is in the shadow
+    finish_pending = 1'b1;
+    finish_command = flight;
+    finish_code = cpl.code;
+    finish_latency = flight_latency;
+    finish_in_stash = flight_in_stash;
+    finish_staged = flight_staged;
 
     apply(flight, cpl.code);
     if (flight.opcode inside {OP_ACL_COMMIT, OP_ACL_DISCARD}) begin
@@ -591,7 +673,6 @@ module gr_aclupd_tb;
     flight_valid = 1'b0;
     last_cpl = cpl;
     last_latency = latency;
-    last_moves = flight_moves;
     gap_left = random.below(gap_max + 1);
     done_count++;
   endfunction
@@ -609,7 +690,12 @@ module gr_aclupd_tb;
     flight_cpl_seen = 1'b0;
     flight_changes = 0;
     flight_moves = 0;
+    moves_open = (flight.opcode == OP_ACL_INSERT);
     flight_staged = staged_count;
+    flight_in_stash = 1'b0;
+    foreach (holders[flight.acl_rule.id][index]) begin
+      flight_in_stash |= is_stash(holders[flight.acl_rule.id][index]);
+    end
     if (flight.opcode == OP_ACL_COMMIT) begin
       commit_open = 1'b1;
       commit_gen = gen_seen;
@@ -644,8 +730,9 @@ module gr_aclupd_tb;
       tuples[index] = '0;
     end
     staged_count = 0;
-    freed_since_commit.delete();
     flight_valid = 1'b0;
+    moves_open = 1'b0;
+    finish_pending = 1'b0;
     commit_open = 1'b0;
     normalize_open = 1'b0;
     checking = 1'b0;
@@ -685,6 +772,9 @@ module gr_aclupd_tb;
       gen_seen = tbl_if.committed_gen;
       full_check_pending = 1'b1;
     end
+    if (finish_pending) begin
+      finish();
+    end
 
     // Take this cycle's write
     write_valid = (tbl_if.wr_en === 1'b1);
@@ -716,6 +806,18 @@ module gr_aclupd_tb;
       in_reset = 1'b0;
       reset_release_cycle = cycle;
       after_init_pending = 1'b0;
+      ready_seen = 1'b0;
+    end
+
+    // Count from the last cycle of reset to the first ready cycle
+    if (!ready_seen && (cmd_if.cmd_ready === 1'b1)) begin
+      ready_seen = 1'b1;
+      $display("[%0d] cmd_ready rose %0d cycles after reset ended", cycle,
+               cycle - reset_release_cycle + 1);
+      if ((cycle - reset_release_cycle + 1) != READY_AFTER_RESET) begin
+        error($sformatf("cmd_ready rose %0d cycles after reset ended, specified %0d",
+                        cycle - reset_release_cycle + 1, READY_AFTER_RESET));
+      end
     end
     if (!checking) begin
       if (after_init_pending) begin
@@ -774,13 +876,7 @@ module gr_aclupd_tb;
           if (commit_open && (flight_staged != 0) && (gen_seen == commit_gen)) begin
             error("commit completed before the generation switched");
           end
-          if (flight.opcode == OP_ACL_INSERT) begin
-            if ((cycle - flight_dispatch) > INSERT_CYCLES_MAX) begin
-              error($sformatf("insert took %0d cycles", cycle - flight_dispatch));
-            end
-          end else if ((cycle - flight_dispatch) > OTHER_CYCLES_MAX) begin
-            error($sformatf("%s took %0d cycles", flight.opcode.name(), cycle - flight_dispatch));
-          end
+          flight_latency = cycle - flight_dispatch;
         end else if (cmd_if.cpl_data != flight_cpl) begin
           error("completion changed while it waited for cpl_ready");
         end
@@ -966,6 +1062,7 @@ module gr_aclupd_tb;
     while ((done_count < ticket) && !in_reset) begin
       @(posedge clk);
     end
+    @(posedge clk);
     cpl = last_cpl;
   endtask
 
@@ -1071,6 +1168,7 @@ module gr_aclupd_tb;
     gen_seen = 1'b0;
     write_valid = 1'b0;
     in_reset = 1'b0;
+    ready_seen = 1'b0;
     reset_release_cycle = 0;
     first_accept_watch = 1'b0;
     reset_on_move = 1'b0;
@@ -1087,6 +1185,7 @@ module gr_aclupd_tb;
     slowest_insert_moves = 0;
     slowest_normalize = 0;
     slowest_failed_insert = 0;
+    timing_errors = 0;
     insert_moves_total = 0;
     inserts_done = 0;
     reset_model();
@@ -1108,6 +1207,7 @@ module gr_aclupd_tb;
     end
     $display("slowest insert: %0d cycles with %0d moves (bound %0d)", slowest_insert,
              slowest_insert_moves, INSERT_CYCLES_MAX);
+    $display("command times that differ from the specification: %0d", timing_errors);
     $display("slowest failed insert: %0d cycles (bound %0d)", slowest_failed_insert,
              INSERT_CYCLES_MAX);
     foreach (slowest_other[name]) begin
