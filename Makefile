@@ -9,7 +9,7 @@ ROUTE_F := rtl/gr_fib_route.f
 RUMUR_CFLAGS := -O2 -mcx16
 
 RESULTS := $(BUILD)/results
-UNIT_TESTS := cmd nhop_upd lookup walk alloc build build_model ram cnt aclupd_smoke acl
+UNIT_TESTS := cmd nhop_upd lookup walk alloc build build_model ram cnt aclupd_smoke acl aclupd
 TOP_TESTS := registers smoke lookup route errors ecmp barrier reset random1 random2 random3 fill fanout dense
 ACL_TOP_TESTS := smoke lookup random1 reset registers actions priority ranges tuple stash commit \
 	discard generation stage counters reset_traffic
@@ -127,6 +127,9 @@ test-cnt:
 # The rule engine's generated C++ is large, so its smoke test builds with light optimization
 test-aclupd_smoke:
 	$(call run_test,aclupd_smoke,aclupd_smoke,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --Mdir $(BUILD)/aclupd_smoke/obj --top-module gr_aclupd_smoke_tb -f dv/unit/aclupd_smoke/gr_aclupd_smoke_tb.f -o gr_aclupd_smoke_tb && $(BUILD)/aclupd_smoke/obj/gr_aclupd_smoke_tb +verilator+rand+reset+2)
+
+test-aclupd:
+	$(call run_test,aclupd,h_aclupd_tb,$(MAKE) -C dv/unit/aclupd test BUILD=$(abspath $(BUILD))/h_aclupd_tb)
 
 # The classifier's generated C++ is large and builds faster without optimization
 test-acl:
@@ -255,7 +258,7 @@ mutants:
 # SymbiYosys proofs at the small parameter set
 FORMAL_JOBS := gr_order:lane0 gr_order:lane1 gr_order:cover gr_credit:lane0 \
 	gr_credit:lane1 gr_credit:ready gr_epoch: gr_alloc:prove gr_alloc:cover \
-	gr_overlap:prove gr_overlap:cover
+	gr_overlap:prove gr_overlap:cover gr_cuckoo:prove gr_cuckoo:moves gr_cuckoo:cover
 
 FORMAL_TIMEOUT ?= 1500
 FORMAL_STEPS = $(foreach job,$(FORMAL_JOBS),formal-$(subst :,.,$(patsubst %:,%,$(job))))
