@@ -20,7 +20,9 @@ module gr_lkfe_syn
     output logic                          out0_valid,
     output lookup_t                       out0_token,
     output logic                          out1_valid,
-    output lookup_t                       out1_token
+    output lookup_t                       out1_token,
+    output logic [             LANES-1:0] acl_valid,
+    output key_t  [             LANES-1:0] acl_key
 );
 
   gr_csr_if csr_bus ();
@@ -28,6 +30,7 @@ module gr_lkfe_syn
   gr_credit_if credit_bus ();
   gr_lookup_if out0 ();
   gr_lookup_if out1 ();
+  gr_acl_key_if acl_bus ();
 
   assign csr_bus.init_done = init_done;
   assign csr_bus.hash_seed = hash_seed;
@@ -39,6 +42,8 @@ module gr_lkfe_syn
   assign out0_token = out0.token;
   assign out1_valid = out1.valid;
   assign out1_token = out1.token;
+  assign acl_valid = acl_bus.valid;
+  assign acl_key = acl_bus.key;
 
   gr_lkfe u_lkfe (
       .clk        (clk),
@@ -53,7 +58,8 @@ module gr_lkfe_syn
       .epoch      (epoch_bus.lkfe),
       .credit     (credit_bus.lkfe),
       .out0       (out0.src),
-      .out1       (out1.src)
+      .out1       (out1.src),
+      .acl_key    (acl_bus.lkfe)
   );
 
 endmodule
