@@ -337,13 +337,33 @@ package gr_fib_model_pkg;
     // Result of a match in the newest state, used by the stand-in
     function result_data_t lookup_now(key_data_t key, logic [31:0] seed, logic [4:0] rotate);
       route_override_t none[$];
+      command_record no_commits[$];
       key_fields_t fields;
       match_t match;
+      acl_outcome_t acl;
       result_fields_t result;
+      bit redirect_only;
       fields = key_fields(key);
       match = longest_match(fields.vrf, fields.family, fields.destination, 128, none);
+      acl = acl_search(key, no_commits, 0);
       result = '0;
       result.traffic_class = fields.priority_code;
+      redirect_only = 0;
+      if (acl.hit) begin
+        result.acl_hit = 1;
+        result.rule = acl.id;
+        if (acl.action == ACTION_REMARK) result.traffic_class = acl.traffic_class;
+        if (acl.action == ACTION_DENY) begin
+          result.status = STATUS_DENY;
+          return result;
+        end
+        if (acl.action == ACTION_REDIRECT) begin
+          redirect_only = !match.found;
+          match.found = 1;
+          if (redirect_only) match.length = 0;
+          match.target = acl.target;
+        end
+      end
       if (!match.found) return result;
       if (match.target.ecmp) begin
         logic [11:0] group;
@@ -356,7 +376,7 @@ package gr_fib_model_pkg;
         result.next_hop = hop;
       end else result.next_hop = match.target.index;
       result.status = STATUS_HIT;
-      result.default_route = match.length == 0;
+      result.default_route = match.length == 0 && !redirect_only;
       result.length = 8'(match.length);
       result.data = hop_known[result.next_hop] ? hop_data[result.next_hop] : '0;
       return result;
