@@ -18,6 +18,7 @@ module gr_alloc_buddy_syn
     input  logic [ RUN_AW-1:0] free_base,
     input  logic [ORDER_W-1:0] free_order,
     output logic [   RUN_AW:0] used,
+    output logic [   RUN_AW:0] reserve_words,
     output logic               busy
 );
 
@@ -34,15 +35,14 @@ module gr_alloc_buddy_syn
   endfunction
 
   localparam int unsigned DEPTH = deepest_run_pool();
-  localparam int unsigned LARGEST = 1 << MAX_ORDER;
-  localparam int unsigned RESERVE = (DEPTH >= 16 * LARGEST) ? 2 * LARGEST : LARGEST;
+  localparam int unsigned RESERVE_ORDER = $clog2(SPARSE_RUNS + 1);
 
   gr_alloc_buddy #(
-      .DEPTH    (DEPTH),
-      .MAX_ORDER(MAX_ORDER),
-      .RESERVE  (RESERVE),
-      .ADDR_W   (RUN_AW),
-      .ORDER_W  (ORDER_W)
+      .DEPTH        (DEPTH),
+      .MAX_ORDER    (MAX_ORDER),
+      .RESERVE_ORDER(RESERVE_ORDER),
+      .ADDR_W       (RUN_AW),
+      .ORDER_W      (ORDER_W)
   ) u_buddy (
       .clk          (clk),
       .rst          (rst),
@@ -59,6 +59,7 @@ module gr_alloc_buddy_syn
       .free_base    (free_base),
       .free_order   (free_order),
       .used         (used),
+      .reserve_words(reserve_words),
       .busy         (busy)
   );
 

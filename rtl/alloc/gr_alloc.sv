@@ -15,7 +15,13 @@ module gr_alloc
   localparam int unsigned PENDING_MAX = 1024;
   localparam int unsigned LIMBO_DEPTH = 2 * RETIRE_MAX;
   localparam int unsigned INFLIGHT_W = 8;
-  localparam int unsigned LARGEST = 1 << MAX_ORDER;
+
+  // Delete reserve of every level
+  // It covers the shadow path of one delete that adds two runs to every path
+  // node: one node, and one run block of each order that a dense node can
+  // need, from the order of SPARSE_RUNS + 1 runs up to the largest.
+  localparam int unsigned NODE_RESERVE = 1;
+  localparam int unsigned RESERVE_ORDER = $clog2(SPARSE_RUNS + 1);
 
   typedef enum logic [1:0] {
     REQ_IDLE,
@@ -164,11 +170,11 @@ module gr_alloc
 
   // Free structures per level
   for (genvar level = 0; level < LEVELS; level++) begin : g_level
-    // Keep a delete reserve, smaller in small pools
-    localparam int unsigned NODE_LEVEL_AW = $clog2(NODE_DEPTH[level]);
-    localparam int unsigned NODE_RESERVE = (NODE_DEPTH[level] >= 64) ? 4 : 1;
-    localparam int unsigned RUN_RESERVE = (RUN_DEPTH[level] >= 16 * LARGEST) ?
-        2 * LARGEST : LARGEST;
+    // The reserve never holds more than 16 bits can count
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [NODE_AW:0] node_reserve;
+    logic [ RUN_AW:0] run_reserve;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     if (level == 0) begin : g_root
       assign node_alloc_ready[level] = 1'b1;
@@ -178,7 +184,10 @@ module gr_alloc
       assign node_free_ready[level] = 1'b1;
       assign node_busy[level] = 1'b0;
       assign csr.node_used[level] = '0;
+      assign node_reserve = '0;
     end else begin : g_node
+      localparam int unsigned NODE_LEVEL_AW = $clog2(NODE_DEPTH[level]);
+
       gr_alloc_node #(
           .DEPTH  (NODE_DEPTH[level]),
           .RESERVE(NODE_RESERVE),
@@ -196,16 +205,17 @@ module gr_alloc
           .free_ready   (node_free_ready[level]),
           .free_index   (NODE_LEVEL_AW'(free_blk.addr)),
           .used         (csr.node_used[level]),
+          .reserve_held (node_reserve),
           .busy         (node_busy[level])
       );
     end
 
     gr_alloc_buddy #(
-        .DEPTH    (RUN_DEPTH[level]),
-        .MAX_ORDER(MAX_ORDER),
-        .RESERVE  (RUN_RESERVE),
-        .ADDR_W   (RUN_AW),
-        .ORDER_W  (ORDER_W)
+        .DEPTH        (RUN_DEPTH[level]),
+        .MAX_ORDER    (MAX_ORDER),
+        .RESERVE_ORDER(RESERVE_ORDER),
+        .ADDR_W       (RUN_AW),
+        .ORDER_W      (ORDER_W)
     ) u_buddy (
         .clk          (clk),
         .rst          (rst),
@@ -222,8 +232,11 @@ module gr_alloc
         .free_base    (free_blk.addr),
         .free_order   (free_blk.order),
         .used         (csr.run_used[level]),
+        .reserve_words(run_reserve),
         .busy         (run_busy[level])
     );
+
+    assign csr.reserve_level[level] = {16'(run_reserve), 16'(node_reserve)};
 
     assign node_alloc_valid[level] = (req_state_q == REQ_ISSUE) && !req_run_q &&
         (req_level_q == LEVEL_W'(level));

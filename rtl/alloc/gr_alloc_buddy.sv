@@ -1,11 +1,11 @@
 // Run block buddy allocator
 
 module gr_alloc_buddy #(
-    parameter int unsigned DEPTH     = 32768,
-    parameter int unsigned MAX_ORDER = 8,
-    parameter int unsigned RESERVE   = 512,
-    parameter int unsigned ADDR_W    = 21,
-    parameter int unsigned ORDER_W   = 4
+    parameter int unsigned DEPTH         = 32768,
+    parameter int unsigned MAX_ORDER     = 8,
+    parameter int unsigned RESERVE_ORDER = 4,
+    parameter int unsigned ADDR_W        = 21,
+    parameter int unsigned ORDER_W       = 4
 ) (
     input  logic               clk,
     input  logic               rst,
@@ -22,6 +22,7 @@ module gr_alloc_buddy #(
     input  logic [ ADDR_W-1:0] free_base,
     input  logic [ORDER_W-1:0] free_order,
     output logic [   ADDR_W:0] used,
+    output logic [   ADDR_W:0] reserve_words,
     output logic               busy
 );
 
@@ -34,6 +35,18 @@ module gr_alloc_buddy #(
   localparam int unsigned OFFSET_W = (MAX_ORDER > 0) ? MAX_ORDER : 1;
   localparam int unsigned MAP_W = 2 * CHUNK - 1;
 
+  // The chunk map is banked by 256 chunks, two tile rows of the ASAP7
+  // register file. Each bank has its own address register, and each group
+  // of eight banks its own copy of the write data, so that no register
+  // drives more than 16 tiles.
+  localparam int unsigned BANK_LIMIT = 256;
+  localparam int unsigned MAP_BANKS = (CHUNKS + BANK_LIMIT - 1) / BANK_LIMIT;
+  localparam int unsigned BANK_DEPTH = (MAP_BANKS > 1) ? BANK_LIMIT : CHUNKS;
+  localparam int unsigned BANK_AW = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
+  localparam int unsigned BANK_W = (MAP_BANKS > 1) ? $clog2(MAP_BANKS) : 1;
+  localparam int unsigned GROUP_BANKS = 8;
+  localparam int unsigned WRITE_GROUPS = (MAP_BANKS + GROUP_BANKS - 1) / GROUP_BANKS;
+
   // Availability words hold one bit per chunk and order, and a summary
   // flop per word and order says which words have any bit set.
   localparam int unsigned AVAIL_W = (CHUNKS < 64) ? CHUNKS : 64;
@@ -42,18 +55,23 @@ module gr_alloc_buddy #(
   localparam int unsigned SLOT_W = (AVAIL_W > 1) ? $clog2(AVAIL_W) : 1;
   localparam int unsigned CNT_W = ADDR_W + 1;
   localparam int unsigned FIFO_DEPTH = 4;
+  localparam int unsigned SWEEP = (BANK_DEPTH > AVAIL_WORDS) ? BANK_DEPTH : AVAIL_WORDS;
+  localparam int unsigned SWEEP_W = $clog2(SWEEP + 1);
 
   typedef logic [ORDERS-1:0][AVAIL_W-1:0] avail_t;
 
   typedef enum logic [3:0] {
+    ST_INIT_LOAD,
     ST_INIT,
     ST_IDLE,
     ST_PICK,
     ST_AVAIL,
     ST_SELECT,
+    ST_READ,
     ST_CHUNK,
     ST_FIND,
     ST_SPLIT,
+    ST_FREE_READ,
     ST_FREE_WAIT,
     ST_MERGE,
     ST_UPDATE,
@@ -65,8 +83,21 @@ module gr_alloc_buddy #(
     return 2 * CHUNK - 2 * (CHUNK >> order) + index;
   endfunction
 
+  // Orders that keep one block in the delete reserve
+  function automatic logic [ORDERS-1:0] reserved_orders();
+    logic [ORDERS-1:0] mask;
+    for (int order = 0; order <= MAX_ORDER; order++) begin
+      mask[order] = (order >= RESERVE_ORDER);
+    end
+    return mask;
+  endfunction
+
+  localparam logic [ORDERS-1:0] RESERVED = reserved_orders();
+
   state_e                                             state_q;
   logic                                               is_alloc_q;
+  logic                                               refill_q;
+  logic                                               refilled_q;
   logic                                               reserve_q;
   logic   [             ORDER_W-1:0]                  order_q;
   logic   [             ORDER_W-1:0]                  found_q;
@@ -76,16 +107,33 @@ module gr_alloc_buddy #(
   logic   [               MAP_W-1:0]                  map_q;
   avail_t                                             avail_q;
   logic   [              ORDERS-1:0][AVAIL_WORDS-1:0] summary_q;
-  logic   [            CHUNK_AW-1:0]                  sweep_q;
+  logic   [             SWEEP_W-1:0]                  sweep_q;
   logic   [               CNT_W-1:0]                  used_q;
 
+  // Delete reserve, one block per reserved order
+  logic   [              ORDERS-1:0]                  reserve_valid_q;
+  logic   [              ORDERS-1:0][     ADDR_W-1:0] reserve_base_q;
+  logic   [              ORDERS-1:0]                  blocked_q;
+  logic   [              ORDERS-1:0]                  short_orders;
+  logic                                               refill_wanted;
+  logic   [             ORDER_W-1:0]                  refill_order;
+  logic                                               start_refill;
+  logic                                               reserve_hit;
+  logic   [             ORDER_W-1:0]                  order_index;
+  logic                                               stash_free;
+
+  // Chunk map banks
+  logic   [           MAP_BANKS-1:0][    BANK_AW-1:0] bank_addr_q;
+  logic   [              BANK_W-1:0]                  bank_sel_q;
+  logic   [        WRITE_GROUPS-1:0][      MAP_W-1:0] map_wdata_q;
+  logic   [           MAP_BANKS-1:0][      MAP_W-1:0] bank_rdata;
+  logic   [           MAP_BANKS-1:0]                  bank_re;
+  logic   [           MAP_BANKS-1:0]                  bank_we;
   logic   [               MAP_W-1:0]                  map_rdata;
+  logic   [            CHUNK_AW-1:0]                  next_chunk;
+  logic                                               load_chunk;
+
   avail_t                                             avail_rdata;
-  logic                                               map_re;
-  logic   [            CHUNK_AW-1:0]                  map_raddr;
-  logic                                               map_we;
-  logic   [            CHUNK_AW-1:0]                  map_waddr;
-  logic   [               MAP_W-1:0]                  map_wdata;
   logic                                               avail_re;
   logic   [            AVAIL_AW-1:0]                  avail_raddr;
   logic                                               avail_we;
@@ -108,7 +156,6 @@ module gr_alloc_buddy #(
   logic   [             ORDER_W-1:0]                  pick_order;
   logic   [            AVAIL_AW-1:0]                  pick_word;
   logic                                               pick_ok;
-  logic   [               CNT_W-1:0]                  free_words;
   logic   [              SLOT_W-1:0]                  select_slot;
   logic   [            OFFSET_W-1:0]                  find_offset;
   logic   [               MAP_W-1:0]                  split_map;
@@ -120,6 +167,7 @@ module gr_alloc_buddy #(
   avail_t                                             init_avail;
   logic   [            CHUNK_AW-1:0]                  chunk_index;
   logic   [               CNT_W-1:0]                  block_words;
+  logic   [               CNT_W-1:0]                  head_words;
 
   // Queue frees so that reclamation does not wait on an allocation
   gr_fifo #(
@@ -139,29 +187,72 @@ module gr_alloc_buddy #(
 
   assign head_base = fifo_data[ORDER_W+:ADDR_W];
   assign head_order = fifo_data[ORDER_W-1:0];
-  assign init_done = (state_q != ST_INIT);
-  assign alloc_ready = (state_q == ST_IDLE);
+  assign init_done = (state_q != ST_INIT_LOAD) && (state_q != ST_INIT);
+  assign used = used_q;
+  assign block_words = CNT_W'(1) << order_q;
+  assign head_words = CNT_W'(1) << head_order;
+  assign chunk_index = CHUNK_AW'({word_q, slot_q});
+
+  // Refill one short reserve order at a time, at most once ahead of each request
+  assign short_orders = RESERVED & ~reserve_valid_q;
+  assign refill_wanted = (short_orders & ~blocked_q) != '0;
+
+  always_comb begin
+    refill_order = '0;
+    for (int order = MAX_ORDER; order >= 0; order--) begin
+      if (short_orders[order] && !blocked_q[order]) begin
+        refill_order = ORDER_W'(order);
+      end
+    end
+  end
+
+  assign start_refill = (state_q == ST_IDLE) && refill_wanted && !fifo_valid &&
+      !(alloc_valid && refilled_q);
+  assign alloc_ready = (state_q == ST_IDLE) && !start_refill;
   assign take_alloc = alloc_valid && alloc_ready;
   assign take_free = (state_q == ST_IDLE) && !alloc_valid && fifo_valid;
   assign fifo_pop = take_free;
-  assign used = used_q;
-  assign busy = (state_q != ST_IDLE) || fifo_valid;
-  assign free_words = CNT_W'(DEPTH) - used_q;
-  assign block_words = CNT_W'(1) << order_q;
-  assign chunk_index = CHUNK_AW'({word_q, slot_q});
+  assign stash_free = (32'(head_order) <= MAX_ORDER) && short_orders[head_order];
+  assign order_index = (32'(order_q) <= MAX_ORDER) ? order_q : '0;
+  assign reserve_hit = reserve_q && (32'(order_q) <= MAX_ORDER) && reserve_valid_q[order_index];
+  assign busy = (state_q != ST_IDLE) || fifo_valid || refill_wanted;
 
-  gr_ram_1r1w #(
-      .WIDTH(MAP_W),
-      .DEPTH(CHUNKS)
-  ) u_map (
-      .clk  (clk),
-      .we   (map_we),
-      .waddr(map_waddr),
-      .wdata(map_wdata),
-      .re   (map_re),
-      .raddr(map_raddr),
-      .rdata(map_rdata)
-  );
+  // Sum the reserve held
+  always_comb begin
+    reserve_words = '0;
+    for (int order = 0; order <= MAX_ORDER; order++) begin
+      if (reserve_valid_q[order]) begin
+        reserve_words = reserve_words + (CNT_W'(1) << order);
+      end
+    end
+  end
+
+  // Chunk map banks with registered addresses
+  for (genvar bank = 0; bank < MAP_BANKS; bank++) begin : g_bank
+    localparam int unsigned ROWS = (bank == MAP_BANKS - 1) ? CHUNKS - bank * BANK_DEPTH :
+        BANK_DEPTH;
+    localparam int unsigned ROW_AW = (ROWS > 1) ? $clog2(ROWS) : 1;
+
+    assign bank_re[bank] = (state_q == ST_READ || state_q == ST_FREE_READ) &&
+        (bank_sel_q == BANK_W'(bank));
+    assign bank_we[bank] = ((state_q == ST_INIT) && (32'(sweep_q) < ROWS)) ||
+        ((state_q == ST_WRITE) && (bank_sel_q == BANK_W'(bank)));
+
+    gr_ram_1r1w #(
+        .WIDTH(MAP_W),
+        .DEPTH(ROWS)
+    ) u_map (
+        .clk  (clk),
+        .we   (bank_we[bank]),
+        .waddr(ROW_AW'(bank_addr_q[bank])),
+        .wdata(map_wdata_q[bank/GROUP_BANKS]),
+        .re   (bank_re[bank]),
+        .raddr(ROW_AW'(bank_addr_q[bank])),
+        .rdata(bank_rdata[bank])
+    );
+  end
+
+  assign map_rdata = bank_rdata[bank_sel_q];
 
   gr_ram_1r1w #(
       .WIDTH(ORDERS * AVAIL_W),
@@ -200,8 +291,7 @@ module gr_alloc_buddy #(
         pick_word = AVAIL_AW'(word);
       end
     end
-    pick_ok = pick_found && (32'(order_q) <= MAX_ORDER) &&
-        (reserve_q || (free_words >= block_words + CNT_W'(RESERVE)));
+    pick_ok = pick_found && (32'(order_q) <= MAX_ORDER);
   end
 
   // Find the first chunk and the first block of the chosen order
@@ -269,13 +359,43 @@ module gr_alloc_buddy #(
     end
   end
 
-  // Drive the RAM ports
+  // Choose the chunk of the next map access
+  assign load_chunk = (state_q == ST_SELECT) || (take_free && !stash_free);
+  assign next_chunk = (state_q == ST_SELECT) ? CHUNK_AW'({word_q, select_slot}) :
+      CHUNK_AW'(head_base >> MAX_ORDER);
+
+  // Copy the chunk address into every bank register
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      bank_addr_q <= '0;
+      bank_sel_q  <= '0;
+    end else if (state_q == ST_INIT) begin
+      for (int bank = 0; bank < MAP_BANKS; bank++) begin
+        bank_addr_q[bank] <= bank_addr_q[bank] + 1'b1;
+      end
+    end else if (load_chunk) begin
+      for (int bank = 0; bank < MAP_BANKS; bank++) begin
+        bank_addr_q[bank] <= BANK_AW'(next_chunk);
+      end
+      bank_sel_q <= (MAP_BANKS > 1) ? BANK_W'(32'(next_chunk) >> BANK_AW) : '0;
+    end
+  end
+
+  // Copy the write data into every group register
+  always_ff @(posedge clk) begin
+    if (state_q == ST_INIT_LOAD) begin
+      for (int group = 0; group < WRITE_GROUPS; group++) begin
+        map_wdata_q[group] <= init_map;
+      end
+    end else if (state_q == ST_UPDATE) begin
+      for (int group = 0; group < WRITE_GROUPS; group++) begin
+        map_wdata_q[group] <= map_q;
+      end
+    end
+  end
+
+  // Drive the availability RAM
   always_comb begin
-    map_re = 1'b0;
-    map_raddr = chunk_index;
-    map_we = 1'b0;
-    map_waddr = chunk_index;
-    map_wdata = map_q;
     avail_re = 1'b0;
     avail_raddr = word_q;
     avail_we = 1'b0;
@@ -283,80 +403,97 @@ module gr_alloc_buddy #(
     avail_wdata = avail_q;
     case (state_q)
       ST_INIT: begin
-        map_we = 1'b1;
-        map_waddr = sweep_q;
-        map_wdata = init_map;
         avail_we = (32'(sweep_q) < AVAIL_WORDS);
         avail_waddr = AVAIL_AW'(sweep_q);
         avail_wdata = init_avail;
-      end
-      ST_IDLE: begin
-        map_re = take_free;
-        map_raddr = CHUNK_AW'(head_base >> MAX_ORDER);
-        avail_re = take_free;
-        avail_raddr = AVAIL_AW'(32'(head_base) >> (MAX_ORDER + SLOT_W));
       end
       ST_PICK: begin
         avail_re = pick_ok;
         avail_raddr = pick_word;
       end
-      ST_SELECT: begin
-        map_re = 1'b1;
-        map_raddr = CHUNK_AW'({word_q, select_slot});
-      end
-      ST_WRITE: begin
-        map_we   = 1'b1;
-        avail_we = 1'b1;
-      end
+      ST_FREE_READ: avail_re = 1'b1;
+      ST_WRITE: avail_we = 1'b1;
       default: ;
     endcase
   end
 
-  // Sequence one allocation or one free at a time
+  // Sequence one allocation, refill or free at a time
   always_ff @(posedge clk) begin
     if (rst) begin
-      state_q <= ST_INIT;
+      state_q <= ST_INIT_LOAD;
       sweep_q <= '0;
       used_q <= '0;
       done <= 1'b0;
       done_ok <= 1'b0;
       done_base <= '0;
+      is_alloc_q <= 1'b0;
+      refill_q <= 1'b0;
+      refilled_q <= 1'b0;
+      reserve_valid_q <= '0;
+      blocked_q <= '0;
       for (int order = 0; order <= MAX_ORDER; order++) begin
         summary_q[order] <= (order == MAX_ORDER) ? '1 : '0;
       end
     end else begin
       done <= 1'b0;
       case (state_q)
+        ST_INIT_LOAD: state_q <= ST_INIT;
         ST_INIT: begin
           sweep_q <= sweep_q + 1'b1;
-          if (32'(sweep_q) == CHUNKS - 1) begin
+          if (32'(sweep_q) == SWEEP - 1) begin
             state_q <= ST_IDLE;
           end
         end
         ST_IDLE: begin
-          if (take_alloc) begin
+          if (start_refill) begin
             is_alloc_q <= 1'b1;
+            refill_q <= 1'b1;
+            refilled_q <= 1'b1;
+            reserve_q <= 1'b0;
+            order_q <= refill_order;
+            state_q <= ST_PICK;
+          end else if (take_alloc) begin
+            is_alloc_q <= 1'b1;
+            refill_q <= 1'b0;
+            refilled_q <= 1'b0;
             order_q <= alloc_order;
             reserve_q <= alloc_reserve;
             state_q <= ST_PICK;
+          end else if (take_free && stash_free) begin
+            reserve_valid_q[head_order] <= 1'b1;
+            reserve_base_q[head_order] <= head_base;
+            used_q <= used_q - head_words;
           end else if (take_free) begin
             is_alloc_q <= 1'b0;
+            refill_q <= 1'b0;
+            blocked_q <= '0;
             order_q <= head_order;
             offset_q <= OFFSET_W'(head_base);
             word_q <= AVAIL_AW'(32'(head_base) >> (MAX_ORDER + SLOT_W));
             slot_q <= SLOT_W'(head_base >> MAX_ORDER);
-            state_q <= ST_FREE_WAIT;
+            state_q <= ST_FREE_READ;
           end
         end
+
+        // Allocate from the free structure, or hand a delete its reserve block
         ST_PICK: begin
           found_q <= pick_order;
           word_q  <= pick_word;
           if (pick_ok) begin
             state_q <= ST_AVAIL;
           end else begin
-            done <= 1'b1;
-            done_ok <= 1'b0;
             state_q <= ST_IDLE;
+            if (refill_q) begin
+              blocked_q[order_index] <= 1'b1;
+            end else begin
+              done <= 1'b1;
+              done_ok <= reserve_hit;
+              done_base <= reserve_base_q[order_index];
+              if (reserve_hit) begin
+                reserve_valid_q[order_index] <= 1'b0;
+                used_q <= used_q + block_words;
+              end
+            end
           end
         end
         ST_AVAIL: begin
@@ -365,8 +502,9 @@ module gr_alloc_buddy #(
         end
         ST_SELECT: begin
           slot_q  <= select_slot;
-          state_q <= ST_CHUNK;
+          state_q <= ST_READ;
         end
+        ST_READ: state_q <= ST_CHUNK;
         ST_CHUNK: begin
           map_q   <= map_rdata;
           state_q <= ST_FIND;
@@ -379,6 +517,9 @@ module gr_alloc_buddy #(
           map_q   <= split_map;
           state_q <= ST_UPDATE;
         end
+
+        // Return a block
+        ST_FREE_READ: state_q <= ST_FREE_WAIT;
         ST_FREE_WAIT: begin
           map_q   <= map_rdata;
           avail_q <= avail_rdata;
@@ -388,6 +529,8 @@ module gr_alloc_buddy #(
           map_q   <= merge_map;
           state_q <= ST_UPDATE;
         end
+
+        // Write the chunk back
         ST_UPDATE: begin
           avail_q <= update_avail;
           state_q <= ST_WRITE;
@@ -396,7 +539,10 @@ module gr_alloc_buddy #(
           for (int order = 0; order <= MAX_ORDER; order++) begin
             summary_q[order][word_q] <= (avail_q[order] != '0);
           end
-          if (is_alloc_q) begin
+          if (refill_q) begin
+            reserve_valid_q[order_index] <= 1'b1;
+            reserve_base_q[order_index]  <= ADDR_W'({chunk_index, offset_q});
+          end else if (is_alloc_q) begin
             used_q <= used_q + block_words;
             done <= 1'b1;
             done_ok <= 1'b1;

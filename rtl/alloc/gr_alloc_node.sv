@@ -18,6 +18,7 @@ module gr_alloc_node #(
     output logic               free_ready,
     input  logic [     AW-1:0] free_index,
     output logic [  INDEX_W:0] used,
+    output logic [  INDEX_W:0] reserve_held,
     output logic               busy
 );
 
@@ -47,6 +48,8 @@ module gr_alloc_node #(
   assign free_ready = (state_q == ST_IDLE) && !alloc_valid && (top_q != CNT_W'(DEPTH));
   assign push = free_valid && free_ready;
   assign used = (INDEX_W + 1)'(mark_q - top_q);
+  assign reserve_held = (free_count < CNT_W'(RESERVE)) ? (INDEX_W + 1)'(free_count) :
+      (INDEX_W + 1)'(RESERVE);
   assign busy = (state_q != ST_IDLE);
 
   gr_ram_1r1w #(

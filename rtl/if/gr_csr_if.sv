@@ -25,6 +25,7 @@ interface gr_csr_if;
   logic [LEVELS-1:0][NODE_AW:0]   node_used;
   logic [LEVELS-1:0][RUN_AW:0]    run_used;
   logic [15:0]                    limbo_used;
+  logic [LEVELS-1:0][31:0]        reserve_level;
   logic [EPOCHS-1:0][7:0]         epoch_inflight;
 
   modport csr(
@@ -43,6 +44,7 @@ interface gr_csr_if;
       input node_used,
       input run_used,
       input limbo_used,
+      input reserve_level,
       input epoch_inflight
   );
   modport lkfe(input init_done, input hash_seed, input hash_rotate);
@@ -53,6 +55,7 @@ interface gr_csr_if;
       output node_used,
       output run_used,
       output limbo_used,
+      output reserve_level,
       output epoch_inflight
   );
   modport build(input init_done);

@@ -12,15 +12,22 @@ module gr_alloc_tb;
   localparam longint PROMPT_GRANT = 8;
   localparam int unsigned RETIRE_BOUND = 1024;
   localparam int unsigned PENDING_BOUND = 1024;
-  localparam int unsigned NODE_RESERVE = 4;
-  localparam int unsigned RUN_RESERVE = 512;
   localparam int unsigned LARGEST = 1 << MAX_ORDER;
+
+  // Delete reserve: one node, and one run block of every order that a dense
+  // node of more than SPARSE_RUNS runs can use
+  localparam int unsigned NODE_RESERVE = 1;
+  localparam int unsigned RESERVE_ORDER = $clog2(SPARSE_RUNS + 1);
+  localparam int unsigned RUN_RESERVE = 2 * LARGEST - (1 << RESERVE_ORDER);
   localparam int unsigned BATCH = 1000;
 
   // Worst-case answer times, counted from the cycle the request is driven
   localparam int unsigned NODE_ACK_BOUND = 5;
-  localparam int unsigned RUN_ACK_BOUND = 16;
-  localparam int unsigned ABORT_BOUND = 5 * PENDING_BOUND + 40;
+  // A run request can wait behind one free of six cycles and one reserve
+  // refill of ten cycles
+  localparam int unsigned RUN_ACK_BOUND = 32;
+  // An abort returns one run block every six cycles
+  localparam int unsigned ABORT_BOUND = 6 * PENDING_BOUND + 40;
 
   // Ownership states of the reference model
   localparam byte OWN_FREE = 0;
@@ -518,6 +525,22 @@ module gr_alloc_tb;
              node_busy[level]
              ));
       end
+      if (int'(csr_if.reserve_level[level][31:16]) > free_words(level) ||
+          int'(csr_if.reserve_level[level][31:16]) > RUN_RESERVE ||
+          csr_if.reserve_level[level][15:0] != 16'(reserve_expected(level, 0))) begin
+        fail($sformatf(
+             "%s: level %0d reserve %08h with %0d nodes and %0d words free",
+             where,
+             level,
+             csr_if.reserve_level[level],
+             free_nodes(
+                 level
+             ),
+             free_words(
+                 level
+             )
+             ));
+      end
       if (int'(csr_if.run_used[level]) != word_busy[level]) begin
         fail($sformatf(
              "%s: level %0d run_used %0d, expected %0d",
@@ -736,6 +759,7 @@ module gr_alloc_tb;
            ));
     end
     if (free_nodes(level) > NODE_RESERVE) fail("add failed with nodes to spare");
+    check_reserve("node pool full", level, RUN_RESERVE);
     cmd_start(1'b0);
     for (int count = 0; count < NODE_RESERVE; count++) begin
       alloc_node(level, ok, result);
@@ -745,11 +769,52 @@ module gr_alloc_tb;
     if (ok) fail("delete allocated from an empty pool");
     publish();
     if (int'(csr_if.node_used[level]) != NODE_DEPTH[level]) fail("node_used not full");
+    check_reserve("node reserve taken", level, RUN_RESERVE);
     release_all();
     end_test("node_exhaust", errors_start);
   endtask
 
-  // Fill a run pool with mixed orders, free it and take it back whole
+  // Expected reserve register of a level
+  function automatic logic [31:0] reserve_expected(input int level, input int words);
+    int nodes;
+    nodes = (level == 0) ? 0 : ((free_nodes(level) < NODE_RESERVE) ? free_nodes(level) :
+        NODE_RESERVE);
+    return {16'(words), 16'(nodes)};
+  endfunction
+
+  task automatic check_reserve(input string where, input int level, input int words);
+    @(negedge clk);
+    if (csr_if.reserve_level[level] != reserve_expected(level, words)) begin
+      fail($sformatf(
+           "%s: reserve of level %0d reads %08h, expected %08h",
+           where,
+           level,
+           csr_if.reserve_level[level],
+           reserve_expected(
+               level, words
+           )
+           ));
+    end
+  endtask
+
+  // Take run blocks of one order with adds until one is refused
+  task automatic fill_runs(input int level, input int order, output int blocks);
+    bit ok;
+    int result;
+    blocks = 0;
+    ok = 1'b1;
+    while (ok) begin
+      cmd_start(1'b1);
+      for (int count = 0; count < BATCH; count++) begin
+        alloc_run(level, order, ok, result);
+        if (!ok) break;
+        blocks++;
+      end
+      publish();
+    end
+  endtask
+
+  // Fill a run pool with mixed orders, take the reserve, free it and take it back whole
   task automatic test_run_exhaust();
     int errors_start;
     int level;
@@ -757,6 +822,7 @@ module gr_alloc_tb;
     int result;
     int order;
     int blocks;
+    int words;
     level = 13;
     begin_test("run_exhaust", errors_start);
     do_reset();
@@ -764,68 +830,182 @@ module gr_alloc_tb;
     pipe_enable = 1'b1;
     admit_percent = 40;
 
-    // Fill with adds of random order until one fails for lack of space
+    // Fill with adds of random order, then with single words
     ok = 1'b1;
     while (ok) begin
       cmd_start(1'b1);
       for (int count = 0; count < BATCH; count++) begin
         order = random_order();
         alloc_run(level, order, ok, result);
-        if (!ok) begin
-          if (free_words(
-                  level
-              ) >= (1 << order) + RUN_RESERVE && free_block_exists(
-                  level, order
-              )) begin
-            fail($sformatf("add of order %0d failed with %0d words free", order, free_words(level)
-                 ));
-          end
-          break;
-        end
+        if (!ok) break;
       end
       publish();
     end
+    fill_runs(level, 0, blocks);
+    if (free_words(level) != RUN_RESERVE) begin
+      fail($sformatf("adds left %0d words free, expected the reserve of %0d", free_words(level),
+                     RUN_RESERVE));
+    end
+    check_reserve("full pool", level, RUN_RESERVE);
 
-    // Use the reserve with deletes of order 0 until the pool is empty
+    // Deletes get exactly one block of each reserved order
     cmd_start(1'b0);
-    while (free_words(
-        level
-    ) != 0) begin
-      alloc_run(level, 0, ok, result);
-      if (!ok) begin
-        fail("delete failed with words free");
-        break;
+    for (order = 0; order <= MAX_ORDER; order++) begin
+      alloc_run(level, order, ok, result);
+      if (ok != (order >= RESERVE_ORDER)) begin
+        fail($sformatf("delete of order %0d on a full pool: ok %0d", order, ok));
       end
-      if (pending_list.size() == BATCH) begin
-        publish();
-        cmd_start(1'b0);
+      if (ok) begin
+        alloc_run(level, order, ok, result);
+        if (ok) fail($sformatf("delete took a second reserve block of order %0d", order));
       end
     end
-    alloc_run(level, 0, ok, result);
-    if (ok) fail("delete allocated from a full pool");
     publish();
     if (int'(csr_if.run_used[level]) != RUN_DEPTH[level]) fail("run_used not full");
+    check_reserve("reserve taken", level, 0);
     release_all();
+    check_reserve("pool released", level, RUN_RESERVE);
 
     // Every block must have merged back into largest blocks
-    blocks = 0;
-    cmd_start(1'b0);
-    ok = 1'b1;
-    while (ok) begin
-      alloc_run(level, MAX_ORDER, ok, result);
-      if (ok) blocks++;
-    end
-    if (blocks != RUN_DEPTH[level] / LARGEST) begin
+    fill_runs(level, MAX_ORDER, blocks);
+    fill_runs(level, 0, words);
+    if (blocks * LARGEST + words != RUN_DEPTH[level] - RUN_RESERVE) begin
       fail($sformatf(
-           "%0d largest blocks after freeing, expected %0d", blocks, RUN_DEPTH[level] / LARGEST));
+           "adds took %0d largest blocks and %0d words after freeing, expected %0d words",
+           blocks,
+           words,
+           RUN_DEPTH[level] - RUN_RESERVE
+           ));
     end
-    publish();
+    if (blocks < RUN_DEPTH[level] / LARGEST - (MAX_ORDER + 2 - RESERVE_ORDER)) begin
+      fail($sformatf("only %0d largest blocks after freeing", blocks));
+    end
     cmd_start(1'b1);
     alloc_run(level, 0, ok, result);
     if (ok) fail("add allocated from a full pool");
     abort_command();
     release_all();
     end_test("run_exhaust", errors_start);
+  endtask
+
+  // Reclaimed blocks refill the reserve before adds can have them
+  task automatic test_reserve_refill();
+    int errors_start;
+    int level;
+    bit ok;
+    int result;
+    int blocks;
+    int chunk;
+    block_t block;
+    level = 12;
+    begin_test("reserve_refill", errors_start);
+    do_reset();
+    wait_init();
+    pipe_enable = 1'b1;
+    admit_percent = 40;
+    lane_delay[1] = 0;
+    fill_runs(level, RESERVE_ORDER, blocks);
+    if (free_words(level) != RUN_RESERVE) fail("order fill left more than the reserve free");
+    check_reserve("filled", level, RUN_RESERVE);
+
+    // A delete takes the reserve block and a second one is refused
+    cmd_start(1'b0);
+    alloc_run(level, RESERVE_ORDER, ok, result);
+    if (!ok) fail("delete refused with the reserve full");
+    alloc_run(level, RESERVE_ORDER, ok, result);
+    if (ok) fail("second delete took a block that is not in the reserve");
+    publish();
+    check_reserve("one block taken", level, RUN_RESERVE - (1 << RESERVE_ORDER));
+
+    // The first block that comes back goes to the reserve
+    cmd_start(1'b0);
+    for (int entry = 0; entry < live_list.size(); entry++) begin
+      if (live_list[entry].run && live_list[entry].level == level) begin
+        block = live_list[entry];
+        live_list.delete(entry);
+        retire(block);
+        break;
+      end
+    end
+    publish();
+    wait_limbo_empty();
+    quiesce_check("refill");
+    check_reserve("refilled", level, RUN_RESERVE);
+    cmd_start(1'b1);
+    alloc_run(level, RESERVE_ORDER, ok, result);
+    if (ok) fail("add took a reclaimed block ahead of the reserve");
+    abort_command();
+    cmd_start(1'b0);
+    alloc_run(level, RESERVE_ORDER, ok, result);
+    if (!ok) fail("delete refused after the refill");
+    publish();
+
+    // Of two blocks that come back, the second is free for adds
+    cmd_start(1'b0);
+    for (int count = 0; count < 2; count++) begin
+      for (int entry = 0; entry < live_list.size(); entry++) begin
+        if (live_list[entry].run && live_list[entry].level == level &&
+            live_list[entry].order == RESERVE_ORDER) begin
+          block = live_list[entry];
+          live_list.delete(entry);
+          retire(block);
+          break;
+        end
+      end
+    end
+    publish();
+    quiesce_check("two returned");
+    check_reserve("two returned", level, RUN_RESERVE);
+    cmd_start(1'b1);
+    alloc_run(level, RESERVE_ORDER, ok, result);
+    if (!ok) fail("add refused with a block free beyond the reserve");
+    alloc_run(level, RESERVE_ORDER, ok, result);
+    if (ok) fail("add took a reserve block");
+    publish();
+
+    // A whole chunk that comes back merges and refills the largest order
+    cmd_start(1'b0);
+    alloc_run(level, MAX_ORDER, ok, result);
+    if (!ok) fail("delete refused the largest reserve block");
+    publish();
+    check_reserve("largest taken", level, RUN_RESERVE - LARGEST);
+    chunk = -1;
+    for (int candidate = 0; candidate < RUN_DEPTH[level] / LARGEST && chunk < 0; candidate++) begin
+      int words;
+      words = 0;
+      foreach (live_list[entry]) begin
+        if (live_list[entry].run && live_list[entry].level == level &&
+            live_list[entry].addr / LARGEST == candidate) begin
+          words += 1 << live_list[entry].order;
+        end
+      end
+      if (words == LARGEST) chunk = candidate;
+    end
+    blocks = 0;
+    cmd_start(1'b0);
+    for (int entry = live_list.size() - 1; entry >= 0; entry--) begin
+      if (live_list[entry].run && live_list[entry].level == level &&
+          live_list[entry].addr / LARGEST == chunk) begin
+        block = live_list[entry];
+        live_list.delete(entry);
+        retire(block);
+        blocks++;
+      end
+    end
+    publish();
+    quiesce_check("chunk returned");
+    if (chunk < 0) begin
+      fail("no chunk is held whole by live blocks");
+    end else begin
+      check_reserve("chunk merged", level, RUN_RESERVE);
+      cmd_start(1'b1);
+      alloc_run(level, 0, ok, result);
+      if (ok) fail("add took a word of the merged chunk ahead of the reserve");
+      abort_command();
+    end
+    release_all();
+    check_reserve("released", level, RUN_RESERVE);
+    end_test("reserve_refill", errors_start);
   endtask
 
   // Large retire, then quick publishes while lane 1 releases late
@@ -1059,6 +1239,7 @@ module gr_alloc_tb;
     test_bounds();
     test_node_exhaust();
     test_run_exhaust();
+    test_reserve_refill();
     test_limbo_delay();
     test_epoch_wrap();
     test_random(11, 400);
