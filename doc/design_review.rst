@@ -146,11 +146,16 @@ Findings
      - After an add hits pool-full on a level, every delete on that level
        also fails, because its shadow copy needs a node that is not there.
      - High
-     - Each level keeps a delete reserve (4 nodes and 512 run words) that
-       adds cannot take, refilled first from reclaimed memory.
-     - gr_alloc unit test (node_exhaust, run_exhaust), gr_build unit tests
-       (pool_full with the allocator model, delete_reserve with the
-       shipped allocator)
+     - Each level keeps a delete reserve that adds cannot take: one node
+       and one run block of each size from 16 to 256 words (496 words).
+       The blocks are held outside the buddy free structure, so that
+       fragmentation cannot leave a delete without a block of its order,
+       and reclaimed blocks refill the reserve first. RESERVE[L] shows what
+       each level holds.
+     - gr_alloc unit test (node_exhaust, run_exhaust, reserve_refill),
+       gr_build unit tests (pool_full with the allocator model,
+       delete_reserve with the shipped allocator), small-pool top-level
+       tests (pool_exhaust, pool_limbo, pool_churn, pool_refill)
    * - R-4
      - A staged ACL change that hits the staging bound cannot be
        abandoned, so the next commit removes a deny rule without its

@@ -54,6 +54,66 @@ after the epoch advance, a lookup admitted in between reads the old
 pointer under the new epoch. Its block is tagged with the closed epoch and
 can be reclaimed and reused while the lookup still reads it.
 
+Delete reserve
+--------------
+
+When an add has used up a level, a delete on that level must still be able
+to build its shadow copy, or the table could never shrink again. Every
+level therefore keeps a delete reserve that only deletes and next-hop
+changes can take. The allocator tells them apart by the add flag of the
+allocator port, which the rebuilder holds for the whole of an add.
+
+A delete copies one node on every level of its path, and the copy can hold
+two more runs than the node it replaces. For example, when 10.1/16, 10.2/16
+and 10.3/16 share one run of the level-1 node, deleting 10.2/16 splits that
+run into three, and a sparse node of eight runs becomes a dense node of ten.
+A node of up to eight runs is sparse and needs no run block. A dense node
+needs the smallest power-of-two block that holds its runs, so the copy needs
+one block of an order from 4 (9 to 16 runs) to 8 (129 to 256 runs). The
+order is not known in advance, so the reserve holds one block of each of
+these orders.
+
+=====================  ===========================================
+Reserve of one level   Size
+=====================  ===========================================
+Nodes                  1 (none at level 0, which has no node pool)
+Run blocks             One each of 16, 32, 64, 128 and 256 words
+Run words              496
+=====================  ===========================================
+
+Reserve blocks are taken out of the buddy allocator's free structure, so
+adds cannot fragment them. The node reserve is a count, because all nodes of
+a level have one size. A request of a delete is served from the free
+structure first, and takes the reserve block of its order only when the free
+structure has no block of that order or larger.
+
+Blocks come back to the reserve before anyone else can have them. A block
+that returns from limbo or from an aborted command goes straight into the
+reserve when the reserve lacks a block of its order. When a missing order can
+only be filled by splitting a larger free block, for example after small
+blocks have merged, the run allocator makes that split before it serves the
+next request. It makes at most one such refill ahead of each request, so a
+run request is answered within 32 cycles, and a returned run block takes
+six cycles.
+
+After an add has failed with Pool full on a level, deletes on that level
+keep succeeding while the reserve can serve them, and each one's replaced
+blocks refill the reserve through limbo. A delete whose reserve block is
+still in limbo waits for limbo to empty and retries, as rule 5 describes. A
+delete completes with Pool full only when earlier deletes have drained the
+reserve of its order and nothing in limbo refills it, for example after two
+run-splitting deletes in a row that find no free block of 16 words.
+
+You can read what each level holds in RESERVE[L] (0x180 + 4 L). Bits 15:0
+give the reserve nodes held and bits 31:16 the reserve run words held. A
+full reserve reads 496 run words and 1 node, or 0 nodes at level 0.
+
+The allocator's unit testbench checks the sizes and the refill order
+(run_exhaust and reserve_refill). The top-level pool tests fill levels 1 and
+2 through route commands on a build with small pools, selected by the
+define GR_SMALL_POOLS of the testbench build (make test-top_pool_exhaust,
+test-top_pool_limbo, test-top_pool_churn and test-top_pool_refill).
+
 Models
 ------
 
