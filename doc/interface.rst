@@ -658,6 +658,8 @@ Address        Name              Access  Contents
 0x100 + 8 L    NODE_USED[L]      RO      Nodes in use at level L (0 to 15)
 0x104 + 8 L    RUN_USED[L]       RO      Run words in use at level L, in
                                          whole buddy blocks
+0x180 + 4 L    RESERVE[L]        RO      Delete reserve held at level L:
+                                         [15:0] nodes, [31:16] run words
 0x200 + 4 t    ACL_TUPLE[t]      RO      Tuple of ACL table t (0 to 31):
                                          [7:0] source length, [15:8]
                                          destination length, [16] family,

@@ -30,6 +30,7 @@ extern "C" {
 #define GR_FIB_REG_ACL_STATE       0x060u
 #define GR_FIB_REG_NODE_USED(level) (0x100u + 8u * (uint32_t)(level))
 #define GR_FIB_REG_RUN_USED(level)  (0x104u + 8u * (uint32_t)(level))
+#define GR_FIB_REG_RESERVE(level)   (0x180u + 4u * (uint32_t)(level))
 #define GR_FIB_REG_ACL_TUPLE(table) (0x200u + 4u * (uint32_t)(table))
 #define GR_FIB_ACL_TUPLES           32u
 
@@ -90,6 +91,11 @@ extern "C" {
 /* EPOCH_INFLIGHT0 holds epochs 0 to 3, EPOCH_INFLIGHT1 epochs 4 to 7 */
 #define GR_FIB_EPOCH_INFLIGHT_SHIFT(epoch) (8u * ((uint32_t)(epoch) & 3u))
 #define GR_FIB_EPOCH_INFLIGHT_MASK         0xFFu
+
+/* RESERVE */
+#define GR_FIB_RESERVE_NODES_MASK 0x0000FFFFu
+#define GR_FIB_RESERVE_RUNS_SHIFT 16u
+#define GR_FIB_RESERVE_RUNS_MASK  0xFFFF0000u
 
 /* ACL_STATE */
 #define GR_FIB_ACL_STATE_GEN_MASK     0x00000001u

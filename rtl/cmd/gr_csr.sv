@@ -50,6 +50,7 @@ module gr_csr
   localparam logic [11:0] ADDR_ACL_STATE = 12'h060;
   localparam logic [3:0] PAGE_LEVEL = 4'h1;
   localparam logic [4:0] BLOCK_TUPLE = 5'b00100;
+  localparam logic [5:0] BLOCK_RESERVE = 6'b000110;
 
   localparam logic [31:0] ID_VALUE = 32'h4752_4642;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
@@ -60,6 +61,8 @@ module gr_csr
   logic [4:0] level_index;
   logic level_hit;
   logic tuple_hit;
+  logic [3:0] reserve_index;
+  logic reserve_hit;
   logic read_req;
   logic write_req;
   logic mapped;
@@ -92,6 +95,8 @@ module gr_csr
   assign level_index = regs.addr[7:3];
   assign level_hit = (regs.addr[11:8] == PAGE_LEVEL) && (32'(level_index) < LEVELS);
   assign tuple_hit = (regs.addr[11:7] == BLOCK_TUPLE);
+  assign reserve_index = regs.addr[5:2];
+  assign reserve_hit = (regs.addr[11:6] == BLOCK_RESERVE) && (32'(reserve_index) < LEVELS);
   assign read_req = regs.req && !regs.write;
   assign write_req = regs.req && regs.write;
 
@@ -230,6 +235,8 @@ module gr_csr
       end else begin
         read_value = 32'(csr.node_used[level_index[LEVEL_W-1:0]]);
       end
+    end else if (reserve_hit) begin
+      read_value = csr.reserve_level[reserve_index[LEVEL_W-1:0]];
     end else if (tuple_hit) begin
       read_value = tuple_value;
     end else begin

@@ -142,7 +142,7 @@ module gr_cmd_tb
       .port(nhop_if.engine)
   );
 
-  // The route build dispatches nothing here, and the engines check that
+  // Rule and counter engines, which the route build must never reach
   gr_cmd_tb_engine #(
       .ERROR_CODE(ERR_TABLE_FULL)
   ) u_acl_engine (
@@ -172,6 +172,7 @@ module gr_cmd_tb
   logic   [ LEVELS-1:0][NODE_AW:0] node_used = '0;
   logic   [ LEVELS-1:0][ RUN_AW:0] run_used = '0;
   logic   [       15:0]            limbo_used = '0;
+  logic   [ LEVELS-1:0][     31:0] reserve_level = '0;
   logic   [ EPOCHS-1:0][      7:0] epoch_inflight = '0;
   logic   [EPOCH_W-1:0]            epoch_value = '0;
   logic   [  LANES-1:0]            admit = '0;
@@ -193,6 +194,7 @@ module gr_cmd_tb
   assign csr_if.node_used = node_used;
   assign csr_if.run_used = run_used;
   assign csr_if.limbo_used = limbo_used;
+  assign csr_if.reserve_level = reserve_level;
   assign csr_if.epoch_inflight = epoch_inflight;
   assign epoch_if.epoch = epoch_value;
   assign epoch_if.admit = admit;
@@ -1229,7 +1231,7 @@ module gr_cmd_tb
     expect_read(12'h01C, 32'h0, RESP_SLVERR);
     expect_read(12'h05C, 32'h0, RESP_SLVERR);
     expect_read(12'h0FC, 32'h0, RESP_SLVERR);
-    expect_read(12'h100 + 12'(8 * LEVELS), 32'h0, RESP_SLVERR);
+    expect_read(12'h180 + 12'(4 * LEVELS), 32'h0, RESP_SLVERR);
     expect_read(12'h280, 32'h0, RESP_SLVERR);
     expect_read(12'hFFC, 32'h0, RESP_SLVERR);
     expect_write(12'h028, 32'hffff_ffff, 4'hf, RESP_SLVERR);
@@ -1248,9 +1250,15 @@ module gr_cmd_tb
       epoch_inflight[epoch] = 8'($urandom());
     end
     for (int level = 0; level < LEVELS; level++) begin
+      reserve_level[level] = $urandom();
+    end
+    for (int level = 0; level < LEVELS; level++) begin
       expect_read(12'h100 + 12'(8 * level), 32'(node_used[level]), RESP_OKAY);
       expect_read(12'h104 + 12'(8 * level), 32'(run_used[level]), RESP_OKAY);
+      expect_read(12'h180 + 12'(4 * level), reserve_level[level], RESP_OKAY);
     end
+    expect_write(12'h180, 32'h0, 4'hf, RESP_OKAY);
+    expect_read(12'h180, reserve_level[0], RESP_OKAY);
     expect_read(12'h040, {limbo_used, 13'd0, epoch_value}, RESP_OKAY);
     expect_read(12'h044, {epoch_inflight[3], epoch_inflight[2], epoch_inflight[1], epoch_inflight[0]
                 }, RESP_OKAY);
