@@ -75,6 +75,7 @@ module gr_lookup_path
 );
 
   gr_csr_if csr_if ();
+  gr_acl_key_if acl_key_if ();
   gr_epoch_if epoch_if ();
   gr_credit_if credit_if ();
   gr_acl_res_if acl_if ();
@@ -105,7 +106,8 @@ module gr_lookup_path
       .epoch      (epoch_if.lkfe),
       .credit     (credit_if.lkfe),
       .out0       (lane0_if[0]),
-      .out1       (lane1_if[0])
+      .out1       (lane1_if[0]),
+      .acl_key    (acl_key_if.lkfe)
   );
 
   // Level stages and pools

@@ -30,6 +30,7 @@ module tb_gr_lkfe;
   /* verilator lint_on PROCASSINIT */
 
   gr_csr_if csr_if ();
+  gr_acl_key_if acl_key_if ();
   gr_epoch_if epoch_if ();
   gr_credit_if credit_if ();
   gr_lookup_if out0_if ();
@@ -64,7 +65,8 @@ module tb_gr_lkfe;
       .epoch      (epoch_if.lkfe),
       .credit     (credit_if.lkfe),
       .out0       (out0_if.src),
-      .out1       (out1_if.src)
+      .out1       (out1_if.src),
+      .acl_key    (acl_key_if.lkfe)
   );
 
   // Scoreboard state
