@@ -5,11 +5,11 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 18
+prove: depth 20
 moves: mode bmc
-moves: depth 110
+moves: depth 140
 cover: mode cover
-cover: depth 110
+cover: depth 120
 
 [engines]
 smtbmc yices

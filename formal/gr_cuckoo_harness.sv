@@ -13,7 +13,7 @@ module gr_cuckoo_harness
 );
 
   localparam int unsigned WAYS = 2;
-  localparam int unsigned PRELOAD_COMMANDS = 8;
+  localparam int unsigned PRELOAD_COMMANDS = 9;
 
   typedef struct packed {
     slot_state_e          state;
@@ -45,7 +45,6 @@ module gr_cuckoo_harness
   tag_t bucket_tag[ACL_TABLES][WAYS][ACL_BUCKETS][ACL_SLOTS];
   tag_t stash_tag[ACL_TABLES][ACL_STASH];
   tag_t bucket_tag_q[ACL_TABLES][WAYS][ACL_BUCKETS][ACL_SLOTS];
-  tag_t stash_tag_q[ACL_TABLES][ACL_STASH];
 
   logic [ACL_RULES-1:0] held_rules;
   logic [ACL_RULES-1:0] visible_rules;
@@ -107,14 +106,14 @@ module gr_cuckoo_harness
     end
   end
 
-  // Fixed opening that fills the buckets that table 0 can use
+  // Fixed opening that makes table 0 move rules
   // Under the tuple IPv4 /2 source, VRF 0 with source 0 hashes to bucket 0
   // of both ways and source 1 to bucket 1 of way 0 and bucket 0 of way 1.
   // Four rules are committed and two more staged, which fills the six
-  // slots, so the next insert of either key has to move rules. The commit
-  // comes after four inserts because the small set stages four changes.
-  // The opening runs without backpressure and brings the free commands
-  // within reach of the bound.
+  // slots, so the seventh insert has to move rules and ends in the stash.
+  // The commit comes after four inserts because the small set stages four
+  // changes. The opening runs without backpressure, which lets the bound
+  // reach past the moves.
   function automatic cmd_t preload_command(input int unsigned index);
     cmd_t preload;
     preload = '0;
@@ -128,7 +127,7 @@ module gr_cuckoo_harness
       5: preload.opcode = OP_ACL_COMMIT;
       default: preload.opcode = OP_ACL_INSERT;
     endcase
-    if ((index == 3) || (index == 4)) begin
+    if ((index == 3) || (index == 4) || (index == 8)) begin
       preload.acl_rule.src = ADDR_W'(1);
     end
     return preload;
@@ -311,7 +310,6 @@ module gr_cuckoo_harness
     exempt_q <= exempt_next | (dispatch ? exempt_dispatch : '0);
     init_done_q <= !rst && csr_if.acl_init_done;
     bucket_tag_q <= bucket_tag;
-    stash_tag_q <= stash_tag;
   end
 
   assign checking = started && !rst && csr_if.acl_init_done && init_done_q;
