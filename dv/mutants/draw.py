@@ -13,6 +13,12 @@ OPERATORS = HERE / "operators.txt"
 
 UNITS = ["lkfe", "walk", "pool", "nhop", "cmd", "build", "alloc"]
 PER_CLASS = 15
+
+# The ACL units joined after the route units had their 30 rows, so each one
+# gets a share of its own on top of them.
+ACL_UNITS = ["acl", "aclupd", "cnt"]
+UNIT_SHARE = 3
+
 RANDOM_SOURCE = "grenoble-fib-mutants"
 COLUMNS = ["id", "file", "line", "old", "new", "operator", "class", "test", "status"]
 
@@ -234,8 +240,26 @@ def load_operators():
     return [(name, globals()["op_" + name]) for name in names]
 
 
+def unit_of(file):
+    path = pathlib.PurePath(file)
+    if path.parts[1] == "acl" and path.name.startswith("gr_aclupd"):
+        return "aclupd"
+    return path.parts[1]
+
+
+def unit_sources(unit):
+    if unit == "aclupd":
+        return sorted((ROOT / "rtl" / "acl").glob("gr_aclupd*.sv"))
+    paths = sorted((ROOT / "rtl" / unit).glob("*.sv"))
+    if unit == "acl":
+        paths = [path for path in paths if not path.name.startswith("gr_aclupd")]
+    return paths
+
+
 def catching_test(path):
-    unit = path.parts[1]
+    unit = unit_of(path)
+    if unit in ACL_UNITS:
+        return unit
     if unit == "lkfe":
         return "lookup/tb_gr_lkfe"
     if unit == "pool":
@@ -269,8 +293,8 @@ def classify(code, tokens):
 
 def candidates(operators):
     """Yield every line that some operator can mutate, with its class and fault."""
-    for unit in UNITS:
-        for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+    for unit in UNITS + ACL_UNITS:
+        for path in unit_sources(unit):
             relative = path.relative_to(ROOT)
             in_comment = False
             for number, line in enumerate(path.read_text().splitlines(), start=1):
@@ -315,6 +339,10 @@ def read_table():
     return rows
 
 
+def is_active(row):
+    return not row["status"].startswith("gone")
+
+
 def main():
     operators = load_operators()
     table = read_table()
@@ -322,39 +350,62 @@ def main():
     pool = [row for row in candidates(operators) if (row["file"], row["old"]) not in taken]
     print(f"draw: {len(pool)} candidate lines, {len(table)} rows already in the table")
 
+    # Shuffle each class once for both draws
+    queues = {kind: shuffle([row for row in pool if row["class"] == kind])
+              for kind in ("control", "datapath")}
     next_id = len(table) + 1
     added = []
+
+    def take(row, kind):
+        nonlocal next_id
+        queues[kind].remove(row)
+        row["id"] = f"M{next_id:02d}"
+        row["status"] = "active"
+        next_id += 1
+        added.append(row)
+        print(f"draw: {row['id']} {kind:8} {row['operator']:16} {row['file']}:{row['line']}")
+
+    # Fill each class of the route units
     for kind in ("control", "datapath"):
         # Count the active rows of this class per unit
         active = [row for row in table
-                  if row["class"] == kind and not row["status"].startswith("gone")]
+                  if row["class"] == kind and is_active(row) and unit_of(row["file"]) in UNITS]
         per_unit = {unit: 0 for unit in UNITS}
         for row in active:
-            per_unit[row["file"].split("/")[1]] += 1
+            per_unit[unit_of(row["file"])] += 1
 
         # Take lines from the unit with the fewest rows, in shuffled order
-        queue = shuffle([row for row in pool if row["class"] == kind])
-        print(f"draw: {kind}, {len(queue)} candidates, {len(active)} active rows")
+        queue = [row for row in queues[kind] if row["unit"] in UNITS]
+        print(f"draw: {kind}, {len(queue)} route candidates, {len(active)} active route rows")
         units = list(dict.fromkeys(row["unit"] for row in queue))
         need = PER_CLASS - len(active)
-        while need > 0 and queue:
+        while need > 0 and units:
             unit = min(units, key=lambda name: (per_unit[name], units.index(name)))
-            picks = [row for row in queue if row["unit"] == unit]
+            picks = [row for row in queues[kind] if row["unit"] == unit]
             if not picks:
                 units.remove(unit)
                 continue
-            row = picks[0]
-            queue.remove(row)
+            take(picks[0], kind)
             per_unit[unit] += 1
-            row["id"] = f"M{next_id:02d}"
-            row["status"] = "active"
-            next_id += 1
             need -= 1
-            added.append(row)
-            print(f"draw: {row['id']} {kind:8} {row['operator']:16} {row['file']}:{row['line']}")
         if need > 0:
-            print(f"draw: only {PER_CLASS - need} {kind} rows could be drawn")
+            print(f"draw: only {PER_CLASS - need} {kind} route rows could be drawn")
             return 1
+
+    # Give each ACL unit its share, taking the class with fewer active rows
+    for unit in ACL_UNITS:
+        while True:
+            rows = [row for row in table + added if is_active(row)]
+            own = [row for row in rows if unit_of(row["file"]) == unit]
+            if len(own) >= UNIT_SHARE:
+                break
+            control = sum(row["class"] == "control" for row in rows)
+            order = ["control", "datapath"] if 2 * control <= len(rows) else ["datapath", "control"]
+            picks = [(row, kind) for kind in order for row in queues[kind] if row["unit"] == unit]
+            if not picks:
+                print(f"draw: only {len(own)} rows could be drawn for {unit}")
+                return 1
+            take(*picks[0])
 
     # Write the table, old rows first and unchanged
     with TABLE.open("w") as handle:
