@@ -32,6 +32,17 @@ TESTS = {
              f" -o gr_alloc_tb && build/alloc/gr_alloc_tb {SIM_FLAGS}",
     "build": f"{VERILATOR} -Wno-fatal --Mdir build/build --top-module tb_build -Idv/unit/build"
              f" -f dv/unit/build/tb_build.f -o tb_build && build/build/tb_build {SIM_FLAGS}",
+    "acl": f"{VERILATOR} --timescale 1ns/1ps -MAKEFLAGS \"OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0\""
+           f" -Idv/unit/acl --Mdir build/acl --top-module gr_acl_tb -f dv/unit/acl/gr_acl_tb.f"
+           f" -o gr_acl_tb && build/acl/gr_acl_tb {SIM_FLAGS}",
+    # Copy in the cuckoo properties, because the rule engine testbench needs them and the copy has no formal/
+    "aclupd": f"mkdir -p formal && cp {ROOT}/formal/gr_cuckoo_sva.sv formal/ && make -C dv/unit/aclupd test",
+    "aclupd_smoke": f"{VERILATOR} -MAKEFLAGS \"OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1\""
+                    f" --Mdir build/aclupd_smoke --top-module gr_aclupd_smoke_tb"
+                    f" -f dv/unit/aclupd_smoke/gr_aclupd_smoke_tb.f -o gr_aclupd_smoke_tb"
+                    f" && build/aclupd_smoke/gr_aclupd_smoke_tb {SIM_FLAGS}",
+    "cnt": f"{VERILATOR} --Mdir build/cnt --top-module gr_cnt_tb -f dv/unit/cnt/gr_cnt_tb.f"
+           f" -o gr_cnt_tb && build/cnt/gr_cnt_tb {SIM_FLAGS}",
 }
 
 print_lock = threading.Lock()
