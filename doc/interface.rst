@@ -298,8 +298,7 @@ Code  Name            Condition
                       lengths above 0), an ECMP target index of 4,096 or
                       more, or an ACL field out of range (see the ACL
                       commands)
-4     Too large       The rebuild would free more blocks than the
-                      replaced-block list holds. Nothing is published
+4     Reserved        Not returned
 5     Pool full       A node or run pool ran out after one wait for
                       reclamation. Level gives the level. Nothing is
                       published and every block is returned
@@ -362,8 +361,15 @@ A length of 0 adds or deletes the VRF default. Deleting the default of a
 VRF that has none completes with the no-change bit set.
 
 A route command of about 960 cycles on average is the design target for
-/16 to /24 IPv4 and /32 to /48 IPv6 changes on a loaded table. A command
-that touches many nodes below a short prefix takes longer.
+/16 to /24 IPv4 and /32 to /48 IPv6 changes on a loaded table.
+
+A route change copies only the nodes on the path to its prefix, at most
+sixteen nodes with their run blocks. The nodes below the prefix keep their
+places, and the leaves in them that the change replaces are rewritten
+where they are. A short prefix added or deleted above a loaded VRF (for
+example 2000::/3 over a full IPv6 VRF) therefore succeeds whenever the
+pools can hold the path, however many nodes lie below it. Such a command
+takes longer, in proportion to the number of nodes below the prefix.
 
 Next-hop commands
 ~~~~~~~~~~~~~~~~~
@@ -583,18 +589,28 @@ ready rises 4,098 cycles after reset ends.
 What a lookup sees during an update
 -----------------------------------
 
-A lookup that overlaps a route command returns the result of the longest
-match either before or after the command, never a mix of the two. It reads
-the VRF default and the level-0 node once, in one word, and it reads each
-deeper node through the pointer it found one level up. The rebuilder
-writes new nodes only into free memory and makes them visible with one
-write. Blocks that the write replaced are reused only after every lookup
-that might hold a pointer to them has made its last table read.
+A lookup that overlaps a route command returns the longest match for its
+own address either before or after the command, never a mix of the two.
+Lookups for different addresses can switch from the old to the new match
+in different cycles while the command runs, so a lookup admitted later
+can return the old match for its address while an earlier one already
+returned the new match for another.
 
-After a command changes a VRF default, the next route change in any
-VRF is published only after every lookup admitted before the default
-write has made its last table read. This keeps a lookup that read the old
-default from meeting a newer leaf further down.
+A lookup reads the VRF default and the level-0 node once, in one word,
+and it reads each deeper node through the pointer it found one level up.
+It reads exactly one leaf word for its address. The rebuilder writes the
+new nodes on the path into free memory and makes them visible with one
+write. Below the prefix it rewrites the replaced leaf words in place, and
+it writes each of them once, after every new node on the path has been
+written. Blocks that the publishing write replaced are reused only after
+every lookup that might hold a pointer to them has made its last table
+read.
+
+After a command changes a VRF default, the next route command in any VRF
+writes nothing that lookups can see, neither in place nor by publishing,
+until every lookup admitted before the default write has made its last
+table read. This keeps a lookup that read the old default from meeting a
+newer leaf further down.
 
 A lookup reads one ECMP bucket and one next-hop entry, each once. A lookup
 that overlaps a next-hop write or an ECMP command sees the old or the new

@@ -38,6 +38,12 @@ parent only when the leaf's length is at most 8 l, the length that the
 parent's entry stands for. A longer leaf keeps its node, so that it can
 still be deleted by length.
 
+Every leaf of a node at level l whose length is at most 8 l was pushed
+down from the same prefix, the longest one of at most 8 l bits that covers
+the node. Such leaves therefore all hold one word, and a change of that
+prefix replaces them without moving a run boundary. The rebuilder relies
+on this to rewrite them in place.
+
 Node words
 ----------
 

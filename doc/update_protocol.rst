@@ -2,12 +2,51 @@ Update protocol
 ===============
 
 Route changes reach the lookups through the rebuilder (gr_build), the
-allocator (gr_alloc) and the epoch counters. The rebuilder writes every new
-node and run block into free memory, then makes the change visible with one
+allocator (gr_alloc) and the epoch counters. The rebuilder copies the nodes
+on the path to the prefix into free memory, rewrites the covered leaves
+below the prefix in place, and makes the copied path visible with one
 publish write. The blocks that the publish replaced wait in limbo until no
 lookup that could hold a pointer to them is left in the pipeline. This page
 gives the rules that keep that safe. Two Murphi models check them (run
 ``make model``), and the results are listed at the end.
+
+Route rebuild
+-------------
+
+A command walks the path from the root entry to the depth node, the node
+at level ``(length - 1) / 8`` whose entries the prefix covers. It streams
+the depth node and then every node above it on the path, applies the
+change, recompresses the runs and writes each rebuilt node with its run
+block into newly allocated memory, bottom up. One publish write then
+swaps the rebuilt subtree in. A depth node whose entries do not change is
+not copied.
+
+The nodes below the prefix's range are covered by it wholly, and a change
+there never moves a run boundary. Every leaf in such a node that is no
+longer than the prefix comes from one covering prefix, so these leaves
+form whole runs between leaves of longer prefixes and child pointers.
+Replacing them all with one new leaf word merges and splits nothing. The
+rebuilder therefore rewrites them in place, depth first through the child
+pointers in the range of the depth node:
+
+* A dense node is read from its control copy one row of eight run words at
+  a time, and the changed words of the row go back with one masked row
+  write.
+* A sparse node is rewritten with one node-word write.
+* An add replaces every leaf whose length is at most its own with its new
+  leaf. A delete replaces every leaf whose length equals its own with the
+  covering leaf. Longer leaves are kept and child pointers are followed.
+
+Covered nodes need no memory, no publish and no reclamation, and they keep
+their places, so the copied depth node and path point to the same
+children. The copy is bounded by the path, at most sixteen nodes with
+their run blocks. Every covered word is written once, and the lane copies
+take the row write in the same cycle as the control copy, so each lookup
+sees the old or the new leaf for its own address. The in-place writes
+start only after the whole path has been allocated and written, so a
+pool-full error still leaves the tables unchanged. The command completes
+after its last write, in place or published, and the drain that follows
+it.
 
 Epochs
 ------
@@ -32,16 +71,17 @@ The allocator and the rebuilder must keep these rules.
 3. A limbo entry tagged e returns to the free structures only when e is not
    the current epoch and no lookup of epoch e or of an older epoch is in
    flight.
-4. A rebuild whose replaced blocks do not fit in the replaced-block list
-   fails before it publishes, with nothing published and every block it
-   allocated returned.
+4. The replaced-block list holds the blocks of one copied path: sixteen
+   nodes, each with up to a head and a tail block. A route command never
+   replaces more, however many nodes lie below its prefix.
 5. When an allocation fails while limbo is not empty, the rebuilder waits
    until limbo is empty and retries once. Rules 2 and 3 guarantee that limbo
    empties within the pipeline depth once no publish is pending.
-6. After a write to a VRF default, the next publish waits until every lookup
-   admitted before that write has made its last table read.
+6. After a write to a VRF default, every table write of the next route
+   command, in place or published, waits until every lookup admitted
+   before the default write has made its last table read.
 7. A command completes only after every lookup admitted before its last
-   table write has made its last table read.
+   table write, in place or published, has made its last table read.
 
 Rule 2 was found by the message model. Without the limbo check, the epoch
 can wrap onto a tag that limbo still holds, for example after a large
@@ -144,8 +184,7 @@ Pipeline model (model/lookup_pipeline.m)
 
 Decisions taken in writing the model
    The replaced blocks are handed to the allocator before the publish
-   request, so that a rebuild that is too large fails before anything is
-   visible. An abort gives the replaced blocks back to the live tree. The
+   request. An abort gives the replaced blocks back to the live tree. The
    allocator answers one request at a time.
 
 What the models leave out
@@ -155,8 +194,9 @@ What the models leave out
    modelled. Lookups are not ordered among themselves in the message model,
    which is more freedom than the real pipeline has. The pipeline model
    has one lane, one VRF, one route under the default and one level of
-   pointers below the root, so a root swap and multi-level pushes are left
-   to simulation. It does not model the result queue, because a result in
+   pointers below the root, so a root swap, multi-level pushes and the
+   in-place rewrite of covered nodes are left to simulation and to the
+   overlap proof. It does not model the result queue, because a result in
    the queue holds no table pointer.
 
 Results

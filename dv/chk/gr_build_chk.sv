@@ -30,7 +30,10 @@ module gr_build_chk
     input logic                  run_ok,
     input logic [    RUN_AW-1:0] run_base,
     input logic [   LEVEL_W-1:0] run_level,
-    input logic [   ORDER_W-1:0] run_order
+    input logic [   ORDER_W-1:0] run_order,
+    input logic                  cover_write,
+    input logic                  retire_valid,
+    input logic                  retire_full
 );
 
   logic         node_write;
@@ -45,6 +48,9 @@ module gr_build_chk
   longint       dflt_write_cycle;
   bit           fresh_node       [longint];
   int           fresh_run        [longint];
+  bit           covered_word     [longint];
+  int           cover_writes;
+  int           cmd_depth;
 
   assign node_write = node_en && node_we;
   assign run_write  = run_en && run_we;
@@ -79,6 +85,10 @@ module gr_build_chk
   a_req_held :
   assert property (@(posedge clk) disable iff (rst) publish_req && !publish_grant |=> publish_req);
 
+  // The replaced blocks of one copied path fit in the list
+  a_retire_room :
+  assert property (@(posedge clk) disable iff (rst) retire_valid |-> !retire_full);
+
   // No control read and write on one level in one cycle
   a_read_write :
   assert property (@(posedge clk) disable iff (rst) !(any_read && (node_write || run_write)));
@@ -99,13 +109,18 @@ module gr_build_chk
       dflt_write_cycle <= -longint'(DRAIN_CYCLES);
       fresh_node.delete();
       fresh_run.delete();
+      covered_word.delete();
+      cover_writes <= 0;
     end else begin
       if (cmd_accept) begin
         outstanding <= outstanding + 1'b1;
         live_writes <= 0;
+        cover_writes <= 0;
         dflt_cmd <= (cmd_data.len == '0);
+        cmd_depth <= (int'(cmd_data.len) - 1) / STRIDE;
         fresh_node.delete();
         fresh_run.delete();
+        covered_word.delete();
       end else if (cpl_accept) begin
         outstanding <= outstanding - 1'b1;
       end
@@ -118,11 +133,52 @@ module gr_build_chk
         fresh_run[(longint'(run_level)<<32)|longint'(run_base)] = int'(run_order);
       end
       /* verilator lint_on BLKSEQ */
-      if (node_write || run_write) begin
+      // Every block of the shadow path is allocated before the first write in place
+      a_alloc_before_cover :
+      assert (!((node_ack || run_ack) && cover_writes != 0))
+      else $error("allocation after a write in place");
+      if ((node_write || run_write) && cover_write) begin
+        cover_writes <= cover_writes + 1;
+        check_cover_write();
+      end else if (node_write || run_write) begin
         check_write();
       end
     end
   end
+
+  // Writes in place go once to each covered word below the depth node
+  task automatic check_cover_write();
+    a_cover_level :
+    assert (int'(wr_level) > cmd_depth)
+    else $error("write in place at level %0d, depth %0d", wr_level, cmd_depth);
+    a_cover_drain :
+    assert (cycle - dflt_write_cycle >= longint'(DRAIN_CYCLES))
+    else $error("write in place %0d cycles after a default write", cycle - dflt_write_cycle);
+    a_cover_not_fresh :
+    assert (!(node_write && fresh_node.exists((longint'(wr_level) << 32) | longint'(node_addr))))
+    else $error("write in place to a node of this command");
+    if (node_write) begin
+      longint key;
+      key = (longint'(1) << 40) | (longint'(wr_level) << 32) | longint'(node_addr);
+      a_cover_once_node :
+      assert (!covered_word.exists(key))
+      else $error("node %0d of level %0d written twice in place", node_addr, wr_level);
+      covered_word[key] = 1'b1;
+    end
+    if (run_write) begin
+      for (int bank = 0; bank < RUN_BANKS; bank++) begin
+        if (run_wmask[bank]) begin
+          longint key;
+          key = (longint'(wr_level) << 32) | (longint'(run_row) * RUN_BANKS + longint'(bank));
+          a_cover_once_run :
+          assert (!covered_word.exists(key))
+          else $error("run word %0d of level %0d written twice in place", key & 32'hFFFF_FFFF,
+                      wr_level);
+          covered_word[key] = 1'b1;
+        end
+      end
+    end
+  endtask
 
   // Classify a write as fresh or live
   task automatic check_write();
@@ -200,5 +256,8 @@ bind gr_build gr_build_chk u_chk (
     .run_ok       (alloc.run_ok),
     .run_base     (alloc.run_base),
     .run_level    (alloc.run_level),
-    .run_order    (alloc.run_order)
+    .run_order    (alloc.run_order),
+    .cover_write  (state == ST_COVER_WRITE),
+    .retire_valid (alloc.retire_valid),
+    .retire_full  (alloc.retire_full)
 );

@@ -17,7 +17,7 @@ module gr_build
   localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
   localparam int unsigned LEN_EXT_W = LEN_W + LEVEL_W + 1;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     ST_IDLE,
     ST_DFLT_READ,
     ST_DFLT_DATA,
@@ -31,8 +31,6 @@ module gr_build
     ST_NODE_INIT,
     ST_STREAM_START,
     ST_STREAM,
-    ST_DESCEND,
-    ST_RESUME,
     ST_NODE_END,
     ST_RUN_REQ,
     ST_RUN_WAIT,
@@ -43,6 +41,15 @@ module gr_build
     ST_RETIRE_NODE,
     ST_RETIRE_RUN,
     ST_RETURN,
+    ST_COVER_START,
+    ST_COVER_ROW,
+    ST_COVER_DATA,
+    ST_COVER_WRITE,
+    ST_COVER_NEXT,
+    ST_COVER_READ,
+    ST_COVER_NODE,
+    ST_COVER_COUNT,
+    ST_COVER_LAST,
     ST_PUBLISH,
     ST_ABORT,
     ST_CPL
@@ -86,9 +93,6 @@ module gr_build
   run_t                                      lv_fill         [LEVELS];
   logic      [    STRIDE-1:0]                lv_path_idx     [LEVELS];
   run_t                                      lv_path_old     [LEVELS];
-  logic      [    STRIDE-1:0]                lv_desc_entry   [LEVELS];
-  logic      [    STRIDE-1:0]                lv_desc_idx     [LEVELS];
-  run_t                                      lv_desc_old     [LEVELS];
 
   // Walk
   node_t                                     walk_node_q;
@@ -123,12 +127,32 @@ module gr_build
   logic      [    STRIDE-1:0]                s2_idx;
   run_t                                      s2_old;
   logic                                      s2_apply;
-  logic                                      s2_descend;
   run_t                                      s2_new;
   logic                                      mode_path;
   logic                                      mode_range;
-  logic                                      mode_full;
   logic                                      node_collapse;
+
+  // Covered descendants
+  logic                                      cover_q;
+  logic                                      cover_seen_q;
+  logic                                      cover_publish_q;
+  logic                                      cover_changed_q;
+  logic                                      cover_note;
+  logic      [    STRIDE-1:0]                cover_low_q;
+  logic      [    STRIDE-1:0]                cover_high_q;
+  logic      [     ROW_W-1:0]                cover_row       [LEVELS];
+  logic      [    STRIDE-1:0]                cover_last      [LEVELS];
+  logic      [ RUN_BANKS-1:0]                cover_pending   [LEVELS];
+  run_t      [ RUN_BANKS-1:0]                cover_words     [LEVELS];
+  logic      [ RUN_BANKS-1:0]                cover_write_mask;
+  logic      [ RUN_BANKS-1:0]                cover_child;
+  logic      [ RUN_BANKS-1:0]                cover_change;
+  run_t      [ RUN_BANKS-1:0]                cover_new;
+  logic      [RUN_BANK_W-1:0]                cover_pick;
+  logic                                      cover_more;
+  logic      [   LEVEL_W-1:0]                last_level;
+  logic      [RUN_ROW_AW-1:0]                cover_run_row;
+  node_t                                     cover_node_word;
 
   // Commit of one rebuilt entry
   logic                                      commit_en;
@@ -141,10 +165,7 @@ module gr_build
 
   // Rebuilt node of the current level
   logic      [     CNT_W-1:0]                node_count;
-  logic      [           1:0]                node_changes;
-  logic                                      node_nonptr;
-  logic      [    STRIDE-1:0]                node_ptr_idx;
-  run_t                                      node_ptr_new;
+  logic                                      node_changed;
   logic      [     CNT_W-1:0]                node_old_count;
   run_t                                      node_first;
   node_t                                     node_sparse;
@@ -251,9 +272,8 @@ module gr_build
   assign add_run = run_leaf(cmd_len, cmd_target);
   assign cover_run = (cmd_cover_len == '0) ? run_leaf('0, '0) : run_leaf(cmd_cover_len, cmd_target);
 
-  assign mode_path = (cur < depth_q);
+  assign mode_path  = (cur < depth_q);
   assign mode_range = (cur == depth_q);
-  assign mode_full = (cur > depth_q);
 
   // Collapse a uniform node only into an entry as short as its leaf
   assign node_collapse = (node_count == CNT_W'(1)) && !node_first.child &&
@@ -287,6 +307,13 @@ module gr_build
   assign alloc.retire_blk = retire_blk;
   assign alloc.publish_req = pub_req_q;
   assign alloc.abort = abort_q;
+
+  // A copied path never fills the replaced-block list, so the full flag is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_retire_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_retire_full = alloc.retire_full;
 
   // Answer of the allocation request in flight
   assign alloc_ack = (state == ST_RUN_REQ) ? alloc.run_ack : alloc.node_ack;
@@ -324,7 +351,6 @@ module gr_build
       .init        (state == ST_NODE_INIT),
       .commit_en   (commit_en),
       .commit_entry(commit_entry),
-      .commit_end  (commit_end),
       .commit_idx  (commit_idx),
       .commit_old  (commit_old),
       .commit_new  (commit_new),
@@ -334,10 +360,7 @@ module gr_build
       .rd_row      (copy_row[ROW_W-1:0]),
       .rd_data     (buf_rdata),
       .count       (node_count),
-      .changes     (node_changes),
-      .nonptr      (node_nonptr),
-      .ptr_idx     (node_ptr_idx),
-      .ptr_new     (node_ptr_new),
+      .changed     (node_changed),
       .old_count   (node_old_count),
       .first       (node_first),
       .sparse_node (node_sparse),
@@ -373,9 +396,8 @@ module gr_build
   always_comb begin
     logic [LEN_W-1:0] old_len;
     old_len = run_as_leaf(s2_old).len;
-    s2_apply = mode_full || (mode_path && (s2_entry == key_byte_q[cur])) ||
+    s2_apply = (mode_path && (s2_entry == key_byte_q[cur])) ||
         (mode_range && (((s2_entry ^ key_byte_q[cur]) & range_mask_q) == '0));
-    s2_descend = s2_valid && s2_apply && !mode_path && s2_old.child;
     s2_new = s2_old;
     if (s2_apply) begin
       if (mode_path) begin
@@ -390,26 +412,14 @@ module gr_build
     end
   end
 
-  // Commit from the stream or from a returning child
-  always_comb begin
-    commit_en = 1'b0;
-    commit_entry = s2_entry;
-    commit_idx = s2_idx;
-    commit_end = s2_end;
-    commit_old = s2_old;
-    commit_new = s2_new;
-    if (state == ST_STREAM) begin
-      commit_en = s2_valid && !s2_descend;
-    end else if (state == ST_RESUME) begin
-      commit_en = 1'b1;
-      commit_entry = lv_desc_entry[cur];
-      commit_idx = lv_desc_idx[cur];
-      commit_end = CNT_W'(lv_desc_entry[cur]) + 1'b1;
-      commit_old = lv_desc_old[cur];
-      commit_new = (res_kind == RES_SAME) ? lv_desc_old[cur] : res_run;
-    end
-    commit_last = (commit_end == CNT_W'(FANOUT));
-  end
+  // Commit one segment of the stream
+  assign commit_en = (state == ST_STREAM) && s2_valid;
+  assign commit_entry = s2_entry;
+  assign commit_idx = s2_idx;
+  assign commit_end = s2_end;
+  assign commit_old = s2_old;
+  assign commit_new = s2_new;
+  assign commit_last = (commit_end == CNT_W'(FANOUT));
 
   // Publish write contents
   always_comb begin
@@ -423,6 +433,66 @@ module gr_build
   end
 
   assign pub_write = pub_req_q && alloc.publish_grant;
+
+  // Note the run window of the range in the depth node
+  assign cover_note = commit_en && mode_range && s2_apply && !stream_virtual;
+
+  // Rewrite one row of covered run words
+  // A leaf no longer than an add, or exactly as long as a delete, takes the
+  // new word. Child pointers stay, and are followed below the depth node.
+  assign last_level = (cmd_family == FAMILY_V6) ? LEVEL_W'(LEVELS - 1) : LEVEL_W'(V4_LEVELS - 1);
+
+  always_comb begin
+    node_t node;
+    node = lv_node[cur];
+    for (int bank = 0; bank < RUN_BANKS; bank++) begin
+      logic [STRIDE-1:0] index;
+      logic in_window;
+      run_t old_run;
+      index = {cover_row[cur], RUN_BANK_W'(bank)};
+      in_window = (index <= cover_last[cur]) && ((cur != depth_q) || (index >= cover_low_q));
+      if (node_is_sparse(node)) begin
+        old_run = (bank < SPARSE_RUNS) ? sparse_run(node, bank) : '0;
+      end else begin
+        old_run = run_rdata[bank];
+      end
+      cover_new[bank] = old_run;
+      if (in_window && !old_run.child && (cur != depth_q)) begin
+        if (is_add && (run_as_leaf(old_run).len <= cmd_len)) begin
+          cover_new[bank] = add_run;
+        end else if (!is_add && (run_as_leaf(old_run).len == cmd_len)) begin
+          cover_new[bank] = cover_run;
+        end
+      end
+      cover_child[bank]  = in_window && old_run.child && (cur < last_level);
+      cover_change[bank] = in_window && (cover_new[bank] != old_run);
+    end
+  end
+
+  // Pick the next child of the row and look for a further row
+  always_comb begin
+    cover_pick = '0;
+    for (int bank = RUN_BANKS - 1; bank >= 0; bank--) begin
+      if (cover_pending[cur][bank]) begin
+        cover_pick = RUN_BANK_W'(bank);
+      end
+    end
+  end
+
+  assign cover_more = !node_is_sparse(lv_node[cur]) &&
+      ((CNT_W'(cover_row[cur]) + 1'b1) << RUN_BANK_W <= CNT_W'(cover_last[cur]));
+  assign cover_run_row = RUN_ROW_AW'(dense_base(lv_node[cur]) >> RUN_BANK_W) +
+      RUN_ROW_AW'(cover_row[cur]);
+
+  // Sparse node word with its rewritten runs
+  always_comb begin
+    cover_node_word = lv_node[cur];
+    for (int run = 0; run < SPARSE_RUNS; run++) begin
+      if (run < RUN_BANKS) begin
+        cover_node_word[SPARSE_RUN_LSB+run*RUN_W+:RUN_W] = cover_words[cur][run];
+      end
+    end
+  end
 
   // Drive the control port
   always_comb begin
@@ -470,6 +540,26 @@ module gr_build
         drv_node_we   = 1'b1;
         drv_node_addr = new_index_q;
       end
+      ST_COVER_ROW: begin
+        drv_run_en  = !node_is_sparse(lv_node[cur]);
+        drv_run_row = cover_run_row;
+      end
+      ST_COVER_WRITE: begin
+        if (node_is_sparse(lv_node[cur])) begin
+          drv_node_en = (cover_write_mask != '0);
+          drv_node_we = 1'b1;
+          drv_node_wdata = cover_node_word;
+        end else begin
+          drv_run_en = (cover_write_mask != '0);
+          drv_run_we = 1'b1;
+          drv_run_row = cover_run_row;
+          drv_run_wmask = cover_write_mask;
+          drv_run_wdata = cover_words[cur];
+        end
+      end
+      ST_COVER_READ: begin
+        drv_node_en = 1'b1;
+      end
       ST_PUBLISH: begin
         drv_level = pub_level;
         drv_node_addr = (pub_level == '0) ? root_addr : lv_index[pub_level];
@@ -506,6 +596,9 @@ module gr_build
       drain_count <= '0;
       retry_q <= 1'b0;
       cur <= '0;
+      cover_q <= 1'b0;
+      cover_seen_q <= 1'b0;
+      cover_changed_q <= 1'b0;
     end else begin
       start_q <= 1'b0;
       if (drain_count != '0) begin
@@ -521,6 +614,9 @@ module gr_build
             cpl_code_q <= ERR_NONE;
             cpl_no_change_q <= 1'b0;
             cpl_level_q <= '0;
+            cover_q <= 1'b0;
+            cover_seen_q <= 1'b0;
+            cover_changed_q <= 1'b0;
             if (cmd.cmd_data.len == '0) begin
               state <= ST_DFLT_READ;
             end else begin
@@ -596,27 +692,15 @@ module gr_build
         ST_NODE_INIT: state <= ST_STREAM_START;
         ST_STREAM_START: state <= ST_STREAM;
         ST_STREAM: begin
-          if (s2_descend) begin
-            state <= ST_DESCEND;
-          end else if (commit_en && commit_last) begin
+          if (commit_en && commit_last) begin
             state <= ST_NODE_END;
           end
-        end
-        ST_DESCEND: begin
-          cur   <= cur + 1'b1;
-          state <= ST_NODE_READ;
-        end
-        ST_RESUME: begin
-          state <= commit_last ? ST_NODE_END : ST_STREAM_START;
         end
 
         // Decide what the node becomes
         ST_NODE_END: begin
-          if (node_changes == 2'd0) begin
+          if (!node_changed) begin
             state <= ST_RETURN;
-          end else if (mode_range && (node_changes == 2'd1) && !node_nonptr &&
-                       !lv_virtual[cur]) begin
-            state <= ST_PUBLISH;
           end else if (node_collapse) begin
             state <= ST_RETIRE_NODE;
           end else if (node_count > CNT_W'(SPARSE_RUNS)) begin
@@ -632,10 +716,6 @@ module gr_build
             if (alloc_ok) begin
               retry_q <= 1'b0;
               state   <= (state == ST_RUN_REQ) ? ST_RUN_COPY : ST_NODE_WRITE;
-            end else if (alloc.retire_full) begin
-              cpl_code_q <= ERR_TOO_LARGE;
-              abort_q    <= 1'b1;
-              state      <= ST_ABORT;
             end else if (!retry_q && !alloc.limbo_empty) begin
               retry_q <= 1'b1;
               state   <= (state == ST_RUN_REQ) ? ST_RUN_WAIT : ST_NODE_WAIT;
@@ -663,33 +743,73 @@ module gr_build
 
         // Hand the replaced blocks to the allocator
         ST_RETIRE_NODE, ST_RETIRE_RUN: begin
-          if (retire_valid && !alloc.retire_ready && alloc.retire_full) begin
-            cpl_code_q <= ERR_TOO_LARGE;
-            abort_q <= 1'b1;
-            state <= ST_ABORT;
-          end else if (!retire_valid || alloc.retire_ready) begin
+          if (!retire_valid || alloc.retire_ready) begin
             state <= (state == ST_RETIRE_NODE) ? ST_RETIRE_RUN : ST_RETURN;
           end
         end
 
         // Pass the result up
         ST_RETURN: begin
-          if (mode_full) begin
-            cur   <= cur - 1'b1;
-            state <= ST_RESUME;
-          end else if (res_kind == RES_SAME) begin
-            cpl_no_change_q <= !is_add;
-            cpl_valid_q <= 1'b1;
-            state <= ST_CPL;
-          end else if (cur == '0) begin
-            state <= ST_PUBLISH;
-          end else if (res_run.child && !lv_virtual[cur-1'b1] && lv_path_old[cur-1'b1].child) begin
-            state <= ST_PUBLISH;
+          if (res_kind == RES_SAME) begin
+            cover_publish_q <= 1'b0;
+            if (cover_q) begin
+              state <= ST_COVER_START;
+            end else begin
+              cpl_no_change_q <= !is_add;
+              cpl_valid_q <= 1'b1;
+              state <= ST_CPL;
+            end
+          end else if ((cur == '0) ||
+                       (res_run.child && !lv_virtual[cur-1'b1] && lv_path_old[cur-1'b1].child)) begin
+            cover_publish_q <= 1'b1;
+            state <= cover_q ? ST_COVER_START : ST_PUBLISH;
           end else begin
             cur   <= cur - 1'b1;
             state <= ST_NODE_INIT;
           end
         end
+
+        // Rewrite the covered descendants in place
+        // The shadow path is complete here, so nothing can fail from now on.
+        // Every write still waits out the hold after a default write.
+        ST_COVER_START: begin
+          if (drain_count == '0) begin
+            cur   <= depth_q;
+            state <= ST_COVER_ROW;
+          end
+        end
+        ST_COVER_ROW: state <= ST_COVER_DATA;
+        ST_COVER_DATA: state <= ST_COVER_WRITE;
+        ST_COVER_WRITE: begin
+          if (cover_write_mask != '0) begin
+            cover_changed_q <= 1'b1;
+          end
+          state <= (cover_pending[cur] == '0 && cover_more) ? ST_COVER_ROW : ST_COVER_NEXT;
+        end
+        ST_COVER_NEXT: begin
+          if (cover_pending[cur] != '0) begin
+            cur   <= cur + 1'b1;
+            state <= ST_COVER_READ;
+          end else if (cover_more) begin
+            state <= ST_COVER_ROW;
+          end else if (cur != depth_q) begin
+            cur <= cur - 1'b1;
+          end else if (cover_publish_q) begin
+            state <= ST_PUBLISH;
+          end else begin
+            cpl_no_change_q <= !is_add && !cover_changed_q;
+            cpl_valid_q <= 1'b1;
+            state <= ST_CPL;
+          end
+        end
+        ST_COVER_READ: state <= ST_COVER_NODE;
+        ST_COVER_NODE: state <= ST_COVER_COUNT;
+        ST_COVER_COUNT: begin
+          if (walk_wait_q) begin
+            state <= ST_COVER_LAST;
+          end
+        end
+        ST_COVER_LAST: state <= ST_COVER_ROW;
 
         // Make the new subtree visible
         ST_PUBLISH: begin
@@ -722,6 +842,13 @@ module gr_build
 
         default: state <= ST_IDLE;
       endcase
+
+      if (cover_note) begin
+        cover_seen_q <= 1'b1;
+        if (s2_old.child) begin
+          cover_q <= 1'b1;
+        end
+      end
     end
   end
 
@@ -745,7 +872,7 @@ module gr_build
 
   // Path capture
   always_ff @(posedge clk) begin
-    walk_wait_q <= (state == ST_WALK_INDEX) && !walk_wait_q;
+    walk_wait_q <= ((state == ST_WALK_INDEX) || (state == ST_COVER_COUNT)) && !walk_wait_q;
     if (state == ST_WALK_RUN_READ) begin
       walk_index_q <= walk_index;
       walk_bank_q  <= RUN_BANK_W'(dense_base(walk_node_q) + RUN_AW'(walk_index));
@@ -774,6 +901,16 @@ module gr_build
           lv_fill[0] <= run_leaf('0, '0);
         end
       end
+      ST_COVER_NODE: begin
+        lv_node[cur] <= node_rdata;
+        walk_node_q <= node_rdata;
+        walk_entry_q <= '1;
+      end
+      ST_COVER_NEXT: begin
+        if (cover_pending[cur] != '0) begin
+          lv_index[cur+1'b1] <= run_as_child(cover_words[cur][cover_pick]);
+        end
+      end
       ST_WALK_STEP: begin
         lv_path_idx[cur] <= walk_index_q;
         lv_path_old[cur] <= walk_old_q;
@@ -787,11 +924,6 @@ module gr_build
           end
         end
       end
-      ST_DESCEND: begin
-        if (cur != LEVEL_W'(LEVELS - 1)) begin
-          lv_index[cur+1'b1] <= run_as_child(lv_desc_old[cur]);
-        end
-      end
       default: begin
       end
     endcase
@@ -803,10 +935,6 @@ module gr_build
       ST_NODE_INIT: begin
         fetch_entry <= '0;
         fetch_idx   <= '0;
-      end
-      ST_RESUME: begin
-        fetch_entry <= commit_end;
-        fetch_idx   <= commit_idx;
       end
       ST_STREAM: begin
         if (fetch_go) begin
@@ -824,13 +952,13 @@ module gr_build
       stream_fill <= lv_fill[cur];
     end
 
-    s1_valid <= fetch_go && !s2_descend;
+    s1_valid <= fetch_go;
     s1_entry <= fetch_entry[STRIDE-1:0];
     s1_idx   <= fetch_idx_next;
     s1_end   <= fetch_end;
     s1_bank  <= fetch_addr[RUN_BANK_W-1:0];
 
-    s2_valid <= (state == ST_STREAM) && s1_valid && !s2_descend;
+    s2_valid <= (state == ST_STREAM) && s1_valid;
     s2_entry <= s1_entry;
     s2_idx   <= s1_idx;
     s2_end   <= s1_end;
@@ -841,12 +969,6 @@ module gr_build
     end else begin
       s2_old <= run_rdata[s1_bank];
     end
-
-    if (s2_descend && state == ST_STREAM) begin
-      lv_desc_entry[cur] <= s2_entry;
-      lv_desc_idx[cur]   <= s2_idx;
-      lv_desc_old[cur]   <= s2_old;
-    end
   end
 
   // Result, new node and publish setup
@@ -854,12 +976,8 @@ module gr_build
     unique case (state)
       ST_NODE_END: begin
         res_kind <= RES_SAME;
-        pub_kind <= PUB_INPLACE;
-        pub_level <= cur;
-        pub_idx <= node_ptr_idx;
-        pub_run <= node_ptr_new;
         new_node_q <= node_sparse;
-        if (node_changes != 2'd0) begin
+        if (node_changed) begin
           res_kind <= (cur == '0 && !node_collapse) ? RES_ROOT : RES_RUN;
           res_run  <= node_first;
         end
@@ -889,6 +1007,48 @@ module gr_build
           pub_level <= '0;
           pub_node_valid <= (res_kind == RES_ROOT);
         end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Covered walk state per level
+  always_ff @(posedge clk) begin
+    if (cover_note) begin
+      if (!cover_seen_q) begin
+        cover_low_q <= s2_idx;
+      end
+      cover_high_q <= s2_idx;
+    end
+
+    unique case (state)
+      ST_COVER_START: begin
+        cover_row[depth_q]  <= cover_low_q[STRIDE-1:RUN_BANK_W];
+        cover_last[depth_q] <= cover_high_q;
+      end
+      ST_COVER_DATA: begin
+        cover_words[cur]   <= cover_new;
+        cover_pending[cur] <= cover_child;
+        cover_write_mask   <= cover_change & {RUN_BANKS{cur != depth_q}};
+      end
+      ST_COVER_WRITE: begin
+        if (cover_pending[cur] == '0 && cover_more) begin
+          cover_row[cur] <= cover_row[cur] + 1'b1;
+        end
+      end
+      ST_COVER_NEXT: begin
+        if (cover_pending[cur] != '0) begin
+          cover_pending[cur][cover_pick] <= 1'b0;
+        end else if (cover_more) begin
+          cover_row[cur] <= cover_row[cur] + 1'b1;
+        end
+      end
+      ST_COVER_NODE: begin
+        cover_row[cur] <= '0;
+      end
+      ST_COVER_LAST: begin
+        cover_last[cur] <= walk_index;
       end
       default: begin
       end

@@ -8,7 +8,6 @@ module gr_build_collect
     input  logic                          init,
     input  logic                          commit_en,
     input  logic  [           STRIDE-1:0] commit_entry,
-    input  logic  [             STRIDE:0] commit_end,
     input  logic  [           STRIDE-1:0] commit_idx,
     input  run_t                          commit_old,
     input  run_t                          commit_new,
@@ -18,10 +17,7 @@ module gr_build_collect
     input  logic  [STRIDE-RUN_BANK_W-1:0] rd_row,
     output run_t  [        RUN_BANKS-1:0] rd_data,
     output logic  [             STRIDE:0] count,
-    output logic  [                  1:0] changes,
-    output logic                          nonptr,
-    output logic  [           STRIDE-1:0] ptr_idx,
-    output run_t                          ptr_new,
+    output logic                          changed,
     output logic  [             STRIDE:0] old_count,
     output run_t                          first,
     output node_t                         sparse_node,
@@ -35,10 +31,7 @@ module gr_build_collect
   logic [     FANOUT-1:0]             lv_bitmap       [LEVELS];
   run_t [SPARSE_RUNS-1:0]             lv_sparse_runs  [LEVELS];
   logic [SPARSE_RUNS-1:0][STRIDE-1:0] lv_sparse_starts[LEVELS];
-  logic [            1:0]             lv_changes      [LEVELS];
-  logic [     LEVELS-1:0]             lv_nonptr;
-  logic [     STRIDE-1:0]             lv_ptr_idx      [LEVELS];
-  run_t                               lv_ptr_new      [LEVELS];
+  logic [     LEVELS-1:0]             lv_changed;
   logic [      CNT_W-1:0]             lv_old_count    [LEVELS];
 
   // Sparse node word of a rebuilt level
@@ -82,8 +75,7 @@ module gr_build_collect
       lv_bitmap[level] <= '0;
       lv_sparse_runs[level] <= '0;
       lv_sparse_starts[level] <= '0;
-      lv_changes[level] <= '0;
-      lv_nonptr[level] <= 1'b0;
+      lv_changed[level] <= 1'b0;
     end else if (commit_en) begin
       lv_prev[level] <= commit_new;
       if (commit_start) begin
@@ -95,16 +87,7 @@ module gr_build_collect
         end
       end
       if (commit_new != commit_old) begin
-        if (commit_end != CNT_W'(commit_entry) + 1'b1) begin
-          lv_changes[level] <= 2'd2;
-        end else if (lv_changes[level] != 2'd2) begin
-          lv_changes[level] <= lv_changes[level] + 1'b1;
-        end
-        if (!(commit_old.child && commit_new.child)) begin
-          lv_nonptr[level] <= 1'b1;
-        end
-        lv_ptr_idx[level] <= commit_idx;
-        lv_ptr_new[level] <= commit_new;
+        lv_changed[level] <= 1'b1;
       end
       if (commit_last) begin
         lv_old_count[level] <= CNT_W'(commit_idx) + 1'b1;
@@ -127,10 +110,7 @@ module gr_build_collect
 
   // Present the node of the current level
   assign count = lv_count[level];
-  assign changes = lv_changes[level];
-  assign nonptr = lv_nonptr[level];
-  assign ptr_idx = lv_ptr_idx[level];
-  assign ptr_new = lv_ptr_new[level];
+  assign changed = lv_changed[level];
   assign old_count = lv_old_count[level];
   assign first = lv_sparse_runs[level][0];
   assign sparse_node = sparse_word(lv_sparse_runs[level], lv_sparse_starts[level], lv_count[level]);

@@ -432,81 +432,165 @@ task automatic t_limbo_retry();
   end_test("limbo_retry");
 endtask
 
-task automatic t_too_large();
+// Pool full on the shadow path of a change with covered descendants
+task automatic t_cover_pool_full();
   int vrf;
   int nodes;
   int runs;
+  node_t covered[longint];
   addr_t probes[$];
   lookup_res_t baseline[$];
   vrf = 12;
-  begin_test("too_large");
-  add_route(vrf, 0, 8, v4(10, 0, 0, 0), nh(1));
+  begin_test("cover_pool_full");
   for (int item = 0; item < 6; item++) begin
-    add_route(vrf, 0, 32, v4(10, item, item, item), nh(10 + item));
+    add_route(vrf, 0, 32, v4(10, 1, 16 + item, item * 7), nh(10 + item));
+    add_route(vrf, 0, 28, v4(10, 1, 40 + item * 2, 16), nh(20 + item));
   end
+  add_route(vrf, 0, 24, v4(10, 1, 17, 0), nh(30));
   drain_limbo();
-  for (int item = 0; item < 100; item++) probes.push_back(v4(10, item % 8, item % 8, item % 8));
+  for (int item = 0; item < 200; item++) probes.push_back(v4(10, 1, 12 + item % 40, item));
   snapshot(vrf, 0, baseline, probes);
   nodes = total_nodes();
-  runs = total_runs();
-  u_alloc.retire_bound = 4;
-  raw_cmd(OP_ROUTE_DEL, vrf, 0, 8, v4(10, 0, 0, 0), '0, 0);
-  if (last_cpl.code != ERR_TOO_LARGE) begin
+  runs  = total_runs();
+  foreach (u_pool.node_mem[key]) begin
+    if ((key >> 32) == 3) covered[key] = u_pool.node_mem[key];
+  end
+
+  // Node pool of the depth level is full
+  // The depth node's new run block is written before the node allocation
+  // fails, so only the covered level-3 nodes are compared word by word.
+  u_alloc.node_limit[2] = u_alloc.node_used[2];
+  raw_cmd(OP_ROUTE_ADD, vrf, 0, 20, v4(10, 1, 16, 0), nh(41), 0);
+  if (last_cpl.code != ERR_POOL_FULL || last_cpl.level != 2) begin
     test_errors++;
-    $display("  expected too large, got code %0d", last_cpl.code);
+    $display("  expected pool full at level 2, got code %0d level %0d", last_cpl.code,
+             last_cpl.level);
+  end
+  foreach (covered[key]) begin
+    if (u_pool.node_mem[key] != covered[key]) begin
+      test_errors++;
+      $display("  node %0d of level 3 written by a refused add", key & 32'hFFFF_FFFF);
+    end
   end
   compare_snapshot(vrf, 0, baseline, probes);
   if (total_nodes() != nodes || total_runs() != runs) begin
     test_errors++;
-    $display("  occupancy changed by a failed delete");
+    $display("  occupancy changed by a refused add");
   end
-  u_alloc.retire_bound = 1 << 30;
-  del_route(vrf, 0, 8, v4(10, 0, 0, 0), 0);
+  u_alloc.node_limit[2] = 1 << 30;
+
+  // The same add succeeds once the pool has room
+  add_route(vrf, 0, 20, v4(10, 1, 16, 0), nh(41));
+  check_vrf(vrf, 0, -1);
+  del_route(vrf, 0, 20, v4(10, 1, 16, 0), 0);
   check_vrf(vrf, 0, -1);
   drain_limbo();
+  if (total_nodes() != nodes || total_runs() != runs) begin
+    test_errors++;
+    $display("  occupancy %0d nodes %0d words after add and delete, %0d and %0d before",
+             total_nodes(), total_runs(), nodes, runs);
+  end
   audit_all();
-  end_test("too_large");
+  end_test("cover_pool_full");
 endtask
-`else
+`endif
 
-// Delete over more nodes than the replaced-block list holds
-task automatic t_too_large();
+// Short prefix over many covered descendants
+// The /8 is added and deleted over 1,024 /32 routes. Only the root entry
+// is replaced, and every covered leaf is rewritten in place.
+task automatic t_cover_large();
   int vrf;
   int nodes;
   int runs;
-  addr_t probes[$];
-  lookup_res_t baseline[$];
-  vrf = 12;
-  begin_test("too_large");
-  add_route(vrf, 0, 8, v4(10, 0, 0, 0), nh(1));
+  vrf = 14;
+  begin_test("cover_large");
   for (int second = 0; second < 256; second++) begin
     for (int third = 0; third < 4; third++) begin
       add_route(vrf, 0, 32, v4(10, second, third * 50, second), nh(second * 4 + third));
     end
   end
+  add_route(vrf, 0, 12, v4(10, 32, 0, 0), nh(5000));
   $display("  %0d routes under 10.0.0.0/8", route_list.size());
   drain_limbo();
-  for (int item = 0; item < 300; item++) probes.push_back(v4(10, item % 256, item % 200, item));
-  snapshot(vrf, 0, baseline, probes);
   nodes = total_nodes();
   runs  = total_runs();
-  raw_cmd(OP_ROUTE_DEL, vrf, 0, 8, v4(10, 0, 0, 0), '0, 0);
-  $display("  delete of the /8 ended after %0d cycles with code %0d", last_cycles, last_cpl.code);
-  if (last_cpl.code != ERR_TOO_LARGE) begin
-    test_errors++;
-    $display("  expected too large, got code %0d", last_cpl.code);
-  end
+
+  add_route(vrf, 0, 8, v4(10, 0, 0, 0), nh(1));
+  $display("  add of the /8 took %0d cycles", last_cycles);
+  check_vrf(vrf, 0, 300);
+  add_route(vrf, 0, 8, v4(10, 0, 0, 0), nh(2));
+  check_vrf(vrf, 0, 300);
+  del_route(vrf, 0, 8, v4(10, 0, 0, 0), 0);
+  $display("  delete of the /8 took %0d cycles", last_cycles);
+  check_vrf(vrf, 0, 300);
   drain_limbo();
-  compare_snapshot(vrf, 0, baseline, probes);
   if (total_nodes() != nodes || total_runs() != runs) begin
     test_errors++;
-    $display("  occupancy changed by a failed delete: %0d/%0d nodes, %0d/%0d words", nodes,
-             total_nodes(), runs, total_runs());
+    $display("  occupancy %0d nodes %0d words, %0d and %0d before", total_nodes(), total_runs(),
+             nodes, runs);
   end
   audit_all();
-  end_test("too_large");
+  end_test("cover_large");
 endtask
-`endif
+
+// Directed in-place cases
+task automatic t_cover_directed();
+  int vrf;
+  int writes;
+  vrf = 15;
+  begin_test("cover_directed");
+
+  // Sparse and dense descendants below a /12 with longer leaves between them
+  for (int item = 0; item < 12; item++) begin
+    add_route(vrf, 0, 24, v4(10, 20, item * 3, 0), nh(100 + item));
+    add_route(vrf, 0, 32, v4(10, 21, 5, item), nh(200 + item % 2));
+  end
+  add_route(vrf, 0, 14, v4(10, 20, 0, 0), nh(7));
+  add_route(vrf, 0, 16, v4(10, 22, 0, 0), nh(8));
+  add_route(vrf, 0, 30, v4(10, 23, 1, 4), nh(9));
+  add_route(vrf, 0, 12, v4(10, 16, 0, 0), nh(11));
+  check_vrf(vrf, 0, -1);
+  add_route(vrf, 0, 13, v4(10, 16, 0, 0), nh(12));
+  check_vrf(vrf, 0, -1);
+  add_route(vrf, 0, 12, v4(10, 16, 0, 0), nh(13));
+  check_vrf(vrf, 0, -1);
+  del_route(vrf, 0, 13, v4(10, 16, 0, 0), 0);
+  check_vrf(vrf, 0, -1);
+  del_route(vrf, 0, 14, v4(10, 20, 0, 0), 0);
+  check_vrf(vrf, 0, -1);
+  del_route(vrf, 0, 12, v4(10, 16, 0, 0), 0);
+  check_vrf(vrf, 0, -1);
+  drain_limbo();
+  audit_all();
+
+  // A delete of an absent length over covered nodes writes nothing
+  writes = u_pool.writes;
+  del_route(vrf, 0, 11, v4(10, 0, 0, 0), 1);
+  del_route(vrf, 0, 13, v4(10, 16, 0, 0), 1);
+  if (u_pool.writes != writes) begin
+    test_errors++;
+    $display("  %0d table writes by deletes that change nothing", u_pool.writes - writes);
+  end
+
+  // IPv6 /3 over /48 and /64 routes, with a default underneath
+  add_route(vrf, 1, 0, '0, nh(3));
+  for (int item = 0; item < 40; item++) begin
+    add_route(vrf, 1, 48, v6(16'h2001, 16'h0db8 + 16'(item % 5), 16'(item)), nh(300 + item));
+    add_route(vrf, 1, 64, v6(16'h2001, 16'h0db8, 16'(item), 16'h0001), nh(400 + item));
+  end
+  add_route(vrf, 1, 32, v6(16'h2001, 16'h0db9, 0), nh(13));
+  add_route(vrf, 1, 3, v6(16'h2000, 0, 0), nh(14));
+  check_vrf(vrf, 1, -1);
+  add_route(vrf, 1, 16, v6(16'h2001, 0, 0), nh(15));
+  check_vrf(vrf, 1, -1);
+  del_route(vrf, 1, 3, v6(16'h2000, 0, 0), 0);
+  check_vrf(vrf, 1, -1);
+  del_route(vrf, 1, 16, v6(16'h2001, 0, 0), 0);
+  check_vrf(vrf, 1, -1);
+  drain_limbo();
+  audit_all();
+  end_test("cover_directed");
+endtask
 
 // Random prefix near a few clusters
 function automatic addr_t cluster_prefix(bit family);
@@ -759,8 +843,10 @@ task automatic run_tests();
 `ifdef GR_TB_ALLOC_MODEL
   t_pool_full();
   t_limbo_retry();
+  t_cover_pool_full();
 `endif
-  t_too_large();
+  t_cover_directed();
+  t_cover_large();
 `ifndef GR_TB_ALLOC_MODEL
   t_delete_reserve();
 `endif
