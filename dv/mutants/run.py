@@ -41,8 +41,10 @@ TESTS = {
                     f" --Mdir build/aclupd_smoke --top-module gr_aclupd_smoke_tb"
                     f" -f dv/unit/aclupd_smoke/gr_aclupd_smoke_tb.f -o gr_aclupd_smoke_tb"
                     f" && build/aclupd_smoke/gr_aclupd_smoke_tb {SIM_FLAGS}",
+    # Require a clean summary as well, because the counter testbench ends with $finish after a failure
     "cnt": f"{VERILATOR} --Mdir build/cnt --top-module gr_cnt_tb -f dv/unit/cnt/gr_cnt_tb.f"
-           f" -o gr_cnt_tb && build/cnt/gr_cnt_tb {SIM_FLAGS}",
+           f" -o gr_cnt_tb && set -o pipefail && build/cnt/gr_cnt_tb {SIM_FLAGS} | tee build/cnt/sim.log"
+           f" && grep -q '^[0-9]* passed, 0 failed$' build/cnt/sim.log",
 }
 
 print_lock = threading.Lock()
