@@ -41,6 +41,9 @@ gr_alloc.sby       prove       Publish rule and block ownership      smtbmc bitw
 gr_alloc.sby       cover       Block reclaimed and handed out again  smtbmc bitwuzla, cover 40      PASS               217 s
 gr_overlap.sby     prove       Old or new longest match              smtbmc yices, BMC 32           PASS, 32 cycles    9 s
 gr_overlap.sby     cover       Both answers seen across the write    smtbmc yices, cover 32         PASS               7 s
+gr_cuckoo.sby      prove       Rules stay reachable, from reset      smtbmc yices, BMC 20           PASS, 20 cycles    377 s
+gr_cuckoo.sby      moves       As prove, through a cuckoo insert     smtbmc yices, BMC 140          PASS, 140 cycles   342 s
+gr_cuckoo.sby      cover       Committed rule moved                  smtbmc yices, cover 120        PASS               465 s
 =================  ==========  ====================================  =============================  =================  ========
 
 A k-induction proof holds for every reachable state. A BMC result holds
@@ -162,6 +165,79 @@ and another returning the new one. The proof leaves out ECMP routes, the
 next-hop data, dense nodes and updates that write more than the root
 entry.
 
+Cuckoo moves
+------------
+
+The harness ``gr_cuckoo_harness`` drives the rule engine ``gr_aclupd``
+alone. At the small parameter set it has 2 tables, 2 buckets per way, 2
+slots per bucket, a stash of 2 entries, paths of at most 4 moves, 4 staged
+changes and 3-bit rule identifiers. The harness starts in reset and never
+resets again. The command input is free within these rules:
+
+* only the five ACL opcodes are sent, and a command is held until it is
+  taken;
+* the fields that neither the hash nor the tuple check reads are 0, and so
+  are the ports and every protocol bit but bit 0;
+* ``cpl_ready`` is free.
+
+The harness follows the lane copies as the lanes see them. It keeps the
+identifier, state and generation of every bucket slot from the bucket
+writes (``wr_all`` included), reads the stash from ``tbl.stash`` and the
+generation from ``tbl.committed_gen``, and forms the set of identifiers
+that a lookup finds (visible) and the set that any slot holds (held). The
+slots hold arbitrary values until the initialization sweep writes them.
+From the second cycle after ``acl_init_done`` the proof checks that:
+
+* ``rule_stays_visible``: an identifier that is visible in one cycle is
+  visible in the next;
+* ``moved_rule_stays_held``: an identifier that a slot holds in one cycle
+  is held by some slot in the next, so a move writes the new place before
+  it overwrites the old one.
+
+Neither check applies to the identifier of a delete, to the staged deletes
+during a commit or to the staged inserts during a discard. Each of these
+exemptions lasts from the command's dispatch to the dispatch of the next
+command, which covers the rewrite of the staged slots after a commit or
+discard.
+
+A bound that starts from reset with free commands cannot reach a cuckoo
+move. Both buckets of a rule must be full first, which takes six inserts
+and a commit, and the solver slows down sharply after about 20 free
+cycles. The tasks ``moves`` and ``cover`` therefore open with a fixed
+sequence that is run without backpressure. It sets the tuple of table 0
+to IPv4 with a 2-bit source prefix, under which VRF 0 with source 0 hashes
+to bucket 0 of both ways and source 1 to bucket 1 of way 0 and bucket 0 of
+way 1. It then inserts four rules, commits them, stages two more, which
+fills the six slots that these keys can use, and inserts a seventh rule.
+That insert moves rules along a path that ends in the stash. The opening
+is taken by step 77 and the seventh insert writes from step 113. After the
+opening the identifier, the VRF and the source bits of each command are
+free. These two tasks also start every register and memory at 0, because
+arbitrary power-up contents make the opening too slow to solve. The task
+``prove`` and the unit testbench check the initialization sweep from
+arbitrary contents.
+
+=======  ===================================  =====  =======================================
+Task     Start                                Depth  What the bound contains
+=======  ===================================  =====  =======================================
+prove    Reset, free commands                 20     The sweep, the first insert and the
+                                                     start of the next command
+moves    Reset, fixed opening, free commands  140    The opening with its moves, and the
+                                                     free commands that follow it
+cover    As moves                             120    A committed rule leaves a bucket slot
+                                                     while another slot holds it (step 114)
+=======  ===================================  =====  =======================================
+
+You can follow the moves in the trace that the cover task writes for
+``live_rule_moved`` (``engine_0/trace2.vcd`` in its folder).
+
+The proof leaves out resets after the first cycle, which the unit
+testbench covers, the contents of the rules apart from their identifiers,
+and paths longer than the bound allows. Every move in the bound belongs
+to the seventh insert of the opening, so the bound checks the write order
+of that one path, for every command that follows within it. That the
+engine eventually completes every command is not proved.
+
 What is not proved
 ------------------
 
@@ -169,9 +245,10 @@ No proof contains the rebuilder (``gr_build``), the command path or the
 whole ``gr_fib``, so the publish that a real route command makes, the hold
 after a VRF default write and the completion rule are left to simulation.
 The reclamation proof uses a model of the pipeline instead of the real
-one, and the epoch proof ties the real pipeline to the counters. No proof
-covers the ACL tables, which are not built yet, or progress of a key that
-waits behind a stalled result port.
+one, and the epoch proof ties the real pipeline to the counters. The
+cuckoo proof contains the rule engine alone, so no proof covers the ACL
+lanes of ``gr_acl``, the counters or progress of a key that waits behind a
+stalled result port.
 
 Simulation checkers
 -------------------
@@ -190,6 +267,12 @@ result with its reference model instead.
 
 The traffic class check assumes the route build, where no rule remarks
 the class.
+
+The file ``formal/gr_cuckoo_sva.sv`` binds ``gr_cuckoo_sva`` into
+``gr_aclupd`` and states the two cuckoo properties as concurrent
+assertions at the full size. It keeps a count of the visible and holding
+slots of every identifier, and the rule engine's unit testbench
+(``make test-aclupd``) compiles it, so every move made there is checked.
 
 Findings
 --------
