@@ -25,9 +25,11 @@ if { $stage == "1_synth" } {
   # Synthesis leaves every net unbuffered, so a RAM address or a reset that
   # reaches thousands of pins would dominate the report. repair_design builds
   # the fan-out trees that placement would build, without wire parasitics.
+  # Without placement it splits a net only past a fan-out limit.
   set_wire_rc -signal -resistance 0 -capacitance 0
   set_wire_rc -clock -resistance 0 -capacitance 0
   buffer_ports -inputs -outputs
+  set_max_fanout 24 [current_design]
   repair_design
 } else {
   estimate_parasitics -placement
