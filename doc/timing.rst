@@ -1,15 +1,20 @@
 Timing on ASAP7
 ===============
 
-The full-size block holds far more RAM than the open flow can take in one run here, so timing is checked unit by unit. Each unit is synthesized as top by the stock OpenROAD flow for ASAP7 from one configuration (``syn/config.mk``) and one constraint file (``syn/constraint.sdc``). Setup is checked at the slow corner (WC) and hold at the fast corner (BC), with the clock at 2.604 ns (384 MHz).
+Timing is checked after synthesis by the stock OpenROAD flow for ASAP7, from one configuration (``syn/config.mk``) and one constraint file (``syn/constraint.sdc``). Setup is checked at the slow corner (WC) and hold at the fast corner (BC), with the clock at 2.604 ns (384 MHz). The same flow takes a unit, a RAM tile tree or the whole block as top.
 
 To synthesize and time one unit, run::
 
    make synth UNIT=gr_walk
 
-To place the unit as well and time it after placement, run ``make place-unit UNIT=gr_walk``. The flow needs ``FLOW_HOME`` to point at the OpenROAD flow scripts and writes into ``build/syn/``. The summary and the worst paths are in ``build/syn/reports/asap7/<unit>/base/1_synth_timing.rpt``, or ``3_place_timing.rpt`` after placement.
+To place the unit as well and time it after placement, run ``make place-unit UNIT=gr_walk``. The flow needs ``FLOW_HOME`` to point at the OpenROAD flow scripts and writes into ``build/syn/`` (``BUILD=<folder>`` moves it). The summary and the worst paths are in ``build/syn/reports/asap7/<unit>/base/1_synth_timing.rpt``, or ``3_place_timing.rpt`` after placement.
 
-A unit with interface ports is synthesized through a wrapper in ``syn/`` that only brings the interface signals out as flat ports. The ``gr_crc32`` wrapper also registers the hash inputs and output, so that the report gives the delay of the hash network alone. The ``gr_alloc_buddy`` wrapper sizes the allocator for the deepest run pool of the package.
+Before the synthesized netlist is timed, a buffer is placed on every port and ``repair_design`` builds the fan-out trees that placement would build, with no wire load. The buffers column of the results counts both. Without this step a reset or a RAM address that reaches thousands of pins would hide every other path. Wire delay is not included, so the figures are optimistic for long nets such as the address of a tile tree.
+
+Tops
+----
+
+A unit whose ports are interfaces is taken as top directly, and its interface signals become flat ports. The other tops are thin wrappers in ``syn/``.
 
 .. list-table::
    :header-rows: 1
@@ -19,22 +24,42 @@ A unit with interface ports is synthesized through a wrapper in ``syn/`` that on
    * - gr_walk
      - gr_walk_syn, LEVEL = 1
    * - gr_crc32
-     - gr_crc32_syn, DATA_W = 320
+     - gr_crc32_syn, DATA_W = 320, with registered inputs and output
    * - gr_lkfe
      - gr_lkfe_syn
    * - gr_nhop_lane
      - gr_nhop_lane
+   * - gr_nhop
+     - gr_nhop
    * - gr_cmd_decode
      - gr_cmd_decode
+   * - gr_cmd
+     - gr_cmd
    * - gr_alloc_buddy
-     - gr_alloc_buddy_syn
+     - gr_alloc_buddy_syn, sized for the deepest run pool
+   * - gr_alloc
+     - gr_alloc
    * - gr_build
      - gr_build_syn
+   * - gr_pool
+     - gr_pool, LEVEL from ``POOL_LEVEL`` (2 by default)
+   * - gr_acl, gr_aclupd, gr_cnt
+     - the unit of the same name, from ``rtl/gr_fib_acl.f``
+   * - gr_run_pair
+     - gr_ram_1r1w_pack, two banks of the level-2 run pool (204,800 rows of 26 bits each)
+   * - gr_run_pool, gr_run_pool_banks
+     - gr_run_pool_syn, one lane copy of the level-2 run pool, packed or one wrapper per bank
+   * - gr_fib
+     - gr_fib, route build (ACL_EN = 0)
+   * - gr_fib_acl
+     - gr_fib, route-ACL build (ACL_EN = 1), from ``rtl/gr_fib_acl.f``
+   * - gr_fib_small
+     - gr_fib, route build with ``GR_SMALL_POOLS``
 
 Port constraints
 ----------------
 
-Every port has a minimum and a maximum delay. A port between two units leaves 30% of the cycle to the other unit. A port that faces a RAM outside the unit is modeled with the figures of the ASAP7 fakeram and fakeregfile models, which are the same at every corner.
+Every port has a minimum and a maximum delay, and no path is excluded from timing. A port between two units leaves 30% of the cycle to the other unit. A port that faces a RAM outside the unit is modeled with the figures of the ASAP7 fakeram and fakeregfile models, which are the same at every corner.
 
 .. list-table::
    :header-rows: 1
@@ -55,77 +80,120 @@ Every port has a minimum and a maximum delay. A port between two units leaves 30
      - 50 ps
      - -50 ps
 
-The 40 ps minimum is the clock-to-output of a register at the fast corner. The 220 ps is the RAM clock-to-output, and the 50 ps figures are its setup and hold times. Inputs are driven by a BUFx2 cell. Before placement the reset port is not timed, because it reaches every register without buffers until placement repairs the net.
+The 40 ps minimum is the clock-to-output of a register at the fast corner. The 220 ps is the RAM clock-to-output, and the 50 ps figures are its setup and hold times. Inputs are driven by a BUFx2 cell.
+
+At the top (``gr_fib``) every port is of the first two kinds: the key and result streams of both lanes, the command and completion streams, the AXI4-Lite port, ``irq`` and ``rst``. They all get the 30% budget.
 
 Results
 -------
 
-The figures come from the synthesized netlist with ideal clocks and no wire parasitics. Slack is in picoseconds, and depth counts the cells on the worst setup path.
+Slack is in picoseconds, and depth counts the cells on the worst path. Every row was produced by ``make synth UNIT=<unit>``.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
+   * - UNIT
      - Cells
+     - Macros
+     - Buffers
      - Setup slack (WC)
      - Hold slack (BC)
      - Worst setup path
-     - Depth
    * - gr_walk
      - 7,378
-     - +1,469
-     - -3.9
-     - ``c3_partial`` to ``run_addr``
-     - 22
-   * - gr_crc32, serial form
-     - 3,902
-     - -2,358
-     - +33.7
-     - ``data_q`` to ``crc``
-     - 81
-   * - gr_lkfe, serial CRC
-     - 14,138
-     - -4,132
-     - +45.7
-     - ``hash_seed`` to ``out1_token`` (bucket)
-     - 86
-   * - gr_lkfe, shipped CRC
-     - 12,202
-     - +362
-     - +45.7
-     - ``hash_seed`` to ``out1_token`` (bucket)
-     - 16
+     - 0
+     - 740
+     - +1,403
+     - +26.9
+     - ``c3_partial`` to ``run_addr``, 23 cells
+   * - gr_crc32
+     - 2,915
+     - 0
+     - 384
+     - +1,670
+     - +66.0
+     - ``crc`` register to its port. The hash network itself has +2,055 (``data_q`` to ``crc``, 10 cells)
+   * - gr_lkfe
+     - 13,876
+     - 0
+     - 1,942
+     - +184
+     - +49.7
+     - ``hash_seed`` to ``out0_token`` (bucket), 17 cells
    * - gr_nhop_lane
-     - 13,433
-     - +1,017
-     - -0.1
-     - ``in_token`` to ``bkt_re``
-     - 18
+     - 7,701
+     - 0
+     - 4,429
+     - +718
+     - +25.1
+     - ``in_token`` to ``bkt_re``, 22 cells
    * - gr_cmd_decode
-     - 1,362
-     - +690
-     - +48.8
-     - ``beat_data`` to ``dec_cmd``
-     - 8
-   * - gr_alloc_buddy
-     - 73,466 (409 macros)
-     - -11,062
-     - +14.9
-     - ``found_q`` to a ``u_map`` tile ``raddr_in``
-     - 20
-   * - gr_build
-     - not finished
-     - 
-     - 
-     - 
-     - 
+     - 3,239
+     - 0
+     - 773
+     - +471
+     - +51.0
+     - ``beat_data`` to ``dec_cmd``, 12 cells
+   * - gr_cmd
+     - 41,555
+     - 0
+     - 4,500
+     - +817
+     - +49.2
+     - ``rst`` to ``cmd_tready``, 6 cells
 
-The negative hold slacks of ``gr_walk`` and ``gr_nhop_lane`` are on ports that pass straight from another unit to a RAM enable. After placement ``gr_walk`` has 8,699 cells, +1,371 ps setup slack and +15.6 ps hold slack, with the worst setup path unchanged. ``gr_nhop_lane`` has not been placed.
+Every unit above meets setup and hold. The worst setup paths pass from an input port to an output port, where the 30% budgets of both neighbours apply together. The following units have no figure yet, because their synthesis did not end in the time available on a machine shared with other builds:
 
-The hash in ``gr_crc32`` was first written as one shift per data bit. Synthesis kept that chain of 320 XOR stages 81 cells deep, and in ``gr_lkfe`` it drives the bucket field of the outgoing token. The shipped ``gr_crc32`` computes each CRC bit as one XOR reduction over a constant mask of seed and data bits, which is 10 cells deep. ``gr_lkfe`` with it meets setup with +362 ps. The wrapper of ``gr_crc32`` alone was timed only in a trial of the same reduction (+2,055 ps), not on the shipped file.
+.. list-table::
+   :header-rows: 1
 
-Every failing endpoint of ``gr_alloc_buddy`` is an address pin of the chunk map (``u_map``). At the deepest pool (1,638,400 words) the map is 400 fakeregfile_128x64 tiles, and each address bit drives all of them from one gate. Placement buffers these nets. For a pool of 524,288 words (128 map tiles, 137 macros) the placed netlist meets setup with +142 ps and hold with +24 ps, but the address reaches the farthest tile through 26 repeaters. Placement of the deepest pool has not been completed.
+   * - UNIT
+     - State when it stopped
+   * - gr_nhop
+     - Stopped by its 40-minute limit, still in the Yosys check pass of coarse synthesis
+   * - gr_acl
+     - Ended by signal 9 after 20 minutes in the SHARE pass of coarse synthesis, at 3.8 GB, while the machine's memory was exhausted
+   * - gr_aclupd, gr_alloc_buddy, gr_alloc, gr_build, gr_pool
+     - Not started
 
-``gr_build`` was stopped after 20 minutes in technology mapping, with about 291,000 generic gates. Its per-level node array (16 entries of 278 bits) is larger than the 4,096-bit memory limit of the flow, which is raised for this unit in ``syn/config.mk``.
+The earlier run of ``gr_alloc_buddy`` failed setup by 11,062 ps on the address pins of its 400-tile chunk map, with the nets unbuffered, and ``gr_build`` did not finish technology mapping in 20 minutes. Both units have changed since, and neither has been timed again.
 
-The full-size design is elaborated with the macro mapping but not synthesized. It contains 87,512 fakeregfile_128x64 and 3,346 fakeram7_2048x39 instances, about 984 Mbit of macro capacity.
+RAM tile trees
+--------------
+
+The RAM wrappers map an array of more than 4,096 bits to ASAP7 macros when ``GR_ASAP7_MACROS`` is defined: fakeregfile_128x64 tiles for ``gr_ram_1r1w`` and fakeram7_2048x39 tiles for ``gr_ram_sp``. Each tile row answers for 128 (or 2,048) words, the write and read enables select one row, and a register of the read row steers the read multiplexer one cycle later.
+
+A run word is 26 bits wide, so ``gr_ram_1r1w`` leaves 38 bits of every 64-bit tile unused. ``gr_ram_1r1w_pack`` holds several banks that share the write row and the read address, two to a tile for 26-bit words. Each bank writes its own slice of the tile word through the tile's write mask, so a write to one bank keeps the other. A read returns every bank of the row, and the read latency and the old-data rule are those of ``gr_ram_1r1w``. Without ``GR_ASAP7_MACROS``, or for words wider than half a tile, it is built from one ``gr_ram_1r1w`` per bank.
+
+The run banks of ``gr_pool`` share the row write and, per lane, the read address, and the lane reads only the bank it addressed. Packing the lane copies in pairs therefore leaves the pool's behaviour unchanged and halves their tiles. It saves 17,600 of the 35,200 lane-copy run tiles of the route build, which brings its 87,512 fakeregfile_128x64 tiles down to 69,912. The control copies use single-port tiles, which have no write mask, and stay as they are. ``gr_pool`` does not use the packed wrapper yet.
+
+``make test-ram`` checks ``gr_ram_1r1w``, ``gr_ram_sp`` and ``gr_ram_1r1w_pack`` in the macro mapping against a model of the arrays, with behavioural tile models in ``dv/unit/ram/``. The shapes span several tile rows and a partly used last row and column.
+
+The deepest pool is the level-2 run pool, with 1,638,400 words in eight banks of 204,800 rows. One packed bank pair (``make synth UNIT=gr_run_pair``) holds 1,600 tiles in 1,600 tile rows. It synthesizes to 179,420 cells, almost all of them in the read multiplexer and the row decoders.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path of gr_run_pair
+     - Slack
+     - Cells
+   * - Read row register through the 1,600-to-1 multiplexer to ``rdata`` (setup, WC)
+     - +1,057 ps
+     - 15
+   * - ``we`` to the write mask and enable of a tile (setup, WC)
+     - -852,169 ps
+     - 6
+   * - ``waddr`` to the write enable of a tile (hold, BC)
+     - +66.7 ps
+     - 4
+
+The read path meets setup and leaves 30% of the cycle to the walk. The write side cannot be judged from the synthesized netlist. Each bank's write enable drives the write mask of every tile of its column, so one net reaches 41,602 pins, and the repair without placement leaves it whole. The negative slack only shows that net unbuffered. The read address reaches the 1,600 tiles in the same way. A buffer tree of fan-out 16 over 41,600 pins is four levels deep, about 100 ps at the slow corner before wire delay, so both trees are expected to fit after placement, but this has not been shown. The walk drives ``run_addr`` 1,151 ps into the cycle (slack +1,403 ps against the tile setup), which leaves about 1.35 ns for the address tree and the tile setup.
+
+No cycle has been added to the lookup. If the placed address tree misses, the walk can register a copy of ``run_addr`` for each group of tile rows in the stage that computes it, so that the latency stays the same.
+
+Whole block
+-----------
+
+The full-size route build (``make synth UNIT=gr_fib``) did not finish, and it is a listed miss. The run was started at 16:34 on a copy of the repository taken at that time. It was ended by signal 9 at 18:03, after 1 h 27 min, while the machine's 23 GB were taken up by parallel testbench builds. At that point Yosys was still in its coarse synthesis (the SHARE pass of step 1_2) at a peak of 11.5 GB, and technology mapping had not begun. The design contains 87,512 fakeregfile_128x64 and 3,346 fakeram7_2048x39 instances, and almost all of its logic is the tile selection and read multiplexers of these RAMs. A full-size run will need a machine of its own and more than the 2.5 hours that were available here.
+
+The route-ACL build (``make synth UNIT=gr_fib_acl``) was not started, because it contains the whole route build. A run of the route build with the small pools of the pool tests (``make synth UNIT=gr_fib_small``) was started and stopped during its coarse synthesis to leave the machine to the units. Timing of the block is therefore given unit by unit, and the full-size RAM tile trees are timed on their own.
