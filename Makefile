@@ -14,6 +14,8 @@ TOP_TESTS := registers smoke lookup route errors ecmp barrier reset random1 rand
 ACL_TOP_TESTS := smoke lookup random1 reset registers actions priority ranges tuple stash commit \
 	discard generation stage counters reset_traffic
 ALL_TESTS := $(UNIT_TESTS) $(addprefix top_,$(TOP_TESTS)) $(addprefix top_acl_,$(ACL_TOP_TESTS)) perf perf_acl
+COVER_TOP_TESTS := cover_v6 cover_v4 cover_stall cover_reset
+ALL_TESTS += $(addprefix top_,$(COVER_TOP_TESTS))
 MUTANT_UNITS := alloc cmd lkfe nhop pool walk build
 
 .PHONY: all ci lint elab test perf mutants formal synth place-unit model encoding clean acl_load
@@ -183,6 +185,7 @@ TOP_ARGS_random3 := +test=random +seed=3
 TOP_ARGS_fill := +test=fill +seed=1
 TOP_ARGS_fanout := +test=fanout +seed=1
 TOP_ARGS_dense := +test=dense +seed=1
+$(foreach name,$(COVER_TOP_TESTS),$(eval TOP_ARGS_$(name) := +test=$(name) +seed=1))
 
 # Measured targets: keys at two per clock while the churn runs
 perf:
