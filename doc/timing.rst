@@ -9,7 +9,7 @@ To synthesize and time one unit, run::
 
 To place the unit as well and time it after placement, run ``make place-unit UNIT=gr_walk``. The flow needs ``FLOW_HOME`` to point at the OpenROAD flow scripts and writes into ``build/syn/`` (``BUILD=<folder>`` moves it). The summary and the worst paths are in ``build/syn/reports/asap7/<unit>/base/1_synth_timing.rpt``, or ``3_place_timing.rpt`` after placement.
 
-Before the synthesized netlist is timed, a buffer is placed on every port and ``repair_design`` builds the fan-out trees that placement would build, with no wire load. The buffers column of the results counts both. Without this step a reset or a RAM address that reaches thousands of pins would hide every other path. Wire delay is not included, so the figures are optimistic for long nets such as the address of a tile tree.
+Before the synthesized netlist is timed, a buffer is placed on every port, and ``repair_design`` resizes the drivers that break the slew, capacitance or fan-out limit (24), with no wire load. The buffers column of the results counts the port buffers. Without placement the repair builds no buffer tree, so a net that reaches thousands of pins keeps its full load and shows a slack that placement would change. Wire delay is not included either, so the figures are optimistic for long nets.
 
 Tops
 ----
@@ -187,7 +187,7 @@ The deepest pool is the level-2 run pool, with 1,638,400 words in eight banks of
      - +66.7 ps
      - 4
 
-The read path meets setup and leaves 30% of the cycle to the walk. The write side cannot be judged from the synthesized netlist. Each bank's write enable drives the write mask of every tile of its column, so one net reaches 41,602 pins, and the repair without placement leaves it whole. The negative slack only shows that net unbuffered. The read address reaches the 1,600 tiles in the same way. A buffer tree of fan-out 16 over 41,600 pins is four levels deep, about 100 ps at the slow corner before wire delay, so both trees are expected to fit after placement, but this has not been shown. The walk drives ``run_addr`` 1,151 ps into the cycle (slack +1,403 ps against the tile setup), which leaves about 1.35 ns for the address tree and the tile setup.
+The read path meets setup and leaves 30% of the cycle to the walk. The write side cannot be judged from the synthesized netlist. Each bank's write enable drives the write mask of every tile of its column, so one net reaches 41,602 pins, and the repair without placement leaves it unbuffered. The negative slack only shows that net unbuffered. The read address reaches the 1,600 tiles in the same way. A buffer tree of fan-out 16 over 41,600 pins is four levels deep, about 100 ps at the slow corner before wire delay, so both trees are expected to fit after placement, but this has not been shown. The walk drives ``run_addr`` 1,151 ps into the cycle (slack +1,403 ps against the tile setup), which leaves about 1.35 ns for the address tree and the tile setup.
 
 No cycle has been added to the lookup. If the placed address tree misses, the walk can register a copy of ``run_addr`` for each group of tile rows in the stage that computes it, so that the latency stays the same.
 

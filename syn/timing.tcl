@@ -21,11 +21,10 @@ foreach inst [$block getInsts] {
 }
 
 if { $stage == "1_synth" } {
-  # Buffer the synthesized netlist before timing it
-  # Synthesis leaves every net unbuffered, so a RAM address or a reset that
-  # reaches thousands of pins would dominate the report. repair_design builds
-  # the fan-out trees that placement would build, without wire parasitics.
-  # Without placement it splits a net only past a fan-out limit.
+  # Buffer the ports and size the drivers before timing
+  # Without placement repair_design resizes a driver that breaks the slew,
+  # capacitance or fan-out limit but builds no buffer tree, so a net that
+  # reaches thousands of pins still shows its full load.
   set_wire_rc -signal -resistance 0 -capacitance 0
   set_wire_rc -clock -resistance 0 -capacitance 0
   buffer_ports -inputs -outputs
