@@ -16,6 +16,8 @@ ACL_TOP_TESTS := smoke lookup random1 reset registers actions priority ranges tu
 ALL_TESTS := $(UNIT_TESTS) $(addprefix top_,$(TOP_TESTS)) $(addprefix top_acl_,$(ACL_TOP_TESTS)) perf perf_acl
 COVER_TOP_TESTS := cover_v6 cover_v4 cover_stall cover_reset
 ALL_TESTS += $(addprefix top_,$(COVER_TOP_TESTS))
+POOL_TOP_TESTS := exhaust limbo churn refill
+ALL_TESTS += $(addprefix top_pool_,$(POOL_TOP_TESTS))
 MUTANT_UNITS := alloc cmd lkfe nhop pool walk build
 
 .PHONY: all ci lint elab test perf mutants formal synth place-unit model encoding clean acl_load
@@ -240,6 +242,21 @@ acl_load: $(ACL_TOP_TB)
 	@mkdir -p $(ACL_TOP_DIR)/load
 	python3 dv/gen/acl_rules.py --seed acl_load --out $(ACL_TOP_DIR)/load/rules.txt
 	$(call run_test,acl_load,top_acl,$(RUN_ACL_TOP) +test=acl_load +seed=1 +rules=$(ACL_TOP_DIR)/load/rules.txt)
+
+# Top-level testbench with pools small enough to fill
+POOL_TOP_DIR := $(BUILD)/top_pool
+POOL_TOP_TB := $(POOL_TOP_DIR)/obj/Vgr_fib_tb
+
+$(POOL_TOP_TB):
+	@mkdir -p $(POOL_TOP_DIR)
+	@echo "top: building the small-pool testbench"
+	$(VERILATOR) --binary --timing --timescale 1ns/1ps --assert --x-assign unique --x-initial unique \
+	  -j $(JOBS) -Wno-fatal -DGR_SMALL_POOLS rtl/lint.vlt +incdir+dv/tests --top-module gr_fib_tb \
+	  --Mdir $(POOL_TOP_DIR)/obj $(TOP_SOURCES) > $(POOL_TOP_DIR)/build.log 2>&1 || \
+	  { tail -n 40 $(POOL_TOP_DIR)/build.log; exit 1; }
+
+test-top_pool_%: $(POOL_TOP_TB)
+	$(call run_test,top_pool_$*,top_pool,$(POOL_TOP_TB) +verilator+rand+reset+2 +test=pool_$* +seed=1)
 
 # Pool exhaustion and the limbo retry need pools small enough to fill
 test-build_model:

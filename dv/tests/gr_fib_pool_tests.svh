@@ -1,8 +1,475 @@
 // Pool exhaustion tests of the small-pool parameter set
 
+// Delete reserve of every level, as the update protocol sizes it
+localparam int unsigned POOL_LEVELS = gr_pkg::LEVELS;
+localparam int unsigned POOL_NODE_RESERVE = 1;
+localparam int unsigned POOL_RESERVE_ORDER = $clog2(gr_pkg::SPARSE_RUNS + 1);
+localparam int unsigned POOL_RUN_RESERVE = 2 * (1 << gr_pkg::MAX_ORDER) -
+    (1 << POOL_RESERVE_ORDER);
+localparam int unsigned POOL_LEVEL1_NODES = gr_pkg::NODE_DEPTH[1];
+localparam int unsigned POOL_LEVEL2_NODES = gr_pkg::NODE_DEPTH[2];
+localparam logic [11:0] REG_RESERVE = 12'h180;
+
+typedef struct {
+  int unsigned node_used[POOL_LEVELS];
+  int unsigned run_used[POOL_LEVELS];
+} occupancy_t;
+
+// Completions and refused allocations seen while the tests run
+logic [7:0] pool_code[logic [15:0]];
+logic [3:0] pool_level[logic [15:0]];
+int unsigned refused_add_waits;
+int unsigned refused_delete_waits;
+int unsigned refused_delete_runs[POOL_LEVELS];
+bit pool_watch_on;
+
+task automatic pool_watch();
+  while (pool_watch_on) begin
+    @(negedge clk);
+    if (completion_if.fire) begin
+      pool_code[completion_if.fire_data[15:0]]  = completion_if.fire_data[31:24];
+      pool_level[completion_if.fire_data[15:0]] = completion_if.fire_data[36:33];
+    end
+
+    // Count refusals that send the rebuilder to wait for limbo
+    if (((dut.alloc_if.node_ack && !dut.alloc_if.node_ok) ||
+         (dut.alloc_if.run_ack && !dut.alloc_if.run_ok)) && !dut.alloc_if.limbo_empty &&
+        !dut.alloc_if.retire_full) begin
+      if (dut.alloc_if.add_cmd) refused_add_waits++;
+      else refused_delete_waits++;
+      if (dut.alloc_if.run_ack && !dut.alloc_if.add_cmd)
+        refused_delete_runs[dut.alloc_if.run_level]++;
+    end
+  end
+endtask
+
+function automatic void clear_refusals();
+  refused_add_waits = 0;
+  refused_delete_waits = 0;
+  foreach (refused_delete_runs[level]) refused_delete_runs[level] = 0;
+endfunction
+
+// Check the completion of one command
+function automatic void expect_code(logic [15:0] tag, logic [7:0] code, int unsigned level,
+                                    string what);
+  bit seen;
+  seen = pool_code.exists(tag);
+  model.check(seen && pool_code[tag] == code && (code != CODE_POOL_FULL ||
+                                                   pool_level[tag] == 4'(level)),
+              $sformatf(
+              "%s: expected code %0d level %0d, seen %s",
+              what,
+              code,
+              code == CODE_POOL_FULL ? level : 0,
+              seen ? $sformatf(
+                  "code %0d level %0d", pool_code[tag], pool_level[tag]
+              ) : "no completion"
+              ));
+endfunction
+
+function automatic bit pool_full(logic [15:0] tag);
+  return pool_code.exists(tag) && pool_code[tag] == CODE_POOL_FULL;
+endfunction
+
+// Wait until limbo has returned every block
+task automatic wait_limbo();
+  logic [31:0] value;
+  logic [ 1:0] resp;
+  longint start;
+  start = cycle;
+  do begin
+    repeat (20) @(negedge clk);
+    registers.read(REG_EPOCH, value, resp);
+    if (cycle - start > 100000) begin
+      model.check(0, "limbo not empty after 100000 cycles");
+      return;
+    end
+  end while (value[31:16] != 0);
+  repeat (40) @(negedge clk);
+endtask
+
+task automatic read_occupancy(output occupancy_t occupancy);
+  logic [31:0] value;
+  logic [ 1:0] resp;
+  for (int level = 0; level < POOL_LEVELS; level++) begin
+    registers.read(REG_NODE_USED + 12'(8 * level), value, resp);
+    occupancy.node_used[level] = value;
+    registers.read(REG_NODE_USED + 12'(8 * level + 4), value, resp);
+    occupancy.run_used[level] = value;
+  end
+endtask
+
+function automatic void compare_occupancy(occupancy_t earlier, occupancy_t later, string what);
+  for (int level = 0; level < POOL_LEVELS; level++) begin
+    model.check(earlier.node_used[level] == later.node_used[level], $sformatf(
+                "%s: NODE_USED[%0d] expected %0d, seen %0d",
+                what,
+                level,
+                earlier.node_used[level],
+                later.node_used[level]
+                ));
+    model.check(earlier.run_used[level] == later.run_used[level], $sformatf(
+                "%s: RUN_USED[%0d] expected %0d, seen %0d",
+                what,
+                level,
+                earlier.run_used[level],
+                later.run_used[level]
+                ));
+  end
+endfunction
+
+// Compare the reserve register of a level
+task automatic check_reserve_register(int unsigned level, int unsigned nodes, int unsigned words);
+  logic [31:0] value;
+  logic [ 1:0] resp;
+  registers.read(REG_RESERVE + 12'(4 * level), value, resp);
+  step($sformatf("RESERVE[%0d] reads %0d nodes and %0d run words", level, value[15:0],
+                 value[31:16]));
+  model.check(resp == RESP_OKAY && value == {16'(words), 16'(nodes)}, $sformatf(
+              "RESERVE[%0d]: expected %0d nodes and %0d words OKAY, seen %08h resp %0d",
+              level,
+              nodes,
+              words,
+              value,
+              resp
+              ));
+endtask
+
+// Probe every installed route from both lanes
+task automatic probe_routes();
+  foreach (installed[i]) begin
+    keys[0].queue.push_back(key_near(installed[i]));
+    keys[1].queue.push_back(key_near(installed[i]));
+    if (keys[0].queue.size() > 128) wait_keys();
+  end
+  wait_keys();
+endtask
+
+task automatic pool_setup();
+  for (int hop = 0; hop < 64; hop++) void'(write_hop(16'(hop), {32'hB0B0_0000 + hop, 32'(hop)}));
+  void'(barrier());
+  wait_commands();
+  pool_watch_on = 1;
+  clear_refusals();
+  fork
+    pool_watch();
+  join_none
+  model.allow_capacity_errors = 1;
+endtask
+
+// Add one IPv4 route in VRF 1 and wait for its completion
+task automatic add_and_wait(int unsigned a, int unsigned b, int unsigned c, int unsigned length,
+                            int unsigned hop, output logic [15:0] tag);
+  tag = add_route(1, FAMILY_IPV4, length, ipv4(a, b, c, 0), hop_target(hop));
+  wait_commands();
+endtask
+
+task automatic delete_and_wait(int unsigned a, int unsigned b, int unsigned c,
+                               int unsigned length, output logic [15:0] tag);
+  tag = delete_route(1, FAMILY_IPV4, length, ipv4(a, b, c, 0));
+  wait_commands();
+endtask
+
+// Routes x.1, x.3, ... of a /8, one next hop each, for a node of 2 m + 1 runs
+task automatic add_odd_routes(int unsigned first, int unsigned count, string what);
+  logic [15:0] tag;
+  for (int route = 0; route < count; route++) begin
+    add_and_wait(first, 2 * route + 1, 0, 16, (first + route) % 64, tag);
+    expect_code(tag, CODE_NONE, 0, $sformatf("%s: add %0d.%0d/16", what, first, 2 * route + 1));
+  end
+endtask
+
+// A sparse level-1 node of eight runs whose middle /16 shares a run with its neighbours
+task automatic add_split_node(int unsigned first);
+  logic [15:0] tag;
+  int unsigned second[6] = '{1, 2, 3, 10, 20, 255};
+  int unsigned hop[6] = '{5, 5, 5, 6, 7, 8};
+  foreach (second[i]) begin
+    add_and_wait(first, second[i], 0, 16, hop[i], tag);
+    expect_code(tag, CODE_NONE, 0, $sformatf("split node: add %0d.%0d/16", first, second[i]));
+  end
+endtask
+
+// Fill the level-1 run pool with nodes of nine runs until an add is refused
+task automatic fill_level1_runs(int unsigned first, output int unsigned next, output int nodes);
+  logic [15:0] tag;
+  bit full;
+  full  = 0;
+  nodes = 0;
+  next  = first;
+  while (!full && next < first + 60) begin
+    for (int route = 0; route < 4 && !full; route++) begin
+      add_and_wait(next, 2 * route + 1, 0, 16, (next + route) % 64, tag);
+      if (pool_full(tag)) begin
+        full = 1;
+        expect_code(tag, CODE_POOL_FULL, 1, $sformatf("fill: add %0d.%0d/16", next, 2 * route + 1));
+        model.check(route == 3, $sformatf(
+                    "fill: pool-full on route %0d of %0d.0.0.0/8, expected the dense conversion",
+                    route,
+                    next
+                    ));
+      end else begin
+        expect_code(tag, CODE_NONE, 0, $sformatf("fill: add %0d.%0d/16", next, 2 * route + 1));
+      end
+    end
+    if (!full) nodes++;
+    next++;
+  end
+  model.check(full, "fill: no add was refused");
+  step($sformatf("level-1 run pool full after %0d dense nodes", nodes));
+endtask
+
+// Pool-full in the middle of a rebuild leaves every lookup as it was
+task automatic test_pool_exhaust();
+  logic [15:0] tag;
+  occupancy_t earlier;
+  occupancy_t later;
+  int unsigned filled;
+  bit full;
+  logic [31:0] value;
+  logic [1:0] resp;
+  pool_setup();
+  start_feeder();
+
+  step("two routes under 5.0.0.0/8 and 6.0.0.0/8");
+  for (int first = 5; first <= 6; first++)
+    for (int second = 1; second <= 2; second++) begin
+      add_and_wait(first, second, 0, 16, first * 2 + second, tag);
+      expect_code(tag, CODE_NONE, 0, "setup add");
+    end
+
+  step("fill the level-1 node pool with one /16 under each /8");
+  full   = 0;
+  filled = 0;
+  for (int first = 7; first < 7 + POOL_LEVEL1_NODES && !full; first++) begin
+    add_and_wait(first, 1, 0, 16, first % 64, tag);
+    if (pool_full(tag)) full = 1;
+    else begin
+      expect_code(tag, CODE_NONE, 0, $sformatf("fill: add %0d.1.0.0/16", first));
+      filled++;
+    end
+  end
+  expect_code(tag, CODE_POOL_FULL, 1, "fill: last add");
+  wait_limbo();
+  registers.read(REG_NODE_USED + 12'(8), value, resp);
+  step($sformatf("level-1 node pool full after %0d /8s, NODE_USED[1] reads %0d", filled, value));
+  model.check(value == POOL_LEVEL1_NODES - POOL_NODE_RESERVE, $sformatf(
+              "NODE_USED[1] at pool-full: expected %0d, seen %0d",
+              POOL_LEVEL1_NODES - POOL_NODE_RESERVE,
+              value
+              ));
+  check_reserve_register(1, POOL_NODE_RESERVE, POOL_RUN_RESERVE);
+
+  step("adds that fail at level 1 after allocating below it");
+  read_occupancy(earlier);
+  feeder_focus = '{'{1, FAMILY_IPV4, 16, ipv4(7, 1, 0, 0)}, '{1, FAMILY_IPV4, 24, ipv4(7, 1, 5, 0)}};
+  feeder_focus_percent = 90;
+  add_and_wait(7, 1, 5, 24, 40, tag);
+  expect_code(tag, CODE_POOL_FULL, 1, "add 7.1.5.0/24");
+  tag = add_route(1, FAMILY_IPV4, 32, ipv4(7, 1, 6, 7), hop_target(41));
+  wait_commands();
+  expect_code(tag, CODE_POOL_FULL, 1, "add 7.1.6.7/32");
+  repeat (500) @(negedge clk);
+  probe_routes();
+  wait_limbo();
+  read_occupancy(later);
+  compare_occupancy(earlier, later, "after the refused adds");
+  feeder_focus.delete();
+  feeder_focus_percent = 70;
+
+  step("deletes that copy a level-1 node take the reserve");
+  delete_and_wait(5, 2, 0, 16, tag);
+  expect_code(tag, CODE_NONE, 0, "delete 5.2.0.0/16");
+  delete_and_wait(6, 2, 0, 16, tag);
+  expect_code(tag, CODE_NONE, 0, "delete 6.2.0.0/16");
+  add_and_wait(5, 3, 0, 16, 20, tag);
+  expect_code(tag, CODE_POOL_FULL, 1, "add 5.3.0.0/16 with only the reserve free");
+
+  step("a delete that frees a level-1 node lets the add through");
+  delete_and_wait(7, 1, 0, 16, tag);
+  expect_code(tag, CODE_NONE, 0, "delete 7.1.0.0/16");
+  add_and_wait(5, 3, 0, 16, 20, tag);
+  expect_code(tag, CODE_NONE, 0, "add 5.3.0.0/16");
+  stop_feeder();
+  probe_routes();
+  model.allow_capacity_errors = 0;
+  pool_watch_on = 0;
+endtask
+
+// Wait for limbo and retry while a stalled lane holds its results
+task automatic test_pool_limbo();
+  logic [15:0] tag;
+  logic [15:0] delete_tag;
+  logic [15:0] add_tag;
+  int unsigned filled;
+  bit full;
+  logic [31:0] value;
+  logic [1:0] resp;
+  pool_setup();
+  start_feeder();
+
+  step("fill the level-2 node pool with one /24 under each /16");
+  full   = 0;
+  filled = 0;
+  for (int second = 1; second < 1 + POOL_LEVEL2_NODES && !full; second++) begin
+    add_and_wait(1, second, 1, 24, second % 64, tag);
+    if (pool_full(tag)) full = 1;
+    else begin
+      expect_code(tag, CODE_NONE, 0, $sformatf("fill: add 1.%0d.1.0/24", second));
+      filled++;
+    end
+  end
+  expect_code(tag, CODE_POOL_FULL, 2, "fill: last add");
+  wait_limbo();
+  registers.read(REG_NODE_USED + 12'(16), value, resp);
+  step($sformatf("level-2 node pool full after %0d /24s, NODE_USED[2] reads %0d", filled, value));
+  model.check(value == POOL_LEVEL2_NODES - POOL_NODE_RESERVE, $sformatf(
+              "NODE_USED[2] at pool-full: expected %0d, seen %0d",
+              POOL_LEVEL2_NODES - POOL_NODE_RESERVE,
+              value
+              ));
+
+  step("stall lane 0, then a delete and an add that needs its node");
+  results[0].paused = 1;
+  feeder_focus = '{'{1, FAMILY_IPV4, 24, ipv4(1, 1, 1, 0)}, '{1, FAMILY_IPV4, 24, ipv4(1, 50, 1, 0)}};
+  repeat (1000) @(negedge clk);
+  clear_refusals();
+  delete_tag = delete_route(1, FAMILY_IPV4, 24, ipv4(1, 1, 1, 0));
+  add_tag = add_route(1, FAMILY_IPV4, 24, ipv4(1, 50, 1, 0), hop_target(50));
+  wait_commands();
+  expect_code(delete_tag, CODE_NONE, 0, "delete 1.1.1.0/24");
+  expect_code(add_tag, CODE_NONE, 0, "add 1.50.1.0/24 after the wait for limbo");
+  step($sformatf("%0d refused add requests waited for limbo", refused_add_waits));
+  model.check(refused_add_waits != 0,
+              "the add's node request was never refused with limbo pending, so no retry ran");
+  model.check(results[0].paused && result_if[0].tvalid && !result_if[0].tready,
+              "lane 0 no longer stalled when the retry completed");
+
+  step("release lane 0");
+  results[0].paused = 0;
+  feeder_focus.delete();
+  stop_feeder();
+  probe_routes();
+  model.allow_capacity_errors = 0;
+  pool_watch_on = 0;
+endtask
+
+// Deletes after pool-full on a fragmented run pool, down to an empty reserve
+task automatic test_pool_churn();
+  int unsigned shrink[5] = '{41, 42, 44, 45, 47};
+  logic [15:0] tag;
+  int unsigned next;
+  int nodes;
+  pool_setup();
+  start_feeder();
+
+  step("sparse nodes of eight runs under 10, 20 and 30");
+  add_split_node(10);
+  add_split_node(20);
+  add_split_node(30);
+
+  step("dense nodes of 13 and 21 runs under 40 to 55");
+  for (int first = 40; first < 56; first++)
+    add_odd_routes(first, (first % 2 == 0) ? 6 : 10, "churn setup");
+
+  step("churn: empty every third dense node and regrow some");
+  for (int first = 40; first < 56; first += 3) begin
+    for (int route = 0; route < ((first % 2 == 0) ? 6 : 10); route++) begin
+      delete_and_wait(first, 2 * route + 1, 0, 16, tag);
+      expect_code(tag, CODE_NONE, 0, $sformatf("churn: delete %0d.%0d/16", first, 2 * route + 1));
+    end
+  end
+  for (int first = 40; first < 56; first += 6) add_odd_routes(first, 7, "churn regrow");
+
+  step("fill the level-1 run pool");
+  fill_level1_runs(60, next, nodes);
+  check_reserve_register(1, POOL_NODE_RESERVE, POOL_RUN_RESERVE);
+
+  step("deletes that keep a dense node's order take the reserve");
+  foreach (shrink[i]) begin
+    int unsigned count;
+    count = (shrink[i] % 2 == 0) ? 6 : 10;
+    delete_and_wait(shrink[i], 2 * count - 1, 0, 16, tag);
+    expect_code(tag, CODE_NONE, 0, $sformatf("delete %0d.%0d/16", shrink[i], 2 * count - 1));
+  end
+
+  step("the run-splitting delete 10.2.0.0/16 turns eight runs into ten");
+  feeder_focus = '{'{1, FAMILY_IPV4, 8, ipv4(10, 0, 0, 0)}};
+  feeder_focus_percent = 80;
+  delete_and_wait(10, 2, 0, 16, tag);
+  expect_code(tag, CODE_NONE, 0, "delete 10.2.0.0/16");
+
+  step("a second run-splitting delete finds the reserve drained");
+  feeder_focus = '{'{1, FAMILY_IPV4, 8, ipv4(20, 0, 0, 0)}};
+  delete_and_wait(20, 2, 0, 16, tag);
+  expect_code(tag, CODE_POOL_FULL, 1, "delete 20.2.0.0/16 with the reserve drained");
+  probe_routes();
+
+  step("a delete that leaves a node sparse refills the reserve");
+  delete_and_wait(60, 7, 0, 16, tag);
+  expect_code(tag, CODE_NONE, 0, "delete 60.7.0.0/16");
+  delete_and_wait(20, 2, 0, 16, tag);
+  expect_code(tag, CODE_NONE, 0, "delete 20.2.0.0/16 after the refill");
+  delete_and_wait(30, 2, 0, 16, tag);
+  expect_code(tag, CODE_POOL_FULL, 1, "delete 30.2.0.0/16 with the reserve drained again");
+  feeder_focus.delete();
+  feeder_focus_percent = 70;
+  stop_feeder();
+  probe_routes();
+  model.allow_capacity_errors = 0;
+  pool_watch_on = 0;
+endtask
+
+// A delete waits for limbo to refill the reserve that the previous delete took
+task automatic test_pool_refill();
+  logic [15:0] tags[$];
+  logic [15:0] first_tag;
+  logic [15:0] second_tag;
+  int unsigned next;
+  int nodes;
+  pool_setup();
+  start_feeder();
+
+  step("dense nodes of 13 runs under 40 to 51");
+  for (int first = 40; first < 52; first++) add_odd_routes(first, 6, "setup");
+
+  step("fill the level-1 run pool");
+  fill_level1_runs(60, next, nodes);
+  check_reserve_register(1, POOL_NODE_RESERVE, POOL_RUN_RESERVE);
+
+  step("two deletes back to back, each needing a block of 16 words");
+  clear_refusals();
+  first_tag  = delete_route(1, FAMILY_IPV4, 16, ipv4(40, 11, 0, 0));
+  second_tag = delete_route(1, FAMILY_IPV4, 16, ipv4(41, 11, 0, 0));
+  wait_commands();
+  expect_code(first_tag, CODE_NONE, 0, "delete 40.11.0.0/16");
+  expect_code(second_tag, CODE_NONE, 0, "delete 41.11.0.0/16 after the refill");
+  step($sformatf("%0d refused delete requests for level-1 run blocks waited for limbo",
+                 refused_delete_runs[1]));
+  model.check(refused_delete_runs[1] != 0,
+              "the second delete never waited for limbo to refill the reserve");
+  wait_limbo();
+  check_reserve_register(1, POOL_NODE_RESERVE, POOL_RUN_RESERVE);
+
+  step("three more deletes queued together, each waiting in turn");
+  for (int first = 42; first < 45; first++) begin
+    tags.push_back(delete_route(1, FAMILY_IPV4, 16, ipv4(first, 11, 0, 0)));
+  end
+  wait_commands();
+  foreach (tags[i]) expect_code(tags[i], CODE_NONE, 0, $sformatf("delete %0d.11.0.0/16", 42 + i));
+  stop_feeder();
+  probe_routes();
+  model.allow_capacity_errors = 0;
+  pool_watch_on = 0;
+endtask
+
 task automatic run_pool_test(string name, output bit found);
   found = 1'b1;
   case (name)
+    "pool_exhaust": test_pool_exhaust();
+    "pool_limbo": test_pool_limbo();
+    "pool_churn": test_pool_churn();
+    "pool_refill": test_pool_refill();
     default: found = 1'b0;
   endcase
 endtask

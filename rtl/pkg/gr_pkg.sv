@@ -58,6 +58,18 @@ package gr_pkg;
   // pools add up to 56 Mbit per copy, and level 2 gets what the others
   // leave, which is less than the full-size table needs. Run depths are
   // whole multiples of 64 blocks of 256 words, or below 16,384 words.
+  // GR_SMALL_POOLS selects pools that a testbench can fill with a few
+  // hundred routes. It is never set in the shipped build.
+`ifdef GR_SMALL_POOLS
+  localparam int unsigned NODE_DEPTH[LEVELS] = '{
+      2048, 64, 32, 256, 256, 256, 256, 256,
+      256, 256, 256, 256, 256, 256, 256, 256
+  };
+  localparam int unsigned RUN_DEPTH[LEVELS] = '{
+      32768, 1024, 1024, 2048, 2048, 2048, 2048, 2048,
+      2048, 2048, 2048, 2048, 2048, 2048, 2048, 2048
+  };
+`else
   localparam int unsigned NODE_DEPTH[LEVELS] = '{
       2048, 16384, 65536, 131072, 32768, 131072, 32768, 16384,
       8192, 8192, 8192, 8192, 8192, 8192, 8192, 8192
@@ -66,6 +78,7 @@ package gr_pkg;
       32768, 163840, 1638400, 16384, 180224, 180224, 4096, 4096,
       4096, 4096, 4096, 4096, 4096, 4096, 4096, 4096
   };
+`endif
   // ACL geometry
   localparam int unsigned ACL_TABLES = 32;
   localparam int unsigned ACL_BUCKETS = 144;
