@@ -141,8 +141,15 @@ Slack is in picoseconds, and depth counts the cells on the worst path. Every row
      - +817
      - +49.2
      - ``rst`` to ``cmd_tready``, 6 cells
+   * - gr_cnt
+     - 192,646
+     - 2,096
+     - 213
+     - -14,203
+     - +36.7
+     - ``sweeping`` to the write address of the ``u_count`` tiles, one unbuffered net of 1,024 tile pins
 
-Every unit above meets setup and hold. The worst setup paths pass from an input port to an output port, where the 30% budgets of both neighbours apply together. The following units have no figure yet, because their synthesis did not end in the time available on a machine shared with other builds:
+Every unit above meets hold. Every unit but ``gr_cnt`` meets setup, and their worst setup paths pass from an input port to an output port, where the 30% budgets of both neighbours apply together. The failing path of ``gr_cnt`` is the address net of its counter tiles, which the repair before placement leaves unbuffered, as in the tile tree below. Its other path groups meet setup, with +802 ps from ``rst`` to ``cmd_ready`` as the worst. The counter designers should check this net after placement, or register the tile address per group of tile rows. The following units have no figure yet, because their synthesis did not end in the time available on a machine shared with other builds:
 
 .. list-table::
    :header-rows: 1
