@@ -363,8 +363,8 @@ commits run. It prints the key port bubbles per lane, the share of results
 with a rule hit and the latency per lane and family. Order per lane is
 checked by the model as in every test.
 
-``make acl_load`` runs outside CI and takes hours rather than minutes. It
-generates 1,051 rules per table (90% of the 1,168 slots) with distinct
+``make acl_load`` runs outside CI, because it sends more than 34,000 rule
+commands. Its run time has not been measured yet. It generates 1,051 rules per table (90% of the 1,168 slots) with distinct
 hashed keys and a tuple per table (``dv/gen/acl_rules.py``, NumPy, seed
 ``acl_load``), and inserts them by command in batches of 60, each followed
 by a commit. Because 32 tables of 1,051 rules need more than the 32,768
