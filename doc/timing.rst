@@ -160,7 +160,9 @@ Every unit above meets hold. Every unit but ``gr_cnt`` meets setup, and their wo
      - Stopped by its 40-minute limit, still in the Yosys check pass of coarse synthesis
    * - gr_acl
      - Ended by signal 9 after 20 minutes in the SHARE pass of coarse synthesis, at 3.8 GB, while the machine's memory was exhausted
-   * - gr_aclupd, gr_alloc_buddy, gr_alloc, gr_build, gr_pool
+   * - gr_aclupd
+     - Stopped at the deadline after 20 minutes in ABC technology mapping
+   * - gr_alloc_buddy, gr_alloc, gr_build, gr_pool
      - Not started
 
 The earlier run of ``gr_alloc_buddy`` failed setup by 11,062 ps on the address pins of its 400-tile chunk map, with the nets unbuffered, and ``gr_build`` did not finish technology mapping in 20 minutes. Both units have changed since, and neither has been timed again.
