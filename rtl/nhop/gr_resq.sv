@@ -33,9 +33,9 @@ module gr_resq
   logic                                bypass;
   logic                                ram_write;
   logic                                ram_read;
-  logic                                head_push;
-  logic [  RESULT_W-1:0]               head_push_data;
   logic [           1:0]               head_room;
+  logic [HEAD_SLOTS-1:0][RESULT_W-1:0] head_next;
+  logic [           1:0]               head_count_next;
 
   // Entries held, watched by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -49,15 +49,15 @@ module gr_resq
   // Head slots left once this cycle's pop and the pending read are counted
   assign head_room      = 2'(HEAD_SLOTS) - head_count + 2'(pop) - 2'(read_pending);
 
-  // Bypass the RAM only while nothing older sits in it or in flight
-  assign bypass         = in_valid && (ram_count == '0) && !read_pending && (head_room != '0);
+  // Bypass the RAM while nothing older sits in it
+  // A result may pass the RAM in the cycle that the last RAM entry arrives
+  // from its read, behind it. Holding it back would leave the head one
+  // entry short and cost a bubble at the next pop.
+  assign bypass         = in_valid && (ram_count == '0) && (head_room != '0);
   assign ram_write      = in_valid && !bypass;
 
   // Prefetch so that a pop every cycle leaves no bubble
   assign ram_read       = (ram_count != '0) && (head_room != '0);
-
-  assign head_push      = bypass || read_pending;
-  assign head_push_data = read_pending ? ram_rdata : in_data;
 
   gr_ram_1r1w #(
       .WIDTH(RESULT_W),
@@ -89,24 +89,30 @@ module gr_resq
       end
       ram_count    <= ram_count + COUNT_W'(ram_write) - COUNT_W'(ram_read);
       read_pending <= ram_read;
-      head_count   <= head_count + 2'(head_push) - 2'(pop);
+      head_count   <= head_count_next;
     end
   end
 
-  // Shift the head slots
-  always_ff @(posedge clk) begin
+  // Pop, then append the RAM read and the bypassed result in age order
+  always_comb begin
+    head_next = head_data;
+    head_count_next = head_count;
     if (pop) begin
-      head_data[0] <= (head_count == 2'd1) ? head_push_data : head_data[1];
-      if (head_count == 2'd2) begin
-        head_data[1] <= head_push_data;
-      end
-    end else if (head_push) begin
-      if (head_count == 2'd0) begin
-        head_data[0] <= head_push_data;
-      end else begin
-        head_data[1] <= head_push_data;
-      end
+      head_next[0] = head_data[1];
+      head_count_next = head_count_next - 1'b1;
     end
+    if (read_pending) begin
+      head_next[head_count_next[0]] = ram_rdata;
+      head_count_next = head_count_next + 1'b1;
+    end
+    if (bypass) begin
+      head_next[head_count_next[0]] = in_data;
+      head_count_next = head_count_next + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    head_data <= head_next;
   end
 
   assign occupancy = COUNT_W'(head_count) + COUNT_W'(read_pending) + ram_count;

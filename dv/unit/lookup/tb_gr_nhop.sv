@@ -126,8 +126,9 @@ module tb_gr_nhop;
       is_default = 1'b1;
       target = token.dflt_target;
     end
-    if (acl.nh_override) begin
-      target = '{ecmp: 1'b0, index: acl.nh_index};
+    if (acl.hit && (acl.action == ACT_REDIRECT)) begin
+      found  = 1'b1;
+      target = acl.target;
     end
     if (found && target.ecmp && !group_live[target.index[GROUP_W-1:0]]) begin
       found = 1'b0;
@@ -135,9 +136,9 @@ module tb_gr_nhop;
 
     result = '0;
     result.acl_hit = acl.hit;
-    result.acl_rule = acl.hit ? acl.rule_id : 16'h0;
-    result.tclass = acl.tc_remark ? acl.tclass : token.prio;
-    if (acl.deny) begin
+    result.acl_rule = acl.hit ? 16'(acl.rule_id) : 16'h0;
+    result.tclass = (acl.hit && (acl.action == ACT_REMARK)) ? acl.tclass : token.prio;
+    if (acl.hit && (acl.action == ACT_DENY)) begin
       result.status = STATUS_DENY;
     end else if (!found) begin
       result.status = STATUS_MISS;
@@ -192,11 +193,9 @@ module tb_gr_nhop;
     acl = '0;
     if (acl_random && $urandom_range(99) < 40) begin
       acl.hit = 1'b1;
-      acl.rule_id = 16'($urandom);
-      acl.deny = ($urandom_range(99) < 25);
-      acl.nh_override = ($urandom_range(99) < 30);
-      acl.nh_index = NH_W'(nh_pool[$urandom_range(NH_USED-1)]);
-      acl.tc_remark = ($urandom_range(99) < 50);
+      acl.rule_id = RULE_ID_W'($urandom);
+      acl.action = acl_action_e'($urandom_range(3));
+      acl.target = random_target();
       acl.tclass = 3'($urandom);
     end
     return acl;
