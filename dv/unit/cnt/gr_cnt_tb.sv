@@ -37,7 +37,7 @@ module gr_cnt_tb;
     if (cycle > WATCHDOG_CYCLES) begin
       $display("watchdog expired at cycle %0d", cycle);
       $display("%0d passed, %0d failed", tests_passed, tests_failed + 1);
-      $finish;
+      $fatal(1, "watchdog");
     end
   end
 
@@ -431,6 +431,9 @@ module gr_cnt_tb;
     test_reset_clears();
     $display("  longest read: %0d cycles from dispatch to completion", read_latency_max);
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
+    if (tests_failed != 0) begin
+      $fatal(1, "counter tests failed");
+    end
     $finish;
   end
 
