@@ -18,7 +18,7 @@ COVER_TOP_TESTS := cover_v6 cover_v4 cover_stall cover_reset
 ALL_TESTS += $(addprefix top_,$(COVER_TOP_TESTS))
 POOL_TOP_TESTS := exhaust limbo churn refill
 ALL_TESTS += $(addprefix top_pool_,$(POOL_TOP_TESTS))
-MUTANT_UNITS := alloc cmd lkfe nhop pool walk build
+MUTANT_UNITS := alloc cmd lkfe nhop pool walk build acl cnt
 
 .PHONY: all ci lint elab test perf mutants formal synth place-unit model encoding clean acl_load
 
