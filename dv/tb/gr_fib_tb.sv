@@ -261,10 +261,24 @@ module gr_fib_tb;
     exit(failed == 0 ? 0 : 1);
   endfunction
 
+  // Include the tests of this testbench variant only
+  // The model compiler inlines every test task into one initial coroutine,
+  // and one build holding the tests of all three variants compiled for over
+  // an hour.
   `include "gr_fib_tests.svh"
+`ifdef GR_TB_ACL
   `include "gr_fib_acl_tests.svh"
+  `include "gr_fib_no_pool_tests.svh"
+  `include "gr_fib_no_cover_tests.svh"
+`elsif GR_SMALL_POOLS
+  `include "gr_fib_no_acl_tests.svh"
   `include "gr_fib_pool_tests.svh"
+  `include "gr_fib_no_cover_tests.svh"
+`else
+  `include "gr_fib_no_acl_tests.svh"
+  `include "gr_fib_no_pool_tests.svh"
   `include "gr_fib_cover_tests.svh"
+`endif
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "registers";
