@@ -8,8 +8,8 @@ reason for none, and the test or run that covers it. Findings D-1 to D-13
 come from the first review, R-1 to R-6 from a second reading of the plan,
 and M-1 from the protocol models. Tests named here are the make targets
 and unit testbenches listed in the README. A finding on the route-ACL
-build, which is not built yet, keeps its rule in the specification and its
-case in the test plan.
+build names the unit tests that cover it, because the top-level tests of
+that build have not passed yet.
 
 Findings
 --------
@@ -56,15 +56,21 @@ Findings
      - Rules sharing one hashed ACL key fill two buckets and the stash at
        low load.
      - High
-     - Route-ACL build, not built yet. The tuple selects exact or wildcard
-       protocol and ports, and the per-key limit is specified.
-     - Test plan only
+     - The tuple selects exact or wildcard protocol and ports, which enter
+       the hashes, and the specification states the per-key limit of 8
+       bucket slots and the stash.
+     - gr_aclupd unit test (case_per_key_limit: 24 rules with one hashed
+       key fit, the 25th completes table full and changes nothing)
    * - D-5
      - ACL generation tags flip visibility when the generation wraps.
      - High
-     - Route-ACL build, not built yet. Staged slots are rewritten to a
-       plain state after each commit.
-     - Test plan only
+     - After a commit or a discard the rule engine rewrites every slot of
+       its staged list to a plain live or free state before it takes the
+       next command, and the list follows a staged entry that a move
+       relocates.
+     - gr_aclupd unit test (case_generation and the per-cycle check that
+       no slot stays staged after a commit or discard), gr_aclupd smoke
+       test
    * - D-6
      - A paused result port held lookups of an old epoch and stopped every
        update.
@@ -83,9 +89,11 @@ Findings
    * - D-8
      - A cuckoo path that visits a slot twice overwrites a moved rule.
      - High
-     - Route-ACL build, not built yet. The path search never reuses a
-       slot.
-     - Test plan only
+     - The path search never picks a slot already on the path, and the
+       rule engine's checker asserts it for every executed path.
+     - Assertion a_path_slot_once in the rule engine's checker (it fires on
+       a copy with the exclusion removed), gr_aclupd unit test (paths of
+       64 moves), cuckoo-move proof (bounded)
    * - D-9
      - After reset, ECMP member commands count stale bucket contents as
        members.
@@ -104,8 +112,9 @@ Findings
    * - D-11
      - 32,768 ACL rules fill the tables only at 100% load.
      - High
-     - Route-ACL build, not built yet. 144 buckets per way.
-     - Test plan only
+     - 144 buckets per way, 36,864 slots in all.
+     - gr_aclupd unit test (case_fill: one table to 1,052 of 1,168 slots).
+       The load target over all 32 tables (make acl_load) has not run
    * - D-12
      - A /24 in a node of 256 runs, or a /32 change over 64 /48s, is far
        over the command budget at one run word per cycle.
@@ -128,10 +137,13 @@ Findings
        the too-large or pool-full error on every retry, and so does adding
        the /3 after the load.
      - High
-     - Not fixed. Publishing such a change as a series of bounded shadow
-       subtrees needs a change of the rebuilder.
-     - Listed as a known issue. The gr_build unit test covers the
-       too-large error on a small table
+     - Nodes wholly covered by the prefix are rewritten in place, one leaf
+       word at a time, and only the path is copied. The too-large error no
+       longer applies to route commands.
+     - gr_build unit tests (cover_directed, cover_large with a /8 over
+       1,024 /32 routes, cover_pool_full), overlap proof (a covered node
+       rewritten in place). The top-level tests cover_v6, cover_v4,
+       cover_stall and cover_reset are written
    * - R-2
      - A lookup reads the root entry with no default, a /0 is added, and a
        delete of the /128 it would match publishes before the lookup
@@ -154,18 +166,19 @@ Findings
        each level holds.
      - gr_alloc unit test (node_exhaust, run_exhaust, reserve_refill),
        gr_build unit tests (pool_full with the allocator model,
-       delete_reserve with the shipped allocator), small-pool top-level
-       tests (pool_exhaust, pool_limbo, pool_churn, pool_refill)
+       delete_reserve with the shipped allocator). The small-pool
+       top-level tests (pool_exhaust, pool_limbo, pool_churn, pool_refill)
+       are written but have not run
    * - R-4
      - A staged ACL change that hits the staging bound cannot be
        abandoned, so the next commit removes a deny rule without its
        replacement.
      - High
-     - Route-ACL build, not built yet. The specification adds an ACL
-       discard command that returns staged inserts to free and staged
-       deletes to live, needs no free entry and ends before more staging
-       is accepted.
-     - Test plan only
+     - An ACL discard command returns staged inserts to free and staged
+       deletes to live, needs no free entry and ends before the next
+       command is taken.
+     - gr_aclupd unit test (discard in case_error_codes and the random
+       mixes), gr_aclupd smoke test
    * - R-5
      - A bucket write to a group without members either leaves the group
        missing for ever or exposes 127 stale buckets, and a later member

@@ -466,7 +466,7 @@ Staging and commit
    switch has made its last table read, so you can reuse a next hop or
    group that only deleted rules referred to as soon as the commit
    completes. A commit with nothing staged completes with the no-change bit
-   set.
+   set and leaves the committed generation as it is.
 
    An ACL discard drops every staged change instead: staged inserts leave
    the tables and their identifiers become absent, and staged deletes
@@ -533,7 +533,8 @@ ACL rule insert (0x30)
    path moves are chosen by the engine and are not specified.
 
 ACL rule delete (0x31)
-   Stages the delete of the rule with this identifier. It fails with Not
+   Stages the delete of the rule with this identifier. It fails with Bad
+   field for an identifier of 32,768 or more, with Not
    found when the identifier is absent or its delete is already staged,
    and otherwise with Stage full as above. Deleting a rule whose insert is still
    staged removes the staged insert at once, and the identifier is absent

@@ -162,10 +162,10 @@ Every unit above meets hold. Every unit but ``gr_cnt`` meets setup, and their wo
      - Ended by signal 9 after 20 minutes in the SHARE pass of coarse synthesis, at 3.8 GB, while the machine's memory was exhausted
    * - gr_aclupd
      - Stopped at the deadline after 20 minutes in ABC technology mapping
-   * - gr_alloc_buddy, gr_alloc, gr_build, gr_pool
+   * - gr_alloc, gr_build, gr_pool
      - Not started
 
-The earlier run of ``gr_alloc_buddy`` failed setup by 11,062 ps on the address pins of its 400-tile chunk map, with the nets unbuffered, and ``gr_build`` did not finish technology mapping in 20 minutes. Both units have changed since, and neither has been timed again.
+The earlier run of ``gr_alloc_buddy`` failed setup by 11,062 ps on the address pins of its 400-tile chunk map, with the nets unbuffered. The chunk map is now split into banks of 256 chunks, each with its own registered address, so no register drives more than 16 tiles. ``make synth UNIT=gr_alloc_buddy`` then gave 81,114 cells and 409 macros, +727.5 ps setup at WC (``alloc_valid`` to ``alloc_ready``, 5 cells) and +14.7 ps hold at BC, with +1,273.8 ps on its register-to-register paths. That run started before the buffering step of ``syn/timing.tcl`` was added, so its buffer count is not recorded. ``gr_build`` did not finish technology mapping in 20 minutes in an earlier run and has not been timed again.
 
 RAM tile trees
 --------------
