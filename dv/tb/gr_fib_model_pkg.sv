@@ -1460,6 +1460,8 @@ package gr_fib_model_pkg;
         default: begin
           if (address >= REG_NODE_USED && address < REG_NODE_USED + 12'h080 && address[1:0] == 0)
             mask = '0;
+          else if (address >= 12'h180 && address < 12'h1C0 && address[1:0] == 0)
+            mask = '0;
           else if (address >= REG_ACL_TUPLE && address < REG_ACL_TUPLE + 12'h080 && address[1:0] == 0)
             value = acl_en ? 32'(tuples[address[6:2]]) : '0;
           else return 0;

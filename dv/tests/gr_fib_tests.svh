@@ -475,7 +475,7 @@ task automatic test_registers();
       12'h038,
       12'h05C,
       12'h0FC,
-      12'h180,
+      12'h1C0,
       12'h1FC,
       12'h280,
       12'h300,
@@ -503,6 +503,8 @@ task automatic test_registers();
       12'h104,
       12'h178,
       12'h17C,
+      12'h180,
+      12'h1BC,
       REG_ACL_TUPLE,
       12'h27C
   };
