@@ -32,8 +32,8 @@ all: lint elab test
 # Verilator build slots
 # Every Verilator run waits for one of VERILATOR_SLOTS slots in .ci/bin, so
 # that parallel model builds stay within the memory of the machine. A
-# top-level testbench build peaks at about 2.5 GB, and each of the three
-# top-level builds holds its slot for about ten minutes in one C++ file.
+# top-level testbench build peaks at about 2.5 GB, and each top-level
+# build holds its slot for about ten minutes in one C++ file.
 VERILATOR_SLOTS ?= 5
 export VERILATOR_SLOTS
 export VERILATOR_SLOT_DIR := $(abspath $(BUILD))/slots
