@@ -18,14 +18,13 @@ ALL_TESTS := $(UNIT_TESTS) $(addprefix top_,$(TOP_TESTS)) perf
 # They stay out of make test and make ci until they have passed once,
 # because their testbench had not finished compiling when they were added.
 ACL_TOP_ALL := $(addprefix top_acl_,$(ACL_TOP_TESTS)) perf_acl
-# The short-prefix tests are run on their own with make cover_top, and stay
-# out of make test and make ci until they have run to completion once.
 COVER_TOP_TESTS := cover_v6 cover_v4 cover_stall cover_reset
+ALL_TESTS += $(addprefix top_,$(COVER_TOP_TESTS))
 POOL_TOP_TESTS := exhaust limbo churn refill
 ALL_TESTS += $(addprefix top_pool_,$(POOL_TOP_TESTS))
 MUTANT_UNITS := alloc cmd lkfe nhop pool walk build acl cnt
 
-.PHONY: all ci lint elab test perf mutants formal synth place-unit model encoding clean acl_load acl_top cover_top
+.PHONY: all ci lint elab test perf mutants formal synth place-unit model encoding clean acl_load acl_top
 
 all: lint elab test
 
@@ -201,12 +200,6 @@ acl_top:
 	@rm -f $(foreach name,$(ACL_TOP_ALL),$(RESULTS)/$(name).status)
 	@$(MAKE) --no-print-directory -k $(addprefix test-,$(ACL_TOP_ALL)) || true
 	@python3 dv/summary.py $(RESULTS) dv/known_failures.txt $(ACL_TOP_ALL)
-
-# Short-prefix top-level tests and their summary
-cover_top:
-	@rm -f $(foreach name,$(COVER_TOP_TESTS),$(RESULTS)/top_$(name).status)
-	@$(MAKE) --no-print-directory -k $(addprefix test-top_,$(COVER_TOP_TESTS)) || true
-	@python3 dv/summary.py $(RESULTS) dv/known_failures.txt $(addprefix top_,$(COVER_TOP_TESTS))
 
 # Measured targets: keys at two per clock while the churn runs
 perf:

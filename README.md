@@ -108,7 +108,7 @@ have not passed yet.
 | Lookup rate, route-ACL build | The same | Not measured yet (`perf_acl` has not passed) | `make perf` |
 | Fixed latency | 88 cycles or less, both lanes, families and builds | 86 cycles in the route build. In the route-ACL build the classifier's result meets the resolve stage in exactly the 80th cycle after intake in every unit-test lookup | `make test` (top_lookup, acl) |
 | Route command time | 960 cycles on average over /16 to /24 and /32 to /48 churn on a loaded table | 101 cycles over 500 churn commands on a 2,568-route table; 116.3 cycles over the rebuilder's churn with the shipped allocator | `make perf`, `make test-build` |
-| Short prefix over a loaded VRF | Succeeds | A /8 added over 1,024 /32 routes in 12,956 cycles and deleted in 12,951 | `make test-build` |
+| Short prefix over a loaded VRF | Succeeds | A /3 added, replaced and deleted over an IPv6 VRF of 2,000 routes in 3,291 nodes in 34,070 cycles each, with lookups running; a /8 added over 1,024 /32 routes in 12,956 cycles and deleted in 12,951 | `make test` (top_cover_v6), `make test-build` |
 | Run memory | Generated full-size table at 85% of 56 Mbit or less per lane copy | 102.9%, missed | `make encoding` |
 | Node memory | Reported beside the run memory | 95.3 Mbit per lane copy for the generated table | `make encoding` |
 | ACL insert | At most 64 moves | 587 cycles for an insert with 64 moves, 392 cycles for a refused insert | `make test-aclupd` |
@@ -125,11 +125,6 @@ have not passed yet.
   from the final sources did not finish compiling in time to be run. They
   run with `make acl_top` and are left out of `make test` and `make ci`
   until they have passed once.
-- The short-prefix top-level tests (`top_cover_v6`, `top_cover_v4`,
-  `top_cover_stall`, `top_cover_reset`) are written but have not run to
-  completion. They run with `make cover_top` and are left out of `make
-  test` and `make ci` until they have. The rebuilder's unit tests cover
-  the same cases.
 - The small-pool top-level tests (`top_pool_exhaust`, `top_pool_limbo`,
   `top_pool_churn`, `top_pool_refill`) fail: the first route adds of each
   test find no completion where the test expects one, and it is not yet
