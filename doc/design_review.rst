@@ -142,8 +142,8 @@ Findings
        longer applies to route commands.
      - gr_build unit tests (cover_directed, cover_large with a /8 over
        1,024 /32 routes, cover_pool_full), overlap proof (a covered node
-       rewritten in place). The top-level tests cover_v6, cover_v4,
-       cover_stall and cover_reset are written
+       rewritten in place), top-level tests cover_v6 (/3 over 3,291
+       nodes), cover_v4, cover_stall and cover_reset
    * - R-2
      - A lookup reads the root entry with no default, a /0 is added, and a
        delete of the /128 it would match publishes before the lookup
