@@ -160,5 +160,8 @@ have not passed yet.
   commands, 140 and 120 cycles after a scripted opening), the allocator
   proofs and the overlap proof are bounded (34 and 32 cycles). Coverage is
   not measured.
-- The CI run takes longer than its 30-minute aim on this machine (see the
-  closing note of the last CI run for the figure).
+- `make ci` misses its 30-minute aim on this machine. A run on a clean
+  clone with three build slots had passed every unit test, every proof
+  task it had reached and 5 of the 39 mutants after 30 minutes, and its
+  end-to-end time was not measured. The build slots are now five, which
+  has not been timed either.
