@@ -161,7 +161,7 @@ have not passed yet.
   proofs and the overlap proof are bounded (34 and 32 cycles). Coverage is
   not measured.
 - `make ci` misses its 30-minute aim on this machine. A run on a clean
-  clone with three build slots had passed every unit test, every proof
-  task it had reached and 5 of the 39 mutants after 30 minutes, and its
-  end-to-end time was not measured. The build slots are now five, which
-  has not been timed either.
+  clone with three build slots had passed 11 of the 12 unit tests and 12
+  of the 14 proof tasks, and killed 5 of the 39 mutants, after 31 minutes.
+  Its end-to-end time was not measured. The build slots are now five,
+  which has not been timed either.
