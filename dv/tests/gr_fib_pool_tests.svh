@@ -23,15 +23,21 @@ int unsigned refused_delete_waits;
 int unsigned refused_delete_runs[POOL_LEVELS];
 bit pool_watch_on;
 
+// Record completions on the rising edge
+// Sample here as the port monitor does. The test reads the codes on the
+// falling edge that ends wait_commands, and a watcher woken by that edge
+// could run after the test.
+always @(posedge clk) begin
+  if (pool_watch_on && completion_if.tvalid && completion_if.tready) begin
+    pool_code[completion_if.tdata[15:0]]  = completion_if.tdata[31:24];
+    pool_level[completion_if.tdata[15:0]] = completion_if.tdata[36:33];
+  end
+end
+
+// Count refusals that send the rebuilder to wait for limbo
 task automatic pool_watch();
   while (pool_watch_on) begin
     @(negedge clk);
-    if (completion_if.fire) begin
-      pool_code[completion_if.fire_data[15:0]]  = completion_if.fire_data[31:24];
-      pool_level[completion_if.fire_data[15:0]] = completion_if.fire_data[36:33];
-    end
-
-    // Count refusals that send the rebuilder to wait for limbo
     if (((dut.alloc_if.node_ack && !dut.alloc_if.node_ok) ||
          (dut.alloc_if.run_ack && !dut.alloc_if.run_ok)) && !dut.alloc_if.limbo_empty &&
         !dut.alloc_if.retire_full) begin
@@ -136,13 +142,20 @@ task automatic check_reserve_register(int unsigned level, int unsigned nodes, in
 endtask
 
 // Probe every installed route from both lanes
+// Pause the feeder meanwhile, because wait_keys never ends while it refills
+// the key queues.
 task automatic probe_routes();
+  bit feeding;
+  feeding = feeder_on;
+  if (feeding) stop_feeder();
+  step($sformatf("probe %0d routes from both lanes", installed.size()));
   foreach (installed[i]) begin
     keys[0].queue.push_back(key_near(installed[i]));
     keys[1].queue.push_back(key_near(installed[i]));
     if (keys[0].queue.size() > 128) wait_keys();
   end
   wait_keys();
+  if (feeding) start_feeder();
 endtask
 
 task automatic pool_setup();
