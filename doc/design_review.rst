@@ -168,7 +168,7 @@ Findings
        gr_build unit tests (pool_full with the allocator model,
        delete_reserve with the shipped allocator). The small-pool
        top-level tests (pool_exhaust, pool_limbo, pool_churn, pool_refill)
-       are written but have not run
+       pass
    * - R-4
      - A staged ACL change that hits the staging bound cannot be
        abandoned, so the next commit removes a deny rule without its

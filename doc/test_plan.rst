@@ -216,6 +216,50 @@ Time of one route change into a node of     960 cycles     ``make test``: ``dens
                                                            each printed with the average
 ==========================================  =============  ==================================
 
+Small-pool tests
+~~~~~~~~~~~~~~~~
+
+The small-pool testbench is built from the same RTL with the define
+``GR_SMALL_POOLS``, which gives level 1 64 nodes and 1,024 run words and
+level 2 32 nodes and 1,024 run words. You run each test with ``make
+test-top_pool_<name>``. Every test keeps keys flowing on both lanes and
+probes every route it installed from both lanes at the end. The model
+withdraws a change refused with Pool full, so every result is still
+checked. Unlike the other tests, these read the pool depths from the
+design package and watch the allocator port inside the design, where they
+count node grants of adds and refusals that send the rebuilder to wait for
+limbo.
+
+=============  ====================================================  ================================
+Test           What it checks                                        Stimulus
+=============  ====================================================  ================================
+``exhaust``    Level 1 refuses the add that would take its reserve   One /16 under each /8 until an
+               node, with NODE_USED[1] at 63 and RESERVE[1] at 1     add is refused, then a /24 and
+               node and 496 words. A /24 and a /32 add that take     a /32 below an existing /16, two
+               nodes at levels 2 and 3 before level 1 refuses them   deletes, an add, a delete that
+               leave every occupancy register and lookup as before.  frees a level-1 node and the add
+               Deletes still copy level-1 nodes through the          again
+               reserve, which limbo refills, and an add succeeds
+               once a delete has freed a node
+``limbo``      An add refused while limbo holds the node that a      One /24 under each /16 of 1/8
+               delete just freed waits for limbo, retries and        until level 2 refuses, then a
+               succeeds while lane 0 is stalled with results         delete and an add queued
+               queued. NODE_USED[2] reads 31 at pool-full            together with lane 0 paused
+``churn``      The level-1 run pool filled after churn has           Sparse nodes under 10, 20 and 30,
+               fragmented it. Deletes that keep a dense node's       dense nodes under 40 to 55, every
+               order succeed through the reserve. The delete of      third node emptied and some
+               10.2/16, which splits the run shared with 10.1/16     regrown, then nodes of nine runs
+               and 10.3/16, turns a sparse node of eight runs into   under 60 and up until an add is
+               a dense node of ten and leaves RESERVE[1] at 480      refused
+               words. A second such delete fails with Pool full
+               until a delete that makes a node sparse refills the
+               reserve, and a third fails again
+``refill``     A delete whose 16-word reserve block is still in      Dense nodes of 13 runs under 40
+               limbo after the previous delete waits for limbo and   to 51 and a full level-1 run
+               succeeds. RESERVE[1] reads 496 words again after      pool, then two deletes back to
+               each group of deletes                                 back and three queued together
+=============  ====================================================  ================================
+
 Cover points
 ------------
 
@@ -240,11 +284,10 @@ completions by opcode) on lines that begin with ``cover:``.
 Not covered
 -----------
 
-* Pool full and Too large. The pools hold a full-size table, so filling
-  them through commands does not fit in a test run. The delete that follows
-  an add refused with Pool full is therefore not run either. The model
-  withdraws a refused change, so these cases run unchanged once a reduced
-  pool size can be built.
+* Pool full on the shipped pool sizes, and Too large. Pool full is reached
+  only in the small-pool build, and only at levels 1 and 2 of IPv4 routes.
+  A run-splitting delete that needs a block of 32 words or more, a refused
+  delete at level 2 and a pool-full IPv6 path are not run.
 * Codes 7, 8 and 9 belong to the route-ACL build.
 * A hash seed or rotation change while keys flow. The tests change them
   only with no key in flight.

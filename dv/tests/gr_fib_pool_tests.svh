@@ -4,8 +4,7 @@
 localparam int unsigned POOL_LEVELS = gr_pkg::LEVELS;
 localparam int unsigned POOL_NODE_RESERVE = 1;
 localparam int unsigned POOL_RESERVE_ORDER = $clog2(gr_pkg::SPARSE_RUNS + 1);
-localparam int unsigned POOL_RUN_RESERVE = 2 * (1 << gr_pkg::MAX_ORDER) -
-    (1 << POOL_RESERVE_ORDER);
+localparam int unsigned POOL_RUN_RESERVE = 2 * (1 << gr_pkg::MAX_ORDER) - (1 << POOL_RESERVE_ORDER);
 localparam int unsigned POOL_LEVEL1_NODES = gr_pkg::NODE_DEPTH[1];
 localparam int unsigned POOL_LEVEL2_NODES = gr_pkg::NODE_DEPTH[2];
 localparam logic [11:0] REG_RESERVE = 12'h180;
@@ -21,6 +20,7 @@ logic [3:0] pool_level[logic [15:0]];
 int unsigned refused_add_waits;
 int unsigned refused_delete_waits;
 int unsigned refused_delete_runs[POOL_LEVELS];
+int unsigned granted_add_nodes[POOL_LEVELS];
 bit pool_watch_on;
 
 // Record completions on the rising edge
@@ -34,10 +34,12 @@ always @(posedge clk) begin
   end
 end
 
-// Count refusals that send the rebuilder to wait for limbo
+// Count node grants of adds and refusals that send the rebuilder to wait for limbo
 task automatic pool_watch();
   while (pool_watch_on) begin
     @(negedge clk);
+    if (dut.alloc_if.node_ack && dut.alloc_if.node_ok && dut.alloc_if.add_cmd)
+      granted_add_nodes[dut.alloc_if.node_level]++;
     if (((dut.alloc_if.node_ack && !dut.alloc_if.node_ok) ||
          (dut.alloc_if.run_ack && !dut.alloc_if.run_ok)) && !dut.alloc_if.limbo_empty &&
         !dut.alloc_if.retire_full) begin
@@ -49,10 +51,11 @@ task automatic pool_watch();
   end
 endtask
 
-function automatic void clear_refusals();
+function automatic void clear_counters();
   refused_add_waits = 0;
   refused_delete_waits = 0;
   foreach (refused_delete_runs[level]) refused_delete_runs[level] = 0;
+  foreach (granted_add_nodes[level]) granted_add_nodes[level] = 0;
 endfunction
 
 // Check the completion of one command
@@ -60,17 +63,17 @@ function automatic void expect_code(logic [15:0] tag, logic [7:0] code, int unsi
                                     string what);
   bit seen;
   seen = pool_code.exists(tag);
-  model.check(seen && pool_code[tag] == code && (code != CODE_POOL_FULL ||
-                                                   pool_level[tag] == 4'(level)),
-              $sformatf(
-              "%s: expected code %0d level %0d, seen %s",
-              what,
-              code,
-              code == CODE_POOL_FULL ? level : 0,
-              seen ? $sformatf(
-                  "code %0d level %0d", pool_code[tag], pool_level[tag]
-              ) : "no completion"
-              ));
+  model.check(
+      seen && pool_code[tag] == code && (code != CODE_POOL_FULL || pool_level[tag] == 4'(level)),
+      $sformatf(
+      "%s: expected code %0d level %0d, seen %s",
+      what,
+      code,
+      code == CODE_POOL_FULL ? level : 0,
+      seen ? $sformatf(
+          "code %0d level %0d", pool_code[tag], pool_level[tag]
+      ) : "no completion"
+      ));
 endfunction
 
 function automatic bit pool_full(logic [15:0] tag);
@@ -80,7 +83,7 @@ endfunction
 // Wait until limbo has returned every block
 task automatic wait_limbo();
   logic [31:0] value;
-  logic [ 1:0] resp;
+  logic [1:0] resp;
   longint start;
   start = cycle;
   do begin
@@ -129,8 +132,8 @@ task automatic check_reserve_register(int unsigned level, int unsigned nodes, in
   logic [31:0] value;
   logic [ 1:0] resp;
   registers.read(REG_RESERVE + 12'(4 * level), value, resp);
-  step($sformatf("RESERVE[%0d] reads %0d nodes and %0d run words", level, value[15:0],
-                 value[31:16]));
+  step($sformatf("RESERVE[%0d] reads %0d nodes and %0d run words", level, value[15:0], value[31:16]
+       ));
   model.check(resp == RESP_OKAY && value == {16'(words), 16'(nodes)}, $sformatf(
               "RESERVE[%0d]: expected %0d nodes and %0d words OKAY, seen %08h resp %0d",
               level,
@@ -163,7 +166,7 @@ task automatic pool_setup();
   void'(barrier());
   wait_commands();
   pool_watch_on = 1;
-  clear_refusals();
+  clear_counters();
   fork
     pool_watch();
   join_none
@@ -177,8 +180,8 @@ task automatic add_and_wait(int unsigned a, int unsigned b, int unsigned c, int 
   wait_commands();
 endtask
 
-task automatic delete_and_wait(int unsigned a, int unsigned b, int unsigned c,
-                               int unsigned length, output logic [15:0] tag);
+task automatic delete_and_wait(int unsigned a, int unsigned b, int unsigned c, int unsigned length,
+                               output logic [15:0] tag);
   tag = delete_route(1, FAMILY_IPV4, length, ipv4(a, b, c, 0));
   wait_commands();
 endtask
@@ -275,13 +278,31 @@ task automatic test_pool_exhaust();
 
   step("adds that fail at level 1 after allocating below it");
   read_occupancy(earlier);
-  feeder_focus = '{'{1, FAMILY_IPV4, 16, ipv4(7, 1, 0, 0)}, '{1, FAMILY_IPV4, 24, ipv4(7, 1, 5, 0)}};
+  feeder_focus = '{
+      '{1, FAMILY_IPV4, 16, ipv4(7, 1, 0, 0)},
+      '{1, FAMILY_IPV4, 24, ipv4(7, 1, 5, 0)}
+  };
   feeder_focus_percent = 90;
+  clear_counters();
   add_and_wait(7, 1, 5, 24, 40, tag);
   expect_code(tag, CODE_POOL_FULL, 1, "add 7.1.5.0/24");
+  step($sformatf(
+       "add 7.1.5.0/24 was granted %0d level-2 nodes before level 1 refused", granted_add_nodes[2]
+       ));
+  model.check(granted_add_nodes[2] != 0,
+              "add 7.1.5.0/24 was refused before it took a level-2 node");
+
+  clear_counters();
   tag = add_route(1, FAMILY_IPV4, 32, ipv4(7, 1, 6, 7), hop_target(41));
   wait_commands();
   expect_code(tag, CODE_POOL_FULL, 1, "add 7.1.6.7/32");
+  step($sformatf(
+       "add 7.1.6.7/32 was granted %0d level-3 and %0d level-2 nodes before level 1 refused",
+       granted_add_nodes[3],
+       granted_add_nodes[2]
+       ));
+  model.check(granted_add_nodes[3] != 0 && granted_add_nodes[2] != 0,
+              "add 7.1.6.7/32 was refused before it took a node at levels 3 and 2");
   repeat (500) @(negedge clk);
   probe_routes();
   wait_limbo();
@@ -297,6 +318,8 @@ task automatic test_pool_exhaust();
   expect_code(tag, CODE_NONE, 0, "delete 6.2.0.0/16");
   add_and_wait(5, 3, 0, 16, 20, tag);
   expect_code(tag, CODE_POOL_FULL, 1, "add 5.3.0.0/16 with only the reserve free");
+  wait_limbo();
+  check_reserve_register(1, POOL_NODE_RESERVE, POOL_RUN_RESERVE);
 
   step("a delete that frees a level-1 node lets the add through");
   delete_and_wait(7, 1, 0, 16, tag);
@@ -344,9 +367,12 @@ task automatic test_pool_limbo();
 
   step("stall lane 0, then a delete and an add that needs its node");
   results[0].paused = 1;
-  feeder_focus = '{'{1, FAMILY_IPV4, 24, ipv4(1, 1, 1, 0)}, '{1, FAMILY_IPV4, 24, ipv4(1, 50, 1, 0)}};
+  feeder_focus = '{
+      '{1, FAMILY_IPV4, 24, ipv4(1, 1, 1, 0)},
+      '{1, FAMILY_IPV4, 24, ipv4(1, 50, 1, 0)}
+  };
   repeat (1000) @(negedge clk);
-  clear_refusals();
+  clear_counters();
   delete_tag = delete_route(1, FAMILY_IPV4, 24, ipv4(1, 1, 1, 0));
   add_tag = add_route(1, FAMILY_IPV4, 24, ipv4(1, 50, 1, 0), hop_target(50));
   wait_commands();
@@ -412,19 +438,29 @@ task automatic test_pool_churn();
   delete_and_wait(10, 2, 0, 16, tag);
   expect_code(tag, CODE_NONE, 0, "delete 10.2.0.0/16");
 
+  // Expect 16 reserve words fewer, because the replaced node was sparse and frees no block
+  wait_limbo();
+  check_reserve_register(1, POOL_NODE_RESERVE, POOL_RUN_RESERVE - 16);
+
   step("a second run-splitting delete finds the reserve drained");
   feeder_focus = '{'{1, FAMILY_IPV4, 8, ipv4(20, 0, 0, 0)}};
   delete_and_wait(20, 2, 0, 16, tag);
   expect_code(tag, CODE_POOL_FULL, 1, "delete 20.2.0.0/16 with the reserve drained");
+  wait_limbo();
+  check_reserve_register(1, POOL_NODE_RESERVE, POOL_RUN_RESERVE - 16);
   probe_routes();
 
   step("a delete that leaves a node sparse refills the reserve");
   delete_and_wait(60, 7, 0, 16, tag);
   expect_code(tag, CODE_NONE, 0, "delete 60.7.0.0/16");
+  wait_limbo();
+  check_reserve_register(1, POOL_NODE_RESERVE, POOL_RUN_RESERVE);
   delete_and_wait(20, 2, 0, 16, tag);
   expect_code(tag, CODE_NONE, 0, "delete 20.2.0.0/16 after the refill");
   delete_and_wait(30, 2, 0, 16, tag);
   expect_code(tag, CODE_POOL_FULL, 1, "delete 30.2.0.0/16 with the reserve drained again");
+  wait_limbo();
+  check_reserve_register(1, POOL_NODE_RESERVE, POOL_RUN_RESERVE - 16);
   feeder_focus.delete();
   feeder_focus_percent = 70;
   stop_feeder();
@@ -451,25 +487,34 @@ task automatic test_pool_refill();
   check_reserve_register(1, POOL_NODE_RESERVE, POOL_RUN_RESERVE);
 
   step("two deletes back to back, each needing a block of 16 words");
-  clear_refusals();
+  clear_counters();
   first_tag  = delete_route(1, FAMILY_IPV4, 16, ipv4(40, 11, 0, 0));
   second_tag = delete_route(1, FAMILY_IPV4, 16, ipv4(41, 11, 0, 0));
   wait_commands();
   expect_code(first_tag, CODE_NONE, 0, "delete 40.11.0.0/16");
   expect_code(second_tag, CODE_NONE, 0, "delete 41.11.0.0/16 after the refill");
-  step($sformatf("%0d refused delete requests for level-1 run blocks waited for limbo",
-                 refused_delete_runs[1]));
+  step($sformatf(
+       "%0d refused delete requests for level-1 run blocks waited for limbo", refused_delete_runs[1]
+       ));
   model.check(refused_delete_runs[1] != 0,
               "the second delete never waited for limbo to refill the reserve");
   wait_limbo();
   check_reserve_register(1, POOL_NODE_RESERVE, POOL_RUN_RESERVE);
 
   step("three more deletes queued together, each waiting in turn");
+  clear_counters();
   for (int first = 42; first < 45; first++) begin
     tags.push_back(delete_route(1, FAMILY_IPV4, 16, ipv4(first, 11, 0, 0)));
   end
   wait_commands();
   foreach (tags[i]) expect_code(tags[i], CODE_NONE, 0, $sformatf("delete %0d.11.0.0/16", 42 + i));
+  step($sformatf(
+       "%0d refused delete requests for level-1 run blocks waited for limbo", refused_delete_runs[1]
+       ));
+  model.check(refused_delete_runs[1] != 0,
+              "no queued delete waited for limbo to refill the reserve");
+  wait_limbo();
+  check_reserve_register(1, POOL_NODE_RESERVE, POOL_RUN_RESERVE);
   stop_feeder();
   probe_routes();
   model.allow_capacity_errors = 0;

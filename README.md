@@ -125,11 +125,6 @@ have not passed yet.
   from the final sources did not finish compiling in time to be run. They
   run with `make acl_top` and are left out of `make test` and `make ci`
   until they have passed once.
-- The small-pool top-level tests (`top_pool_exhaust`, `top_pool_limbo`,
-  `top_pool_churn`, `top_pool_refill`) fail: the first route adds of each
-  test find no completion where the test expects one, and it is not yet
-  known whether the test or the design is at fault. They are listed in
-  `dv/known_failures.txt`.
 - The generated full-size table needs 102.9% of 56 Mbit of run memory per
   lane copy against the target of 85%. Two-block run arrays (a head and a
   tail block per dense node) are not built. Measured by `make encoding`.
