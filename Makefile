@@ -39,6 +39,15 @@ export VERILATOR_SLOT_DIR := $(abspath $(BUILD))/slots
 export VERILATOR_OPT_FAST ?= -O1
 export PATH := $(CURDIR)/.ci/bin:$(PATH)
 
+# Compiler cache of the model C++
+# The cache paths are taken relative to the checkout, so that a mutant copy
+# under build/mutants finds the objects of its unit test build.
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export OBJCACHE
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_MAXSIZE ?= 10G
+
 # Run one step, keep its log, status and time, and fail with its status
 define run_step
 	@mkdir -p $(RESULTS)
@@ -53,11 +62,14 @@ endef
 # Every step runs, and the run fails if any step failed
 # Tests, proofs and mutants share one job pool. A step that cannot start
 # because what it needs failed to build has no status and counts as failed.
-# The allocator proofs and the top-level testbench builds take longest, so
-# they are started first, and the mutants fill the cores that remain.
-CI_FIRST = $(filter formal-gr_alloc.%,$(FORMAL_STEPS)) $(addprefix test-,$(filter top_% perf%,$(ALL_TESTS)))
-CI_STEPS = $(CI_FIRST) mutants $(filter-out $(CI_FIRST),$(addprefix test-,$(ALL_TESTS)) $(FORMAL_STEPS)) lint elab
-CI_NAMES = lint elab $(ALL_TESTS) $(FORMAL_STEPS) mutants
+# Make starts the goals in the order given, so the longest chains come
+# first: the top-level builds with their longest tests, the rebuilder test
+# with its mutants, and the allocator proofs. The short steps fill the cores
+# that remain.
+CI_FIRST = test-top_cover_v6 test-top_pool_churn mutants-build formal-gr_alloc.prove formal-gr_alloc.cover \
+	$(filter-out mutants-build,$(MUTANT_STEPS)) test-build_model elab test-top_cover_v4 test-top_cover_stall test-perf
+CI_STEPS = $(CI_FIRST) $(filter-out $(CI_FIRST),$(addprefix test-,$(ALL_TESTS)) $(FORMAL_STEPS)) lint
+CI_NAMES = lint elab $(ALL_TESTS) $(FORMAL_STEPS) $(MUTANT_STEPS)
 
 ci:
 	@mkdir -p $(RESULTS)
@@ -122,8 +134,9 @@ test-cmd:
 test-nhop_upd:
 	$(call run_test,nhop_upd,nhopupd,$(MAKE) -C dv/unit/nhop_upd test BUILD=$(abspath $(BUILD))/nhopupd)
 
+# A mutant of one lookup unit runs only its own testbench (LOOKUP_TESTS)
 test-lookup:
-	$(call run_test,lookup,lookup,BUILD_DIR=$(abspath $(BUILD))/lookup dv/unit/lookup/run.sh)
+	$(call run_test,lookup,lookup,BUILD_DIR=$(abspath $(BUILD))/lookup dv/unit/lookup/run.sh $(LOOKUP_TESTS))
 
 test-walk:
 	$(call run_test,walk,walk,dv/unit/walk/run.sh)
@@ -145,8 +158,11 @@ test-aclupd:
 test-acl:
 	$(call run_test,acl,acl,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) --timescale 1ns/1ps -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Idv/unit/acl --Mdir $(BUILD)/acl/obj --top-module gr_acl_tb -f dv/unit/acl/gr_acl_tb.f -o gr_acl_tb && $(BUILD)/acl/obj/gr_acl_tb +verilator+rand+reset+2)
 
+# The rebuilder testbench's test code is large and builds fastest without optimization
+BUILD_TB_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
 test-build:
-	$(call run_test,build,build,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) --Mdir $(BUILD)/build/obj --top-module tb_build -Idv/unit/build -f dv/unit/build/tb_build.f -o tb_build && $(BUILD)/build/obj/tb_build +verilator+rand+reset+2)
+	$(call run_test,build,build,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) $(BUILD_TB_OPT) --Mdir $(BUILD)/build/obj --top-module tb_build -Idv/unit/build -f dv/unit/build/tb_build.f -o tb_build && $(BUILD)/build/obj/tb_build +verilator+rand+reset+2)
 
 # Top-level testbench with every bound checker
 # The testbench build does not stop on warnings: the backdoor narrows the
@@ -272,19 +288,30 @@ test-top_pool_%: $(POOL_TOP_TB)
 
 # Pool exhaustion and the limbo retry need pools small enough to fill
 test-build_model:
-	$(call run_test,build_model,build,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) -DGR_TB_ALLOC_MODEL --Mdir $(BUILD)/build/obj_model --top-module tb_build -Idv/unit/build -f dv/unit/build/tb_build.f -o tb_build && $(BUILD)/build/obj_model/tb_build +verilator+rand+reset+2)
+	$(call run_test,build_model,build,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) $(BUILD_TB_OPT) -DGR_TB_ALLOC_MODEL --Mdir $(BUILD)/build/obj_model --top-module tb_build -Idv/unit/build -f dv/unit/build/tb_build.f -o tb_build && $(BUILD)/build/obj_model/tb_build +verilator+rand+reset+2)
 
 # RAM wrappers in the macro mapping, with behavioural tile models
 test-ram:
 	$(call run_test,ram,ram,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) -DGR_ASAP7_MACROS --Mdir $(BUILD)/ram/obj --top-module tb_gr_ram rtl/prim/gr_ram_1r1w.sv rtl/prim/gr_ram_sp.sv rtl/prim/gr_ram_1r1w_pack.sv dv/unit/ram/*.sv -o tb_gr_ram && $(BUILD)/ram/obj/tb_gr_ram +verilator+rand+reset+2)
 
 # Deliberate one-line faults of the units whose own tests pass
-# The runner takes its jobs from the pool of the calling make, or runs
-# MUTANT_JOBS at a time when make was started without -j.
+# The mutants of each catching test form one step, which starts after the
+# test's own step and takes that result as its baseline. A step runs up to
+# MUTANT_JOBS mutants at a time, with the jobs taken from the pool of the
+# calling make when there is one.
 MUTANT_JOBS ?= 3
+MUTANT_TESTS := build cmd acl aclupd lookup walk alloc nhop_upd cnt
+MUTANT_STEPS := $(addprefix mutants-,$(MUTANT_TESTS))
 
 mutants:
-	$(call run_step,mutants,python3 dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) $(MUTANT_UNITS))
+	@mkdir -p $(RESULTS)
+	@rm -f $(foreach name,$(MUTANT_STEPS),$(RESULTS)/$(name).status)
+	@$(MAKE) --no-print-directory -k $(MUTANT_STEPS) || true
+	@python3 dv/summary.py --title mutants $(RESULTS) /dev/null $(MUTANT_STEPS)
+
+mutants-%: test-%
+	$(call run_step,mutants-$*,python3 dv/mutants/run.py --build $(BUILD)/mutants/$* --jobs $(MUTANT_JOBS) \
+	  --results $(RESULTS) --test $* $(MUTANT_UNITS))
 
 
 # SymbiYosys proofs at the small parameter set

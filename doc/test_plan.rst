@@ -390,18 +390,29 @@ Continuous integration
 check is a make target of its own, and ``make ci`` runs all of them in one
 ``make -k -j8``: lint, elab, every unit and top-level test, every SymbiYosys
 task (``formal-<file>.<task>``, for example ``formal-gr_alloc.prove``) and the
-mutant runner. The allocator proofs and the top-level testbench builds are
-started first because they take longest. The mutant runner takes further jobs
-from the make jobserver as they come free, so the mutants fill the cores that
-the tests and proofs leave. Without a jobserver it runs ``MUTANT_JOBS`` at a
-time.
+mutants of each catching test (``mutants-<test>``, for example
+``mutants-build``). Make starts the goals in the order given, so the longest
+chains are named first: the two top-level builds with their longest tests,
+the rebuilder test with its mutants, and the allocator proofs. The mutant
+runner takes further jobs from the make jobserver as they come free. Without
+a jobserver it runs ``MUTANT_JOBS`` at a time.
 
 Each top-level testbench variant (route, route-ACL and small pools) is built
 once and shared by all of its tests. A unit testbench is built once by its
-test target and reused by the seeds and parameter sets of that target. The
-mutant runner checks each catching test on an unmodified copy of the sources
-and starts that test's mutants as soon as this baseline passes. Every mutant
-needs its own model build, because its RTL differs.
+test target and reused by the seeds and parameter sets of that target. A
+mutant step starts when the test step of the same name has ended, and takes
+that result as its baseline, so no unit test runs twice on the unmodified
+sources. Each mutant runs the same make target in a copy of the sources, so
+its build and run commands are exactly those of the baseline. Every mutant
+needs its own model build, because its RTL differs, but ccache serves every
+generated C++ file that the fault leaves unchanged. The cache is kept in
+``build/ccache``, so a run on a clean clone starts with an empty cache.
+
+A mutant is killed only when its test fails through its own checks or its
+cycle watchdog. A build error, a crash, or a run stopped by the
+``MUTANTS_TIMEOUT`` limit is no kill, and it fails the mutant step like an
+unwaived survivor does. The limit is a safety net, and every unit testbench
+must end a hung run with its own watchdog well before it.
 
 A step passes only when its command exits with status 0. A missing tool, a
 crash, a time-out or a proof that ends undecided makes the command exit with
@@ -417,9 +428,12 @@ Verilator builds are the largest users of memory. The wrapper
 ``.ci/bin/verilator``, which the makefile puts first on the path, lets only
 ``VERILATOR_SLOTS`` builds run at a time and holds the slot until the C++
 build of the model is done. One top-level model built with ``-j 2`` needs
-2.5 GB at its peak. The wrapper also builds the model code at ``-O1``, which
-takes about a third less compile time than the Verilator default ``-Os`` and
-runs as fast.
+2.5 GB at its peak. The wrapper builds the model code at ``-O1`` unless the
+recipe names its own level. The rebuilder testbench builds at ``-O0``,
+because its inlined test code dominates the compile time. The wrapper also
+passes ``--output-groups 0``. Without it Verilator concatenates the generated
+C++ into one file per build job, which leaves one compiler busy with most of
+a large testbench and defeats the compiler cache.
 
 You can change the limits on the make command line.
 
@@ -427,12 +441,12 @@ You can change the limits on the make command line.
 Variable             Default  Meaning
 ===================  =======  ==============================================
 ``CI_JOBS``          8        Jobs of ``make ci``
-``VERILATOR_SLOTS``  3        Verilator builds at a time
+``VERILATOR_SLOTS``  5        Verilator builds at a time
 ``JOBS``             2        C++ compile jobs of one Verilator build
 ``TEST_TIMEOUT``     3600     Seconds before a test is stopped and fails
 ``FORMAL_TIMEOUT``   1500     Seconds before a proof is stopped and fails
-``MUTANTS_TIMEOUT``  1200     Seconds per mutant run (environment variable)
-``MUTANT_JOBS``      3        Mutant jobs when make runs without ``-j``
+``MUTANTS_TIMEOUT``  2400     Seconds per mutant run (environment variable)
+``MUTANT_JOBS``      3        Mutants run at a time by one mutant step
 ===================  =======  ==============================================
 
 To rerun a single step, call its target, for example

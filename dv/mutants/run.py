@@ -16,35 +16,25 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 BUILD = ROOT / "build" / "mutants"
 COLUMNS = ["id", "file", "line", "old", "new", "operator", "class", "test", "status"]
-COPIED = ["rtl", "dv", "sw"]
-TIMEOUT = int(os.environ.get("MUTANTS_TIMEOUT", "1200"))
+COPIED = ["rtl", "dv", "sw", "formal", "Makefile"]
+TIMEOUT = int(os.environ.get("MUTANTS_TIMEOUT", "2400"))
 
-SIM_FLAGS = "+verilator+rand+reset+2 +verilator+seed+7"
-VERILATOR = "verilator --binary --timing --assert -Wall --x-assign unique --x-initial unique -j 2"
+# Each catching test runs through the make target of its own CI step, so that
+# the mutant and the step build and run exactly the same commands. The lookup
+# step runs four testbenches, and a mutant runs only the one it needs.
 TESTS = {
-    "lookup/tb_gr_lkfe": "bash dv/unit/lookup/run.sh tb_gr_lkfe",
-    "lookup/tb_gr_nhop": "bash dv/unit/lookup/run.sh tb_gr_nhop",
-    "lookup/tb_gr_pool": "bash dv/unit/lookup/run.sh tb_gr_pool",
-    "walk": "sh dv/unit/walk/run.sh",
-    "cmd": "make -C dv/unit/cmd test",
-    "nhop_upd": "make -C dv/unit/nhop_upd test",
-    "alloc": f"{VERILATOR} --Mdir build/alloc --top-module gr_alloc_tb -f dv/unit/alloc/gr_alloc_tb.f"
-             f" -o gr_alloc_tb && build/alloc/gr_alloc_tb {SIM_FLAGS}",
-    "build": f"{VERILATOR} -Wno-fatal --Mdir build/build --top-module tb_build -Idv/unit/build"
-             f" -f dv/unit/build/tb_build.f -o tb_build && build/build/tb_build {SIM_FLAGS}",
-    "acl": f"{VERILATOR} --timescale 1ns/1ps -MAKEFLAGS \"OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0\""
-           f" -Idv/unit/acl --Mdir build/acl --top-module gr_acl_tb -f dv/unit/acl/gr_acl_tb.f"
-           f" -o gr_acl_tb && build/acl/gr_acl_tb {SIM_FLAGS}",
-    # Copy in the cuckoo properties, because the rule engine testbench needs them and the copy has no formal/
-    "aclupd": f"mkdir -p formal && cp {ROOT}/formal/gr_cuckoo_sva.sv formal/ && make -C dv/unit/aclupd test",
-    "aclupd_smoke": f"{VERILATOR} -MAKEFLAGS \"OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1\""
-                    f" --Mdir build/aclupd_smoke --top-module gr_aclupd_smoke_tb"
-                    f" -f dv/unit/aclupd_smoke/gr_aclupd_smoke_tb.f -o gr_aclupd_smoke_tb"
-                    f" && build/aclupd_smoke/gr_aclupd_smoke_tb {SIM_FLAGS}",
-    # Require a clean summary as well, because the counter testbench ends with $finish after a failure
-    "cnt": f"{VERILATOR} --Mdir build/cnt --top-module gr_cnt_tb -f dv/unit/cnt/gr_cnt_tb.f"
-           f" -o gr_cnt_tb && set -o pipefail && build/cnt/gr_cnt_tb {SIM_FLAGS} | tee build/cnt/sim.log"
-           f" && grep -q '^[0-9]* passed, 0 failed$' build/cnt/sim.log",
+    "lookup/tb_gr_lkfe": ("lookup", "LOOKUP_TESTS=tb_gr_lkfe"),
+    "lookup/tb_gr_nhop": ("lookup", "LOOKUP_TESTS=tb_gr_nhop"),
+    "lookup/tb_gr_pool": ("lookup", "LOOKUP_TESTS=tb_gr_pool"),
+    "walk": ("walk", ""),
+    "cmd": ("cmd", ""),
+    "nhop_upd": ("nhop_upd", ""),
+    "alloc": ("alloc", ""),
+    "build": ("build", ""),
+    "acl": ("acl", ""),
+    "aclupd": ("aclupd", ""),
+    "aclupd_smoke": ("aclupd_smoke", ""),
+    "cnt": ("cnt", ""),
 }
 
 print_lock = threading.Lock()
@@ -54,19 +44,19 @@ class JobSlots:
     """Job slots taken from the jobserver of the calling make, or a fixed count.
 
     The runner holds one implicit slot as a make job. Every further job reads
-    one token from the jobserver and writes it back when it ends.
+    one token from the jobserver and writes it back when it ends. No more than
+    the given count run at once either way, so that the mutants of one step
+    leave tokens for the long tests that make starts after them.
     """
 
     def __init__(self, jobs):
         self.lock = threading.Lock()
         self.implicit_free = True
         self.read_fd = self.write_fd = None
-        self.local = None
+        self.cap = threading.Semaphore(max(jobs, 1))
         for flag in os.environ.get("MAKEFLAGS", "").split():
             if flag.startswith("--jobserver-auth="):
                 self.connect(flag.split("=", 1)[1])
-        if self.read_fd is None:
-            self.local = threading.Semaphore(max(jobs, 1))
 
     def connect(self, auth):
         try:
@@ -82,11 +72,11 @@ class JobSlots:
             self.read_fd = self.write_fd = None
 
     def describe(self, jobs):
-        return "jobs from make" if self.local is None else f"{jobs} at a time"
+        return f"up to {jobs} at a time" + (" with jobs from make" if self.read_fd is not None else "")
 
     def acquire(self):
-        if self.local is not None:
-            self.local.acquire()
+        self.cap.acquire()
+        if self.read_fd is None:
             return None
         with self.lock:
             if self.implicit_free:
@@ -95,13 +85,12 @@ class JobSlots:
         return os.read(self.read_fd, 1)
 
     def release(self, token):
-        if self.local is not None:
-            self.local.release()
-        elif token == b"":
+        if token == b"":
             with self.lock:
                 self.implicit_free = True
-        else:
+        elif token is not None:
             os.write(self.write_fd, token)
+        self.cap.release()
 
 
 slots = None
@@ -136,12 +125,13 @@ def unit_of(row):
 def prepare(folder):
     """Copy the snapshot into a fresh folder with the test builds capped at two jobs."""
     shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
     for name in COPIED:
-        shutil.copytree(BUILD / "source" / name, folder / name, symlinks=True)
-
-    # Create the build folders, because Verilator makes only the last level of --Mdir
-    for name in ("cmd", "nhopupd"):
-        (folder / "build" / name).mkdir(parents=True)
+        source = BUILD / "source" / name
+        if source.is_dir():
+            shutil.copytree(source, folder / name, symlinks=True)
+        else:
+            shutil.copy2(source, folder / name)
 
     # Cap the Verilator jobs of the copied test scripts to share the machine
     for script in list(folder.glob("dv/unit/*/run.sh")) + list(folder.glob("dv/unit/*/Makefile")):
@@ -169,38 +159,92 @@ def apply(folder, row):
     return note
 
 
-def run_test(folder, test, log):
-    """Run one unit test in a copy and return passed, failed, build error or time-out."""
-    command = TESTS[test]
-
-    # Hide the calling make, whose command-line variables would override those of the unit makefiles
+def environment():
+    """Environment of a test run in a copy."""
+    # Hide the calling make, whose command-line variables would override those of the copied makefiles
     hidden = {"MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES"}
     overrides = os.environ.get("MAKEFLAGS", "").partition(" -- ")[2]
     hidden |= {word.split("=", 1)[0] for word in overrides.split() if "=" in word}
-    environment = {name: value for name, value in os.environ.items() if name not in hidden}
+    result = {name: value for name, value in os.environ.items() if name not in hidden}
+
+    # Keep the build slot wrapper of this checkout first on the path
+    wrapper = str(ROOT / ".ci" / "bin")
+    path = [entry for entry in result.get("PATH", "").split(":") if entry and entry != wrapper]
+    result["PATH"] = ":".join([wrapper] + path)
+    return result
+
+
+def command_of(test):
+    step, variables = TESTS[test]
+    words = ["make", "--no-print-directory", f"test-{step}", "BUILD=build",
+             f"TEST_TIMEOUT={TIMEOUT + 600}"]
+    # Share the build slots of the calling make, which the copied makefile would otherwise replace
+    for name in ("VERILATOR_SLOT_DIR", "VERILATOR_SLOTS"):
+        if os.environ.get(name):
+            words.append(f"{name}={os.environ[name]}")
+    return words + variables.split()
+
+
+def run_test(folder, test, log):
+    """Run one test in a copy and return passed, failed, build error, crashed or time-out."""
+    step = TESTS[test][0]
+    results = folder / "build" / "results"
     with open(log, "w") as handle:
-        process = subprocess.Popen(["bash", "-c", command], cwd=folder, stdout=handle, env=environment,
+        process = subprocess.Popen(command_of(test), cwd=folder, stdout=handle, env=environment(),
                                    stderr=subprocess.STDOUT, start_new_session=True)
         try:
-            returncode = process.wait(timeout=TIMEOUT)
+            process.wait(timeout=TIMEOUT)
         except subprocess.TimeoutExpired:
-            # End the whole group of this run, because make and the simulator outlive bash
+            # End the whole group of this run, because make and the simulator outlive the first process
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             return "time-out"
-    text = log.read_text(errors="replace")
+
+    # Take the outcome from the status that the test target wrote
+    status_file = results / f"{step}.status"
+    step_log = results / f"{step}.log"
+    if not status_file.exists() or not step_log.exists():
+        return "build error"
+    status = int(status_file.read_text().strip() or "-1")
+    text = step_log.read_text(errors="replace")
+    shutil.copy(step_log, log.with_name("step.log"))
     if "Exiting due to" in text or ": error:" in text:
         return "build error"
-    return "passed" if returncode == 0 else "failed"
+    if status == 0:
+        return "passed"
+
+    # Stop by timeout (124, or 137 after its kill) or by a signal is no failure of the test's checks
+    if status in (124, 137) or status > 128:
+        return "time-out" if status in (124, 137) else "crashed"
+    return "failed"
 
 
-def baseline(test):
+def step_result(results, test):
+    """Status and seconds of the CI step that ran this test on the unmodified sources."""
+    step = TESTS[test][0]
+    status_file = results / f"{step}.status"
+    time_file = results / f"{step}.time"
+    if not status_file.exists():
+        return None, None
+    seconds = int(time_file.read_text().strip()) if time_file.exists() else None
+    return status_file.read_text().strip(), seconds
+
+
+def baseline(test, results):
+    """Check the test on the unmodified sources, from its CI step or by running it."""
+    if results is not None:
+        status, seconds = step_result(results, test)
+        outcome = {None: "not run", "0": "passed"}.get(status, "failed")
+        say(f"baseline {test}: {outcome} as step {TESTS[test][0]} in {results}"
+            + (f", {seconds} s" if seconds is not None else ""))
+        return test, outcome, seconds or 0
     folder = BUILD / ("base_" + test.replace("/", "_"))
     prepare(folder)
     start = time.time()
     outcome = run_test(folder, test, folder / "test.log")
-    say(f"baseline {test}: {outcome} in {time.time() - start:.0f} s")
-    return test, outcome
+    seconds = time.time() - start
+    say(f"baseline {test}: {outcome} in {seconds:.0f} s")
+    return test, outcome, seconds
 
 
 def mutant(row):
@@ -224,66 +268,91 @@ def main():
     parser = argparse.ArgumentParser(description="Run the mutation table")
     parser.add_argument("--build", type=pathlib.Path, default=BUILD)
     parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--results", type=pathlib.Path,
+                        help="results folder of make test, whose steps serve as the baselines")
+    parser.add_argument("--test", action="append", default=[],
+                        help="run only the rows of this catching test or CI step (repeatable)")
+    parser.add_argument("--id", action="append", default=[], help="run only this row (repeatable)")
     parser.add_argument("units", nargs="*")
     arguments = parser.parse_args()
     BUILD = arguments.build.resolve()
+    results = arguments.results.resolve() if arguments.results else None
     slots = JobSlots(arguments.jobs)
 
+    # Select the rows by unit and by catching test
     rows = read_table()
     units = arguments.units or sorted({unit_of(row) for row in rows})
     selected = [row for row in rows if unit_of(row) in units and not row["status"].startswith("gone")]
+    if arguments.test:
+        selected = [row for row in selected
+                    if row["test"] in arguments.test or TESTS[row["test"]][0] in arguments.test]
+    if arguments.id:
+        selected = [row for row in selected if row["id"] in arguments.id]
     if not selected:
-        print(f"mutants: no rows for units {' '.join(units)}")
+        print(f"mutants: no rows for units {' '.join(units)} {' '.join(arguments.test)}")
         return 1
-    print(f"mutants: {len(selected)} rows of units {' '.join(units)}, {slots.describe(arguments.jobs)}, "
+    tests = sorted({row["test"] for row in selected})
+    print(f"mutants: {len(selected)} rows of {' '.join(tests)}, {slots.describe(arguments.jobs)}, "
           f"{TIMEOUT} s limit each", flush=True)
 
     # Snapshot the sources once, so that every run sees the same RTL
     shutil.rmtree(BUILD / "source", ignore_errors=True)
+    (BUILD / "source").mkdir(parents=True)
     for name in COPIED:
-        shutil.copytree(ROOT / name, BUILD / "source" / name, symlinks=True)
+        if (ROOT / name).is_dir():
+            shutil.copytree(ROOT / name, BUILD / "source" / name, symlinks=True)
+        else:
+            shutil.copy2(ROOT / name, BUILD / "source" / name)
 
-    # Check each catching test on the unmodified copy, then run its mutants
-    # A test starts its mutants as soon as its own baseline has passed, so
-    # that one slow baseline does not hold back the others.
-    tests = sorted({row["test"] for row in selected})
+    # Check each catching test on the unmodified sources, then run its mutants
+    # A test starts its mutants as soon as its own baseline has passed, so that
+    # one slow baseline does not hold back the others. The tests with the
+    # longest baselines start their mutants first.
     futures = []
     with concurrent.futures.ThreadPoolExecutor(len(selected) + len(tests)) as pool:
-        base = {pool.submit(in_slot, baseline, test): test for test in tests}
-        for done in concurrent.futures.as_completed(base):
-            test, outcome = done.result()
+        if results is None:
+            order = concurrent.futures.as_completed(
+                [pool.submit(in_slot, baseline, test, None) for test in tests])
+        else:
+            order = sorted([pool.submit(baseline, test, results) for test in tests],
+                           key=lambda future: -future.result()[2])
+        for future in order:
+            test, outcome, _ = future.result()
             own = [row for row in selected if row["test"] == test]
             if outcome == "passed":
                 futures += [pool.submit(in_slot, mutant, row) for row in own]
                 continue
             for row in own:
-                say(f"{row['id']} {unit_of(row):6} not run, {test} fails on the unmodified RTL")
-        results = [future.result() for future in futures]
-    runnable = [row for row, _, _ in results]
-    results.sort(key=lambda result: selected.index(result[0]))
+                say(f"{row['id']} {unit_of(row):6} not run, {test} did not pass on the unmodified RTL")
+        results_list = [future.result() for future in futures]
+    runnable = [row for row, _, _ in results_list]
+    results_list.sort(key=lambda result: selected.index(result[0]))
 
     # Report per unit and in total
     with open(BUILD / "results.tsv", "w") as handle:
-        for row, outcome, seconds in results:
+        for row, outcome, seconds in results_list:
             handle.write(f"{row['id']}\t{unit_of(row)}\t{row['test']}\t{outcome}\t{seconds:.0f}\n")
     for unit in units:
-        own = [(outcome, seconds) for row, outcome, seconds in results if unit_of(row) == unit]
+        own = [(outcome, seconds) for row, outcome, seconds in results_list if unit_of(row) == unit]
+        if not own:
+            continue
         counts = {name: sum(outcome == name for outcome, _ in own)
-                  for name in ("killed", "survived", "build error", "time-out", "line gone")}
+                  for name in ("killed", "survived", "build error", "crashed", "time-out", "line gone")}
         print(f"mutants: {unit}: " + ", ".join(f"{count} {name}" for name, count in counts.items())
               + f", {sum(seconds for _, seconds in own):.0f} s")
 
-    outcomes = [outcome for _, outcome, _ in results]
-    survivors = [row for row, outcome, _ in results if outcome == "survived"]
+    outcomes = [outcome for _, outcome, _ in results_list]
+    survivors = [row for row, outcome, _ in results_list if outcome == "survived"]
     unwaived = [row["id"] for row in survivors if not row["status"].startswith("waived")]
     if unwaived:
         print(f"mutants: unwaived survivors: {' '.join(unwaived)}")
     failed = unwaived or len(runnable) < len(selected) or any(
-        outcome in ("build error", "time-out", "line gone") for outcome in outcomes)
+        outcome in ("build error", "crashed", "time-out", "line gone") for outcome in outcomes)
     print("mutants: " + ("failed" if failed else "passed"))
     print(f"{outcomes.count('killed')} killed, {outcomes.count('survived')} survived, "
-          f"{outcomes.count('build error')} build errors, {outcomes.count('time-out')} time-outs, "
-          f"{outcomes.count('line gone')} lines gone, {len(selected) - len(runnable)} not run")
+          f"{outcomes.count('build error')} build errors, {outcomes.count('crashed')} crashed, "
+          f"{outcomes.count('time-out')} time-outs, {outcomes.count('line gone')} lines gone, "
+          f"{len(selected) - len(runnable)} not run")
     return 1 if failed else 0
 
 

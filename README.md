@@ -78,14 +78,14 @@ and encoding model in `doc/table_model.rst`, the verification plan in
 | Command | What it runs |
 |---|---|
 | `bash .ci/run` | The test command: installs what is missing, then `make ci` |
-| `make ci` | Every step of `lint`, `elab`, `test`, `formal` and `mutants` in one parallel make (8 jobs), with one line per step and a closing summary line |
+| `make ci` | Every step of `lint`, `elab`, `test`, `formal` and `mutants` in one parallel make (8 jobs), longest chains first, with one line per step and a closing summary line |
 | `make lint` | Verilator `-Wall` and slang on both builds, and slang on the formal parameter set |
 | `make elab` | Yosys reads both builds through read_slang and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | Every unit and top-level test and both performance runs, with a summary line |
 | `make test-<name>` | One test, for example `make test-aclupd` or `make test-top_route` |
 | `make perf` | The performance runs alone: keys at two per clock while commands run |
 | `make formal` | The SymbiYosys proofs at the small parameter set (doc/formal.rst); `make formal-<file>.<task>` runs one |
-| `make mutants` | The mutation table's one-line faults of the units whose tests pass |
+| `make mutants` | The mutation table's one-line faults, one step per catching test (`make mutants-build` runs the rebuilder's), each after its unit test, whose result is the baseline |
 | `make acl_load` | Inserts by command into every tuple table up to 90% load (outside CI) |
 | `make model` | The Murphi models of the update protocol (needs rumur, outside CI) |
 | `make encoding` | The run-memory budget of the generated full-size table (outside CI) |
