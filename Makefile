@@ -154,15 +154,14 @@ test-aclupd_smoke:
 test-aclupd:
 	$(call run_test,aclupd,h_aclupd_tb,$(MAKE) -C dv/unit/aclupd test BUILD=$(abspath $(BUILD))/h_aclupd_tb)
 
-# The classifier's generated C++ is large and builds faster without optimization
+# The classifier's generated C++ is large, so its slow code builds without optimization
+# Keep OPT_SLOW different from OPT_FAST. With equal levels the two precompiled
+# headers share one ccache entry, and a mutant then misses on every object.
 test-acl:
-	$(call run_test,acl,acl,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) --timescale 1ns/1ps -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Idv/unit/acl --Mdir $(BUILD)/acl/obj --top-module gr_acl_tb -f dv/unit/acl/gr_acl_tb.f -o gr_acl_tb && $(BUILD)/acl/obj/gr_acl_tb +verilator+rand+reset+2)
-
-# The rebuilder testbench's test code is large and builds fastest without optimization
-BUILD_TB_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+	$(call run_test,acl,acl,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) --timescale 1ns/1ps -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Idv/unit/acl --Mdir $(BUILD)/acl/obj --top-module gr_acl_tb -f dv/unit/acl/gr_acl_tb.f -o gr_acl_tb && $(BUILD)/acl/obj/gr_acl_tb +verilator+rand+reset+2)
 
 test-build:
-	$(call run_test,build,build,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) $(BUILD_TB_OPT) --Mdir $(BUILD)/build/obj --top-module tb_build -Idv/unit/build -f dv/unit/build/tb_build.f -o tb_build && $(BUILD)/build/obj/tb_build +verilator+rand+reset+2)
+	$(call run_test,build,build,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) --Mdir $(BUILD)/build/obj --top-module tb_build -Idv/unit/build -f dv/unit/build/tb_build.f -o tb_build && $(BUILD)/build/obj/tb_build +verilator+rand+reset+2)
 
 # Top-level testbench with every bound checker
 # The testbench build does not stop on warnings: the backdoor narrows the
@@ -288,7 +287,7 @@ test-top_pool_%: $(POOL_TOP_TB)
 
 # Pool exhaustion and the limbo retry need pools small enough to fill
 test-build_model:
-	$(call run_test,build_model,build,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) $(BUILD_TB_OPT) -DGR_TB_ALLOC_MODEL --Mdir $(BUILD)/build/obj_model --top-module tb_build -Idv/unit/build -f dv/unit/build/tb_build.f -o tb_build && $(BUILD)/build/obj_model/tb_build +verilator+rand+reset+2)
+	$(call run_test,build_model,build,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) -DGR_TB_ALLOC_MODEL --Mdir $(BUILD)/build/obj_model --top-module tb_build -Idv/unit/build -f dv/unit/build/tb_build.f -o tb_build && $(BUILD)/build/obj_model/tb_build +verilator+rand+reset+2)
 
 # RAM wrappers in the macro mapping, with behavioural tile models
 test-ram:

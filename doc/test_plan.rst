@@ -429,8 +429,11 @@ Verilator builds are the largest users of memory. The wrapper
 ``VERILATOR_SLOTS`` builds run at a time and holds the slot until the C++
 build of the model is done. One top-level model built with ``-j 2`` needs
 2.5 GB at its peak. The wrapper builds the model code at ``-O1`` unless the
-recipe names its own level. The rebuilder testbench builds at ``-O0``,
-because its inlined test code dominates the compile time. The wrapper also
+recipe names its own level. At ``-O0`` the rebuilder testbench compiles
+about twice as fast but runs several times slower, so ``-O1`` is kept. A
+recipe that names its own levels must keep ``OPT_SLOW`` different from
+``OPT_FAST``, because the two precompiled headers would otherwise share one
+ccache entry and a mutant would miss on every object. The wrapper also
 passes ``--output-groups 0``. Without it Verilator concatenates the generated
 C++ into one file per build job, which leaves one compiler busy with most of
 a large testbench and defeats the compiler cache.
