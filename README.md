@@ -160,8 +160,15 @@ have not passed yet.
   commands, 140 and 120 cycles after a scripted opening), the allocator
   proofs and the overlap proof are bounded (34 and 32 cycles). Coverage is
   not measured.
-- `make ci` misses its 30-minute aim on this machine. A run on a clean
-  clone with three build slots had passed 11 of the 12 unit tests and 12
-  of the 14 proof tasks, and killed 5 of the 39 mutants, after 31 minutes.
-  Its end-to-end time was not measured. The build slots are now five,
-  which has not been timed either.
+- `make ci` has not been timed end to end since the mutants became one
+  step per catching test, built through ccache. The last full run on a
+  clean clone took 62 minutes and failed only because rebuilder mutant M19
+  reached the runner's wall-clock limit. An estimate from the step times of
+  that run puts the current flow at 28 to 35 minutes on 8 cores, so the
+  30-minute aim may still be missed.
+- The rebuilder testbench counts idle cycles only while a command waits to
+  be accepted, so a design that stops completing commands hangs the run.
+  Mutant M19 ended by the runner's wall-clock limit in the last full run,
+  and `mutants-build` fails for as long as such a run is not stopped by the
+  testbench itself. The rule engine testbench has the same gap, which none
+  of its current mutants reaches.
