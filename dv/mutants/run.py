@@ -20,8 +20,9 @@ COPIED = ["rtl", "dv", "sw", "formal", "Makefile"]
 TIMEOUT = int(os.environ.get("MUTANTS_TIMEOUT", "2400"))
 
 # Each catching test runs through the make target of its own CI step, so that
-# the mutant and the step build and run exactly the same commands. The lookup
-# step runs four testbenches, and a mutant runs only the one it needs.
+# the mutant and the step build and run the same model with the same
+# arguments, apart from the compile jobs. The lookup step runs four
+# testbenches, and a mutant runs only the one it needs.
 TESTS = {
     "lookup/tb_gr_lkfe": ("lookup", "LOOKUP_TESTS=tb_gr_lkfe"),
     "lookup/tb_gr_nhop": ("lookup", "LOOKUP_TESTS=tb_gr_nhop"),
