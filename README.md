@@ -163,9 +163,11 @@ have not passed yet.
 - `make ci` has not been timed end to end since the mutants became one
   step per catching test, built through ccache. The last full run on a
   clean clone took 62 minutes and failed only because rebuilder mutant M19
-  reached the runner's wall-clock limit. An estimate from the step times of
-  that run puts the current flow at 28 to 35 minutes on 8 cores, so the
-  30-minute aim may still be missed.
+  reached the runner's wall-clock limit. With ccache a rebuilder mutant
+  took 214 s instead of 866 to 1,200 s, and a counter mutant 14 s instead
+  of 60 to 110 s. A schedule of the last run's step times with these
+  savings gives 28 to 32 minutes on 8 cores, so the 30-minute aim may
+  still be missed.
 - The rebuilder testbench counts idle cycles only while a command waits to
   be accepted, so a design that stops completing commands hangs the run.
   Mutant M19 ended by the runner's wall-clock limit in the last full run,
