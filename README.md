@@ -163,14 +163,14 @@ have not passed yet.
 - `make ci` has not been timed end to end since the mutants became one
   step per catching test, built through ccache. The last full run on a
   clean clone took 62 minutes and failed only because rebuilder mutant M19
-  reached the runner's wall-clock limit. With ccache a rebuilder mutant
-  took 214 s instead of 866 to 1,200 s, and a counter mutant 14 s instead
-  of 60 to 110 s. A schedule of the last run's step times with these
-  savings gives 28 to 32 minutes on 8 cores, so the 30-minute aim may
-  still be missed.
+  reached the runner's wall-clock limit, most of which its model build had
+  used. With ccache M19 was killed in 153 s and M05 in 214 s, where the
+  last run took 866 to 1,200 s per rebuilder mutant, and a counter mutant
+  took 14 s instead of 60 to 110 s. A schedule of the last run's step
+  times with these savings gives 28 to 32 minutes on 8 cores, so the
+  30-minute aim may still be missed.
 - The rebuilder testbench counts idle cycles only while a command waits to
-  be accepted, so a design that stops completing commands hangs the run.
-  Mutant M19 ended by the runner's wall-clock limit in the last full run,
-  and `mutants-build` fails for as long as such a run is not stopped by the
-  testbench itself. The rule engine testbench has the same gap, which none
-  of its current mutants reaches.
+  be accepted, so a design that stops completing commands would hang the
+  run until the runner's wall-clock limit, which fails `mutants-build`.
+  None of the current mutants does this. The rule engine testbench has the
+  same gap.
