@@ -78,14 +78,14 @@ and encoding model in `doc/table_model.rst`, the verification plan in
 | Command | What it runs |
 |---|---|
 | `bash .ci/run` | The test command: installs what is missing, then `make ci` |
-| `make ci` | Every step of `lint`, `elab`, `test`, `formal` and `mutants` in one parallel make (8 jobs), with one line per step and a closing summary line |
+| `make ci` | Every step of `lint`, `elab`, `test`, `formal` and `mutants` in one parallel make (8 jobs), longest chains first, with one line per step and a closing summary line |
 | `make lint` | Verilator `-Wall` and slang on both builds, and slang on the formal parameter set |
 | `make elab` | Yosys reads both builds through read_slang and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | Every unit and top-level test and both performance runs, with a summary line |
 | `make test-<name>` | One test, for example `make test-aclupd` or `make test-top_route` |
 | `make perf` | The performance runs alone: keys at two per clock while commands run |
 | `make formal` | The SymbiYosys proofs at the small parameter set (doc/formal.rst); `make formal-<file>.<task>` runs one |
-| `make mutants` | The mutation table's one-line faults of the units whose tests pass |
+| `make mutants` | The mutation table's one-line faults, one step per catching test (`make mutants-build` runs the rebuilder's), each after its unit test, whose result is the baseline |
 | `make acl_load` | Inserts by command into every tuple table up to 90% load (outside CI) |
 | `make model` | The Murphi models of the update protocol (needs rumur, outside CI) |
 | `make encoding` | The run-memory budget of the generated full-size table (outside CI) |
@@ -155,8 +155,17 @@ have not passed yet.
   commands, 140 and 120 cycles after a scripted opening), the allocator
   proofs and the overlap proof are bounded (34 and 32 cycles). Coverage is
   not measured.
-- `make ci` misses its 30-minute aim on this machine. A run on a clean
-  clone with three build slots had passed 11 of the 12 unit tests and 12
-  of the 14 proof tasks, and killed 5 of the 39 mutants, after 31 minutes.
-  Its end-to-end time was not measured. The build slots are now five,
-  which has not been timed either.
+- `make ci` has not been timed end to end since the mutants became one
+  step per catching test, built through ccache. The last full run on a
+  clean clone took 62 minutes and failed only because rebuilder mutant M19
+  reached the runner's wall-clock limit, most of which its model build had
+  used. With ccache M19 was killed in 153 s and M05 in 214 s, where the
+  last run took 866 to 1,200 s per rebuilder mutant, and a counter mutant
+  took 14 s instead of 60 to 110 s. A schedule of the last run's step
+  times with these savings gives 28 to 32 minutes on 8 cores, so the
+  30-minute aim may still be missed.
+- The rebuilder testbench counts idle cycles only while a command waits to
+  be accepted, so a design that stops completing commands would hang the
+  run until the runner's wall-clock limit, which fails `mutants-build`.
+  None of the current mutants does this. The rule engine testbench has the
+  same gap.
