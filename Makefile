@@ -358,3 +358,43 @@ encoding:
 
 clean:
 	rm -rf $(BUILD)
+
+# Code coverage of the route build
+# Line, branch and cover-point coverage of the RTL from the route top-level
+# tests. Each test writes its own data file, so make -j runs them in
+# parallel. The totals are counted after the exclusions in dv/coverage_exclusions.txt.
+COV_DIR := $(BUILD)/cov
+COV_TB := $(COV_DIR)/obj/Vgr_fib_tb
+COV_TESTS := $(TOP_TESTS) $(COVER_TOP_TESTS)
+COV_MIN ?= 90
+
+.PHONY: coverage coverage-runs
+
+$(COV_TB):
+	@mkdir -p $(COV_DIR)
+	@echo "coverage: building the route testbench with coverage"
+	$(VERILATOR) --binary --timing --timescale 1ns/1ps --assert --x-assign unique --x-initial unique \
+	  --coverage-line --coverage-user -j $(JOBS) -Wno-fatal rtl/lint.vlt +incdir+dv/tests \
+	  --top-module gr_fib_tb --Mdir $(COV_DIR)/obj $(TOP_SOURCES) $(wildcard dv/cover/*.sv) \
+	  > $(COV_DIR)/build.log 2>&1 || { tail -n 40 $(COV_DIR)/build.log; exit 1; }
+
+# Run one test, keeping its log, status, time and data file
+# A test that fails ends without $$finish and leaves no data file.
+$(COV_DIR)/run/%.status: $(COV_TB) $(TABLES)/done
+	@mkdir -p $(COV_DIR)/run
+	@rm -f $(COV_DIR)/run/$*.dat
+	@echo "coverage $*: started"
+	@start=$$(date +%s); \
+	  timeout -k 30 $(TEST_TIMEOUT) $(COV_TB) +verilator+rand+reset+2 +finish \
+	    +verilator+coverage+file+$(COV_DIR)/run/$*.dat $(TOP_ARGS_$*) > $(COV_DIR)/run/$*.log 2>&1; \
+	  status=$$?; echo $$(( $$(date +%s) - start )) > $(COV_DIR)/run/$*.time; echo $$status > $@; \
+	  echo "coverage $*: $$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(COV_DIR)/run/$*.log | tail -n 1), exit $$status, $$(cat $(COV_DIR)/run/$*.time) s"
+
+coverage-runs: $(foreach name,$(COV_TESTS),$(COV_DIR)/run/$(name).status)
+
+coverage: $(COV_TB) $(TABLES)/done
+	@rm -rf $(COV_DIR)/run
+	@start=$$(date +%s); $(MAKE) --no-print-directory coverage-runs; \
+	  echo "coverage: tests ended after $$(( $$(date +%s) - start )) s"
+	python3 dv/coverage.py --dir $(COV_DIR) --exclusions dv/coverage_exclusions.txt \
+	  --min $(COV_MIN) $(COV_TESTS)
