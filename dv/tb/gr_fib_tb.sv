@@ -257,8 +257,9 @@ module gr_fib_tb;
     if (passed == 0 && failed == 0) failed = 1;
     $display("%0d passed, %0d failed", passed, failed);
     $fflush();
+    // End through $finish without exit(), which would skip the coverage write
     if (failed == 0 && $test$plusargs("finish")) $finish;
-    exit(failed == 0 ? 0 : 1);
+    else exit(failed == 0 ? 0 : 1);
   endfunction
 
   // Include the tests of this testbench variant only
