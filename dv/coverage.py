@@ -214,11 +214,12 @@ def main():
         print(f"  {name}:{first}-{last} ({size} lines)")
 
     # Report the cover points of the test plan
-    counts = user_counts + log_counts
+    counts = dict(user_counts)
+    counts.update(log_counts)
     missed_points = 0
     for label, sources in PLAN_POINTS:
         count = sum(counts.get(source, 0) for source in sources)
-        known = all(source in counts or source.startswith("log:") for source in sources)
+        known = all(source in user_counts or source.startswith("log:") for source in sources)
         if not known:
             state = "NOT MEASURED"
             missed_points += 1
