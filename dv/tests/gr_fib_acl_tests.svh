@@ -1377,6 +1377,22 @@ task automatic test_perf_acl();
   $display("perf_acl: %0d route and %0d rule commands in %0d cycles, %0d results with a rule hit",
            churn_count, rule_commands, finish - start, model.acl_hits_seen);
   model.check(key_bubbles[0] == 0 && key_bubbles[1] == 0, "no bubble at two keys per clock");
+
+  // Check one fixed latency per lane and family
+  for (int lane = 0; lane < 2; lane++) begin
+    for (int family = 0; family < 2; family++) begin
+      model.check(latency_count[lane][family] != 0 &&
+                      latency_min[lane][family] == latency_max[lane][family] &&
+                      latency_max[lane][family] <= 88, $sformatf(
+                  "lane %0d family %0d: latency %0d to %0d over %0d results, fixed and at most 88",
+                  lane,
+                  family,
+                  latency_min[lane][family],
+                  latency_max[lane][family],
+                  latency_count[lane][family]
+                  ));
+    end
+  end
   model.check(model.acl_hits_seen > longint'(key_count / 10), "lookups hit rules during perf_acl");
   model.check(churn_count > 0 && rule_commands > 0, "route and rule commands ran during the keys");
 endtask
@@ -1481,23 +1497,18 @@ task automatic test_acl_load();
       minimum * 1000 / ACL_TABLE_SLOTS % 10);
 endtask
 
-task automatic run_acl_test(string name, output bit found);
-  found = 1'b1;
-  case (name)
-    "acl_registers": test_acl_registers();
-    "acl_actions": test_acl_actions();
-    "acl_priority": test_acl_priority();
-    "acl_ranges": test_acl_ranges();
-    "acl_tuple": test_acl_tuple();
-    "acl_stash": test_acl_stash();
-    "acl_commit": test_acl_commit();
-    "acl_discard": test_acl_discard();
-    "acl_generation": test_acl_generation();
-    "acl_stage": test_acl_stage();
-    "acl_counters": test_acl_counters();
-    "acl_reset": test_acl_reset();
-    "perf_acl": test_perf_acl();
-    "acl_load": test_acl_load();
-    default: found = 1'b0;
-  endcase
-endtask
+// ACL tests
+`GR_TEST("acl_registers", test_acl_registers())
+`GR_TEST("acl_actions", test_acl_actions())
+`GR_TEST("acl_priority", test_acl_priority())
+`GR_TEST("acl_ranges", test_acl_ranges())
+`GR_TEST("acl_tuple", test_acl_tuple())
+`GR_TEST("acl_stash", test_acl_stash())
+`GR_TEST("acl_commit", test_acl_commit())
+`GR_TEST("acl_discard", test_acl_discard())
+`GR_TEST("acl_generation", test_acl_generation())
+`GR_TEST("acl_stage", test_acl_stage())
+`GR_TEST("acl_counters", test_acl_counters())
+`GR_TEST("acl_reset", test_acl_reset())
+`GR_TEST("perf_acl", test_perf_acl())
+`GR_TEST("acl_load", test_acl_load())

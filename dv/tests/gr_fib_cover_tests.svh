@@ -230,13 +230,8 @@ task automatic test_cover_reset();
   probe_installed();
 endtask
 
-task automatic run_cover_test(string name, output bit found);
-  found = 1'b1;
-  case (name)
-    "cover_v6": test_cover_v6();
-    "cover_v4": test_cover_v4();
-    "cover_stall": test_cover_stall();
-    "cover_reset": test_cover_reset();
-    default: found = 1'b0;
-  endcase
-endtask
+// Short-prefix tests
+`GR_TEST("cover_v6", test_cover_v6())
+`GR_TEST("cover_v4", test_cover_v4())
+`GR_TEST("cover_stall", test_cover_stall())
+`GR_TEST("cover_reset", test_cover_reset())

@@ -463,13 +463,8 @@ task automatic test_pool_refill();
   pool_watch_on = 0;
 endtask
 
-task automatic run_pool_test(string name, output bit found);
-  found = 1'b1;
-  case (name)
-    "pool_exhaust": test_pool_exhaust();
-    "pool_limbo": test_pool_limbo();
-    "pool_churn": test_pool_churn();
-    "pool_refill": test_pool_refill();
-    default: found = 1'b0;
-  endcase
-endtask
+// Small-pool tests
+`GR_TEST("pool_exhaust", test_pool_exhaust())
+`GR_TEST("pool_limbo", test_pool_limbo())
+`GR_TEST("pool_churn", test_pool_churn())
+`GR_TEST("pool_refill", test_pool_refill())

@@ -1801,28 +1801,22 @@ task automatic test_dense();
   wait_keys();
 endtask
 
-task automatic run_test(string name);
-  case (name)
-    "registers": test_registers();
-    "smoke": test_smoke();
-    "fill": test_fill();
-    "replay": test_replay();
-    "fanout": test_fanout();
-    "dense": test_dense();
-    "lookup": test_lookup();
-    "route": test_route();
-    "errors": test_errors();
-    "ecmp": test_ecmp();
-    "barrier": test_barrier();
-    "reset": test_reset();
-    "random": test_random();
-    "perf": test_perf();
-    default: begin
-      bit found;
-      run_acl_test(name, found);
-      if (!found) run_pool_test(name, found);
-      if (!found) run_cover_test(name, found);
-      if (!found) model.check(0, {"unknown test ", name});
-    end
-  endcase
-endtask
+// Route tests of every variant
+`GR_TEST("smoke", test_smoke())
+`GR_TEST("lookup", test_lookup())
+`GR_TEST("reset", test_reset())
+`GR_TEST("random", test_random())
+
+// Route tests that the route-ACL variant leaves out to keep its build short
+`ifndef GR_TB_ACL
+`GR_TEST("registers", test_registers())
+`GR_TEST("fill", test_fill())
+`GR_TEST("replay", test_replay())
+`GR_TEST("fanout", test_fanout())
+`GR_TEST("dense", test_dense())
+`GR_TEST("route", test_route())
+`GR_TEST("errors", test_errors())
+`GR_TEST("ecmp", test_ecmp())
+`GR_TEST("barrier", test_barrier())
+`GR_TEST("perf", test_perf())
+`endif

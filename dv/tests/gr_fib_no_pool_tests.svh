@@ -1,5 +1,0 @@
-// No small-pool tests in this testbench variant
-
-task automatic run_pool_test(string name, output bit found);
-  found = 1'b0;
-endtask
