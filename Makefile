@@ -360,12 +360,14 @@ clean:
 	rm -rf $(BUILD)
 
 # Code coverage of the route build
-# Line, branch and cover-point coverage of the RTL from the route top-level
-# tests. Each test writes its own data file, so make -j runs them in
-# parallel. The totals are counted after the exclusions in dv/coverage_exclusions.txt.
+# Each test writes its own data file, so make -j runs the tests in parallel.
+# The totals are counted after the exclusions in dv/coverage_exclusions.txt.
 COV_DIR := $(BUILD)/cov
 COV_TB := $(COV_DIR)/obj/Vgr_fib_tb
-COV_TESTS := $(TOP_TESTS) $(COVER_TOP_TESTS)
+# The short-prefix tests are left out by default. The longest of them ran for
+# 34 minutes, and together they reached no line, branch or cover point that
+# the other tests missed.
+COV_TESTS ?= $(TOP_TESTS)
 COV_MIN ?= 90
 
 .PHONY: coverage coverage-runs
@@ -379,7 +381,7 @@ $(COV_TB):
 	  > $(COV_DIR)/build.log 2>&1 || { tail -n 40 $(COV_DIR)/build.log; exit 1; }
 
 # Run one test, keeping its log, status, time and data file
-# A test that fails ends without $$finish and leaves no data file.
+# A failing test exits without writing its data file.
 $(COV_DIR)/run/%.status: $(COV_TB) $(TABLES)/done
 	@mkdir -p $(COV_DIR)/run
 	@rm -f $(COV_DIR)/run/$*.dat

@@ -237,6 +237,9 @@ completions by opcode) on lines that begin with ``cover:``.
 * A result stall longer than a route command.
 * A reset while a multi-beat command is half sent.
 
+``make coverage`` counts every one of them over the route tests and
+reports it as hit or missed (see Code coverage below).
+
 Not covered
 -----------
 
@@ -256,6 +259,113 @@ Not covered
   those bits enter the flow hash is not tested.
 * A backdoor-loaded table takes no route commands, so the route tests build
   their tables by command.
+
+Code coverage
+-------------
+
+``make coverage`` builds the route testbench a second time, with Verilator
+line and user coverage (``--coverage-line --coverage-user``), into
+``$(BUILD)/cov``. It then runs every test of ``COV_TESTS`` (by default
+``TOP_TESTS``) with its ``TOP_ARGS`` and ``+finish``, merges the data
+files with ``verilator_coverage`` and prints the line and branch coverage of
+each file under ``rtl/``. The testbench, the checkers and the proofs are not
+counted. Each test writes its own data file, so you can run the tests in
+parallel with ``make -j4 coverage``. A test that fails ends without
+``$finish``, leaves no data file and fails the target.
+
+=============  ================================================================
+Measure        Counted as
+=============  ================================================================
+Line           A source line inside a statement block. It is hit when the
+               block ran in any instance
+Branch         One arm of an ``if`` (with its implicit ``else``) or of a
+               ``?:``. It is hit when the arm was taken in any instance
+Cover point    One of the cover points above. It is hit when its cover
+               property or the model counted it at least once
+=============  ================================================================
+
+The target passes when lines and branches each reach 90% (``COV_MIN``)
+after exclusions, every exclusion has a reason and every cover point was
+hit. It then lists the largest unhit line ranges, and
+``$(BUILD)/cov/annotate`` holds the sources annotated with their counts.
+
+Most cover points are cover properties in ``dv/cover``, bound to
+``gr_fib`` (port events), ``gr_cmd`` (the completion queue) and
+``gr_nhop_upd_members`` (member moves). The old and new answers of an
+uncertain change are taken from the model's ``cover:`` lines. A result
+queue counts as full when 128 keys of the lane are in flight at the ports
+and ``key_tready`` is low while a key is offered.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage_exclusions.txt`` lists the code that the route build cannot
+reach, one file or line range a line, each with its reason. The
+following kinds of code are listed:
+
+* functions that only set a localparam at elaboration,
+* ACL and counter logic that remains when ``ACL_EN`` is 0,
+* arms of parameter conditions that the shipped parameters never take,
+* default arms of state registers that are reset and assigned only named
+  states.
+
+Code that a test could reach is never excluded, even when no test reaches
+it yet. The ranges are line numbers, so you must update them when the
+source around them changes.
+
+Results
+~~~~~~~
+
+The figures below come from one run of all 18 route tests (``TOP_TESTS``
+and ``COVER_TOP_TESTS``) with ``make -j4``. The 14 tests of ``TOP_TESTS``
+alone reach exactly the same lines, branches and cover points, so the
+target runs only those unless you set ``COV_TESTS``.
+
+==========================  ====================================================
+Item                        Result
+==========================  ====================================================
+Lines                       1,126 of 1,149 (98.0%) after 22 exclusions, 1,128
+                            of 1,242 (90.8%) without them
+Branches                    566 of 595 (95.1%) after exclusions, 570 of 612
+                            (93.1%) without them
+Cover points                21 of 22 hit. No test resets the block while a
+                            multi-beat command is half sent, because the
+                            ``reset`` test waits until its commands are done
+Testbench build             14 min 47 s and 16 min 12 s with ``-j 2`` on a
+                            shared machine
+Tests of ``TOP_TESTS``      12 s to 237 s each (``route`` is the longest),
+                            1,260 s in total
+Tests of                    357 s to 2,053 s each (``cover_v6`` is the
+``COVER_TOP_TESTS``         longest), 5,059 s in total
+==========================  ====================================================
+
+The target therefore fails today on the missed cover point alone. The
+following code can be reached by a test, but no test reaches it yet.
+
+=================================================  ==============================================
+Code                                               Test that would reach it
+=================================================  ==============================================
+``gr_build.sv`` 719 to 732 and 828 to 837,         Pool full, the limbo retry and the abort that
+``gr_alloc.sv`` 284 and 335 to 349,                follows it. The small-pool tests aim at this
+``gr_alloc_buddy.sv`` 462 to 465 and 482 to 492,   code but fail today
+``gr_alloc_node.sv`` 51 and 88,
+``gr_alloc_pending.sv`` 65 to 71
+``gr_cmd_decode.sv`` 363 to 364                    An ECMP command with a next-hop index of 4,096
+                                                   or more, which must complete with Bad field
+``gr_cmd_decode.sv`` 263 to 265                    An ACL rule insert with the redirect action,
+                                                   which the route build completes as unsupported
+``gr_csr.sv`` 271                                  A read of ACL_STATE in the route build, which
+                                                   must return 0
+``gr_csr.sv`` 136                                  ERR_COUNT at its saturation value, which needs
+                                                   a unit test because a top-level run cannot
+                                                   produce 2^32 errors
+``gr_walk.sv`` 253                                 A child entry at the family's last level. The
+                                                   builder never writes one, so only a crafted
+                                                   backdoor image reaches it
+``gr_axil.sv`` 145, ``gr_pkg.sv`` 460 to 461       Not yet analysed (a read answered without
+                                                   register data, and a key slice beyond the
+                                                   family's last level)
+=================================================  ==============================================
 
 Route-ACL build
 ---------------
