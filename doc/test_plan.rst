@@ -316,10 +316,10 @@ source around them changes.
 Results
 ~~~~~~~
 
-The figures below come from one run of all 18 route tests (``TOP_TESTS``
-and ``COVER_TOP_TESTS``) with ``make -j4``. The 14 tests of ``TOP_TESTS``
-alone reach exactly the same lines, branches and cover points, so the
-target runs only those unless you set ``COV_TESTS``.
+``make -j4 coverage`` gave the figures below on the 14 tests of
+``TOP_TESTS``. An earlier run of all 18 route tests, with the four tests of
+``COVER_TOP_TESTS`` added, reached exactly the same lines and branches, so
+the target runs only ``TOP_TESTS`` unless you set ``COV_TESTS``.
 
 ==========================  ====================================================
 Item                        Result
@@ -328,19 +328,19 @@ Lines                       1,126 of 1,149 (98.0%) after 22 exclusions, 1,128
                             of 1,242 (90.8%) without them
 Branches                    566 of 595 (95.1%) after exclusions, 570 of 612
                             (93.1%) without them
-Cover points                21 of 22 hit. No test resets the block while a
-                            multi-beat command is half sent, because the
-                            ``reset`` test waits until its commands are done
-Testbench build             14 min 47 s and 16 min 12 s with ``-j 2`` on a
-                            shared machine
-Tests of ``TOP_TESTS``      12 s to 237 s each (``route`` is the longest),
-                            1,260 s in total
-Tests of                    357 s to 2,053 s each (``cover_v6`` is the
-``COVER_TOP_TESTS``         longest), 5,059 s in total
+Cover points                22 of 22 hit
+Testbench build             7 min 40 s with ``-j 2`` on a shared machine
+Test runs                   222 s with ``-j4``, from 8 s to 141 s per test
+                            (``route`` is the longest)
+Short-prefix tests          357 s to 2,053 s each (``cover_v6`` is the
+                            longest) when they are added
 ==========================  ====================================================
 
-The target therefore fails today on the missed cover point alone. The
-following code can be reached by a test, but no test reaches it yet.
+The reset inside a half-sent multi-beat command was hit once, by the
+``reset`` test, at a random reset point. The earlier run missed it, because
+that test does not aim at it, so a directed test is still needed.
+
+The following code can be reached by a test, but no test reaches it yet.
 
 =================================================  ==============================================
 Code                                               Test that would reach it
