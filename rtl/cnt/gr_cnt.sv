@@ -10,11 +10,27 @@ module gr_cnt
           gr_csr_if.cnt    csr
 );
 
-  // Banks by identifier low bits, so that the sweep clears every bank at once
+  // Counter slices
+  // Each slice holds 512 identifiers, four rows of ASAP7 register-file
+  // tiles, and has its own address and data registers. No register then
+  // drives more than 16 tile pins.
+  localparam int unsigned SLICE_LIMIT_W = 9;
+  localparam int unsigned SLICE_W = (RULE_ID_W > SLICE_LIMIT_W + 1) ? RULE_ID_W - SLICE_LIMIT_W : 1;
+  localparam int unsigned SLICES = 1 << SLICE_W;
+  localparam int unsigned LOCAL_W = RULE_ID_W - SLICE_W;
+
+  // Snapshot banks
   localparam int unsigned BANK_W = (RULE_ID_W > 4) ? 3 : 1;
   localparam int unsigned BANKS = 1 << BANK_W;
   localparam int unsigned ROW_W = RULE_ID_W - BANK_W;
   localparam int unsigned ROWS = 1 << ROW_W;
+
+  // One sweep copy per lane and one for the snapshot and command side
+  localparam int unsigned SIDE = LANES;
+
+  if (LOCAL_W > ROW_W) begin : g_short_sweep
+    $error("The sweep does not reach every counter row");
+  end
 
   typedef struct packed {
     logic [CNT_BYTE_W-1:0] bytes;
@@ -24,27 +40,32 @@ module gr_cnt
   localparam int unsigned COUNT_W = $bits(count_t);
 
   // Initialization sweep
-  logic             sweeping;
-  logic [ROW_W-1:0] sweep_row;
+  // Every copy runs the same count. Separate copies keep the lanes and the
+  // snapshot from sharing one high fan-out net.
+  logic [SIDE:0]            sweeping;
+  logic [SIDE:0][ROW_W-1:0] sweep_row;
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      sweeping  <= 1'b1;
-      sweep_row <= '0;
-    end else if (sweeping) begin
-      sweep_row <= sweep_row + 1'b1;
-      if (sweep_row == ROW_W'(ROWS - 1)) begin
-        sweeping <= 1'b0;
+  for (genvar copy = 0; copy <= SIDE; copy++) begin : g_sweep
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        sweeping[copy]  <= 1'b1;
+        sweep_row[copy] <= '0;
+      end else if (sweeping[copy]) begin
+        sweep_row[copy] <= sweep_row[copy] + 1'b1;
+        if (sweep_row[copy] == ROW_W'(ROWS - 1)) begin
+          sweeping[copy] <= 1'b0;
+        end
       end
     end
   end
 
-  assign csr.cnt_init_done = !sweeping;
+  assign csr.cnt_init_done = !sweeping[SIDE];
 
   // Command state
   typedef enum logic [2:0] {
     ST_IDLE,
     ST_READ,
+    ST_ISSUE,
     ST_LOAD,
     ST_SUM,
     ST_DIFF,
@@ -53,9 +74,10 @@ module gr_cnt
 
   state_e                  state;
   logic    [RULE_ID_W-1:0] read_id;
+  logic    [  SLICE_W-1:0] read_slice;
+  logic    [  LOCAL_W-1:0] read_local;
   logic    [   BANK_W-1:0] read_bank;
   logic    [    ROW_W-1:0] read_row;
-  logic                    read_en;
   count_t  [    LANES-1:0] replica_value;
   count_t                  snapshot_value;
   count_t  [    LANES-1:0] replica_q;
@@ -63,7 +85,6 @@ module gr_cnt
   count_t                  sum_q;
   count_t                  total;
   count_t                  delta;
-  logic                    snapshot_we;
   logic    [    TAG_W-1:0] read_tag;
   opcode_e                 read_opcode;
   count_t                  delta_q;
@@ -72,17 +93,21 @@ module gr_cnt
   cmd_t                    request;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign request   = cmd.cmd_data;
+  assign request    = cmd.cmd_data;
 
-  assign read_bank = read_id[BANK_W-1:0];
-  assign read_row  = read_id[RULE_ID_W-1:BANK_W];
-  assign read_en   = (state == ST_READ);
+  assign read_slice = read_id[SLICE_W-1:0];
+  assign read_local = read_id[RULE_ID_W-1:SLICE_W];
+  assign read_bank  = read_id[BANK_W-1:0];
+  assign read_row   = read_id[RULE_ID_W-1:BANK_W];
 
   // Lanes
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic                   in_valid;
     logic   [RULE_ID_W-1:0] in_id;
     logic   [         15:0] in_bytes;
+    logic                   issue_valid;
+    logic   [RULE_ID_W-1:0] issue_id;
+    logic   [         15:0] issue_bytes;
     logic                   lookup_valid;
     logic   [RULE_ID_W-1:0] lookup_id;
     logic   [         15:0] lookup_bytes;
@@ -91,22 +116,33 @@ module gr_cnt
     logic   [         15:0] add_bytes;
     logic                   add_from_last;
     logic                   add_from_prior;
+    logic                   add_from_oldest;
     count_t                 add_old;
     count_t                 add_base;
     count_t                 add_new;
     logic                   last_valid;
     logic   [RULE_ID_W-1:0] last_id;
     count_t                 last_value;
+    logic                   prior_valid;
+    logic   [RULE_ID_W-1:0] prior_id;
     count_t                 prior_value;
-    count_t [    BANKS-1:0] bank_rdata;
-    count_t [    BANKS-1:0] replica_rdata;
+    count_t                 oldest_value;
+    logic                   write_sweep;
+    logic   [  LOCAL_W-1:0] write_local;
+    count_t                 write_data;
+    count_t [   SLICES-1:0] count_rdata;
+    count_t [   SLICES-1:0] replica_rdata;
+    logic   [   SLICES-1:0] count_sel_q;
+    logic   [   SLICES-1:0] replica_sel_q;
+    count_t                 count_pick;
+    count_t                 replica_pick;
 
     // Register the increment from the classifier
     always_ff @(posedge clk) begin
       if (rst) begin
         in_valid <= 1'b0;
       end else begin
-        in_valid <= inc.inc_valid[lane] && !sweeping;
+        in_valid <= inc.inc_valid[lane] && !sweeping[lane];
       end
     end
 
@@ -116,32 +152,41 @@ module gr_cnt
     end
 
     // Read the counter, then add one packet and the bytes.
-    // The read misses the two writes issued in the cycles just before the
-    // add, so those are forwarded, the later one first. The identifier
-    // compares are made a cycle early to keep them off the adder path.
+    // The read misses the writes of the three increments just ahead, so
+    // their sums are forwarded, the latest first. The identifier compares
+    // are made a cycle early to keep them off the adder path.
     always_ff @(posedge clk) begin
       if (rst) begin
+        issue_valid  <= 1'b0;
         lookup_valid <= 1'b0;
-        add_valid <= 1'b0;
-        last_valid <= 1'b0;
+        add_valid    <= 1'b0;
+        last_valid   <= 1'b0;
+        prior_valid  <= 1'b0;
       end else begin
-        lookup_valid <= in_valid;
-        add_valid <= lookup_valid;
-        last_valid <= add_valid;
+        issue_valid  <= in_valid;
+        lookup_valid <= issue_valid;
+        add_valid    <= lookup_valid;
+        last_valid   <= add_valid;
+        prior_valid  <= last_valid;
       end
     end
 
     always_ff @(posedge clk) begin
-      lookup_id <= in_id;
-      lookup_bytes <= in_bytes;
-      add_id <= lookup_id;
-      add_bytes <= lookup_bytes;
-      add_old <= bank_rdata[lookup_id[BANK_W-1:0]];
-      add_from_last <= add_valid && (add_id == lookup_id);
-      add_from_prior <= last_valid && (last_id == lookup_id);
-      last_id <= add_id;
-      last_value <= add_new;
-      prior_value <= last_value;
+      issue_id        <= in_id;
+      issue_bytes     <= in_bytes;
+      lookup_id       <= issue_id;
+      lookup_bytes    <= issue_bytes;
+      add_id          <= lookup_id;
+      add_bytes       <= lookup_bytes;
+      add_old         <= count_pick;
+      add_from_last   <= add_valid && (add_id == lookup_id);
+      add_from_prior  <= last_valid && (last_id == lookup_id);
+      add_from_oldest <= prior_valid && (prior_id == lookup_id);
+      last_id         <= add_id;
+      prior_id        <= last_id;
+      last_value      <= add_new;
+      prior_value     <= last_value;
+      oldest_value    <= prior_value;
     end
 
     always_comb begin
@@ -149,6 +194,8 @@ module gr_cnt
         add_base = last_value;
       end else if (add_from_prior) begin
         add_base = prior_value;
+      end else if (add_from_oldest) begin
+        add_base = oldest_value;
       end else begin
         add_base = add_old;
       end
@@ -156,61 +203,141 @@ module gr_cnt
       add_new.bytes   = add_base.bytes + CNT_BYTE_W'(add_bytes);
     end
 
-    // Counter array and its replica, written together
-    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-      logic               write_en;
-      logic   [ROW_W-1:0] write_row;
-      count_t             write_data;
+    // Pick the write of this cycle, the sweep or the sum
+    assign write_sweep = sweeping[lane];
+    assign write_local = write_sweep ? sweep_row[lane][LOCAL_W-1:0] : add_id[RULE_ID_W-1:SLICE_W];
+    assign write_data  = write_sweep ? '0 : add_new;
 
-      assign write_en   = sweeping || (add_valid && (add_id[BANK_W-1:0] == BANK_W'(bank)));
-      assign write_row  = sweeping ? sweep_row : add_id[RULE_ID_W-1:BANK_W];
-      assign write_data = sweeping ? '0 : add_new;
+    // Counter array and its replica, written together
+    for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
+      logic                 write_hit;
+      logic                 count_hit;
+      logic                 replica_hit;
+      logic                 write_en_q;
+      logic   [LOCAL_W-1:0] write_local_q;
+      count_t               write_data_q;
+      logic                 count_re_q;
+      logic   [LOCAL_W-1:0] count_raddr_q;
+      logic                 replica_re_q;
+      logic   [LOCAL_W-1:0] replica_raddr_q;
+
+      assign write_hit   = write_sweep || (add_valid && (add_id[SLICE_W-1:0] == SLICE_W'(slice)));
+      assign count_hit   = in_valid && (in_id[SLICE_W-1:0] == SLICE_W'(slice));
+      assign replica_hit = (state == ST_READ) && (read_slice == SLICE_W'(slice));
+
+      // Register the slice controls
+      // The address and data registers load only when their slice is used,
+      // which also keeps synthesis from merging them across slices.
+      always_ff @(posedge clk) begin
+        if (rst) begin
+          write_en_q           <= 1'b0;
+          count_re_q           <= 1'b0;
+          replica_re_q         <= 1'b0;
+          count_sel_q[slice]   <= 1'b0;
+          replica_sel_q[slice] <= 1'b0;
+        end else begin
+          write_en_q           <= write_hit;
+          count_re_q           <= count_hit;
+          replica_re_q         <= replica_hit;
+          count_sel_q[slice]   <= count_re_q;
+          replica_sel_q[slice] <= replica_re_q;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (write_hit) begin
+          write_local_q <= write_local;
+          write_data_q  <= write_data;
+        end
+        if (count_hit) begin
+          count_raddr_q <= in_id[RULE_ID_W-1:SLICE_W];
+        end
+        if (replica_hit) begin
+          replica_raddr_q <= read_local;
+        end
+      end
 
       gr_ram_1r1w #(
           .WIDTH(COUNT_W),
-          .DEPTH(ROWS)
+          .DEPTH(1 << LOCAL_W)
       ) u_count (
           .clk  (clk),
-          .we   (write_en),
-          .waddr(write_row),
-          .wdata(write_data),
-          .re   (in_valid && (in_id[BANK_W-1:0] == BANK_W'(bank))),
-          .raddr(in_id[RULE_ID_W-1:BANK_W]),
-          .rdata(bank_rdata[bank])
+          .we   (write_en_q),
+          .waddr(write_local_q),
+          .wdata(write_data_q),
+          .re   (count_re_q),
+          .raddr(count_raddr_q),
+          .rdata(count_rdata[slice])
       );
 
       gr_ram_1r1w #(
           .WIDTH(COUNT_W),
-          .DEPTH(ROWS)
+          .DEPTH(1 << LOCAL_W)
       ) u_replica (
           .clk  (clk),
-          .we   (write_en),
-          .waddr(write_row),
-          .wdata(write_data),
-          .re   (read_en && (read_bank == BANK_W'(bank))),
-          .raddr(read_row),
-          .rdata(replica_rdata[bank])
+          .we   (write_en_q),
+          .waddr(write_local_q),
+          .wdata(write_data_q),
+          .re   (replica_re_q),
+          .raddr(replica_raddr_q),
+          .rdata(replica_rdata[slice])
       );
     end
 
-    assign replica_value[lane] = replica_rdata[read_bank];
+    // Select the slice read in the cycle before
+    // A one-hot AND-OR keeps each select register at one load per data bit.
+    always_comb begin
+      count_pick   = '0;
+      replica_pick = '0;
+      for (int slice = 0; slice < SLICES; slice++) begin
+        count_pick   = count_pick | (count_sel_q[slice] ? count_rdata[slice] : '0);
+        replica_pick = replica_pick | (replica_sel_q[slice] ? replica_rdata[slice] : '0);
+      end
+    end
+
+    assign replica_value[lane] = replica_pick;
   end
 
   // Snapshot of the totals last returned
+  // The sweep writes sum_q, which holds 0 from reset until the first read.
   count_t [BANKS-1:0] snapshot_rdata;
-
-  assign snapshot_we = (state == ST_DIFF);
+  logic   [BANKS-1:0] snapshot_en_q;
+  logic   [BANKS-1:0] snapshot_we_q;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_snapshot
+    logic             bank_hit;
+    logic             bank_write;
+    logic [ROW_W-1:0] bank_row_q;
+
+    assign bank_hit = sweeping[SIDE] ||
+        (((state == ST_READ) || (state == ST_DIFF)) && (read_bank == BANK_W'(bank)));
+    assign bank_write = sweeping[SIDE] || (state == ST_DIFF);
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        snapshot_en_q[bank] <= 1'b0;
+        snapshot_we_q[bank] <= 1'b0;
+      end else begin
+        snapshot_en_q[bank] <= bank_hit;
+        snapshot_we_q[bank] <= bank_write;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (bank_hit) begin
+        bank_row_q <= sweeping[SIDE] ? sweep_row[SIDE] : read_row;
+      end
+    end
+
     gr_ram_sp #(
         .WIDTH(COUNT_W),
         .DEPTH(ROWS)
     ) u_snapshot (
         .clk  (clk),
-        .en   (sweeping || ((read_en || snapshot_we) && (read_bank == BANK_W'(bank)))),
-        .we   (sweeping || snapshot_we),
-        .addr (sweeping ? sweep_row : read_row),
-        .wdata(sweeping ? '0 : sum_q),
+        .en   (snapshot_en_q[bank]),
+        .we   (snapshot_we_q[bank]),
+        .addr (bank_row_q),
+        .wdata(sum_q),
         .rdata(snapshot_rdata[bank])
     );
   end
@@ -218,7 +345,7 @@ module gr_cnt
   assign snapshot_value = snapshot_rdata[read_bank];
 
   // Read and clear, one command at a time
-  assign cmd.cmd_ready  = (state == ST_IDLE) && !sweeping && !rst;
+  assign cmd.cmd_ready  = (state == ST_IDLE) && !sweeping[SIDE] && !rst;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -230,16 +357,17 @@ module gr_cnt
             state <= ST_READ;
           end
         end
-        ST_READ: state <= ST_LOAD;
-        ST_LOAD: state <= ST_SUM;
-        ST_SUM:  state <= ST_DIFF;
-        ST_DIFF: state <= ST_DONE;
+        ST_READ:  state <= ST_ISSUE;
+        ST_ISSUE: state <= ST_LOAD;
+        ST_LOAD:  state <= ST_SUM;
+        ST_SUM:   state <= ST_DIFF;
+        ST_DIFF:  state <= ST_DONE;
         ST_DONE: begin
           if (cmd.cpl_ready) begin
             state <= ST_IDLE;
           end
         end
-        default: state <= ST_IDLE;
+        default:  state <= ST_IDLE;
       endcase
     end
   end
@@ -260,11 +388,16 @@ module gr_cnt
       replica_q  <= replica_value;
       snapshot_q <= snapshot_value;
     end
-    if (state == ST_SUM) begin
-      sum_q <= total;
-    end
     if (state == ST_DIFF) begin
       delta_q <= delta;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      sum_q <= '0;
+    end else if (state == ST_SUM) begin
+      sum_q <= total;
     end
   end
 

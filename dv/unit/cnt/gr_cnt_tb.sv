@@ -272,6 +272,7 @@ module gr_cnt_tb;
     PATTERN_ONE,
     PATTERN_FEW,
     PATTERN_NEAR,
+    PATTERN_CYCLE,
     PATTERN_ANY
   } pattern_e;
 
@@ -286,6 +287,13 @@ module gr_cnt_tb;
         if ($urandom_range(0, 3) != 0) return previous;
         return pool[$urandom_range(0, pool.size() - 1)];
       end
+      // Step through the pool, so a lane repeats an identifier every third hit
+      PATTERN_CYCLE: begin
+        foreach (pool[index]) begin
+          if (pool[index] == previous) return pool[(index + 1) % pool.size()];
+        end
+        return pool[0];
+      end
       default: return $urandom_range(0, ACL_RULES - 1);
     endcase
   endfunction
@@ -299,7 +307,7 @@ module gr_cnt_tb;
     for (int step = 0; step < cycles; step++) begin
       for (int lane = 0; lane < LANES; lane++) begin
         int id;
-        id = pick(pattern, previous[lane ^ ($urandom_range(0, 1))]);
+        id = pick(pattern, previous[(pattern == PATTERN_CYCLE) ? lane : lane ^ $urandom_range(0, 1)]);
         next_inc[lane].valid = ($urandom_range(0, 99) < valid_percent);
         next_inc[lane].id = RULE_ID_W'(id);
         next_inc[lane].bytes = 16'($urandom_range(0, 3) == 0 ? 16'hffff : $urandom_range(40, 9000));
@@ -373,6 +381,17 @@ module gr_cnt_tb;
     test_end();
   endtask
 
+  task automatic test_third_back();
+    test_begin("each lane repeats an identifier every third cycle");
+    pool = {40, 41, 4097};
+    run_traffic(PATTERN_CYCLE, 3000, 17, 100);
+    pool = {500, 1500, 2500, 3500};
+    run_traffic(PATTERN_CYCLE, 3000, 19, 100);
+    final_reads();
+    clear_model();
+    test_end();
+  endtask
+
   task automatic test_many_rules();
     test_begin("both lanes on many rules, reads in between");
     pool.delete();
@@ -426,6 +445,7 @@ module gr_cnt_tb;
     test_init();
     test_one_rule();
     test_back_to_back();
+    test_third_back();
     test_many_rules();
     test_backpressure();
     test_reset_clears();
