@@ -25,6 +25,7 @@ module gr_aclupd_tb;
   localparam int unsigned NORMALIZE_CYCLES_PER_CHANGE = 4;
   localparam int unsigned FIRST_COMMAND_DELAY_MAX = 2;
   localparam longint unsigned COMMAND_TIMEOUT = 20_000;
+  localparam longint unsigned IDLE_TIMEOUT = 50_000;
 
   logic clk;
   logic rst;
@@ -164,6 +165,16 @@ module gr_aclupd_tb;
   assign csr_if.run_used = '0;
   assign csr_if.limbo_used = '0;
   assign csr_if.epoch_inflight = '0;
+
+  // Report and stop a hung run
+  longint unsigned last_transfer;
+
+  function automatic void watchdog(string reason);
+    $display("watchdog at cycle %0d: %s", cycle, reason);
+    $display("%0d errors in %0d cycles", errors, cycle);
+    $display("%0d passed, %0d failed", case_passed, case_failed + 1);
+    $fatal(1, "rule engine test watchdog");
+  endfunction
 
   // Report a failed check
   function automatic void error(string message);
@@ -890,6 +901,15 @@ module gr_aclupd_tb;
     if (flight_valid && ((cycle - flight_dispatch) == COMMAND_TIMEOUT)) begin
       error($sformatf("%s got no completion in %0d cycles", flight.opcode.name(),
                       COMMAND_TIMEOUT));
+      watchdog("a command got no completion");
+    end
+
+    // End the run when no command or completion moves for a long time
+    if ((cmd_if.cmd_valid && cmd_if.cmd_ready) || (cmd_if.cpl_valid && cmd_if.cpl_ready) || rst) begin
+      last_transfer = cycle;
+    end else if ((cycle - last_transfer) == IDLE_TIMEOUT) begin
+      error($sformatf("no command or completion moved for %0d cycles", IDLE_TIMEOUT));
+      watchdog("nothing moved");
     end
 
     // Normalization time excludes cycles held by completion backpressure
@@ -1160,6 +1180,7 @@ module gr_aclupd_tb;
   initial begin
     random = new(1);
     cycle = 0;
+    last_transfer = 0;
     errors = 0;
     case_passed = 0;
     case_failed = 0;
