@@ -24,7 +24,7 @@ POOL_TOP_TESTS := exhaust limbo churn refill
 ALL_TESTS += $(addprefix top_pool_,$(POOL_TOP_TESTS))
 MUTANT_UNITS := alloc cmd lkfe nhop pool walk build acl cnt
 
-.PHONY: all ci lint elab test perf mutants formal synth place-unit model encoding clean acl_load acl_top
+.PHONY: all ci lint elab test perf perf_loaded mutants formal synth place-unit model encoding clean acl_load acl_top
 
 all: lint elab test
 
@@ -202,13 +202,46 @@ acl_top:
 	@python3 dv/summary.py $(RESULTS) dv/known_failures.txt $(ACL_TOP_ALL)
 
 # Measured targets: keys at two per clock while the churn runs
+PERF_TESTS := perf perf_acl perf_loaded
+
 perf:
-	@rm -f $(RESULTS)/perf.status $(RESULTS)/perf_acl.status
-	@$(MAKE) --no-print-directory -k test-perf test-perf_acl || true
-	@python3 dv/summary.py $(RESULTS) dv/known_failures.txt perf perf_acl
+	@rm -f $(foreach name,$(PERF_TESTS),$(RESULTS)/$(name).status)
+	@$(MAKE) --no-print-directory -k $(addprefix test-,$(PERF_TESTS)) || true
+	@python3 dv/summary.py $(RESULTS) dv/known_failures.txt $(PERF_TESTS)
 
 test-perf: $(TOP_TB) $(TABLES)/done
 	$(call run_test,perf,top,$(RUN_TOP) +test=perf +seed=1 +table=$(TABLES)/small.routes +churn_file=$(TABLES)/small_churn.cmds)
+
+# Command time on the largest generated table that the pools hold
+# The full-size table needs more level 2 run words than the pool has, so
+# the IPv4 count is cut to seven eighths and the IPv6 count stays whole.
+# The encoder exits with 2 when the table misses its run memory budget,
+# which this table does by design, so that status is accepted.
+LOADED := $(TOP_DIR)/loaded
+LOADED_IPV4 ?= 917504
+LOADED_IPV6 ?= 262144
+LOADED_CHURN ?= 2000
+
+$(LOADED)/done:
+	@mkdir -p $(LOADED)
+	python3 dv/gen/table.py --seed loaded_table_a --ipv4 $(LOADED_IPV4) --ipv6 $(LOADED_IPV6) \
+	  --vrfs 1024 --out $(LOADED)/table.routes
+	python3 dv/gen/encode.py --routes $(LOADED)/table.routes --image $(LOADED)/table.image \
+	  --alloc $(LOADED)/table.alloc --data-seed loaded_table_a || [ $$? -eq 2 ]
+	python3 dv/gen/churn.py --routes $(LOADED)/table.routes --seed loaded_churn_a \
+	  --count $(LOADED_CHURN) --out $(LOADED)/churn.cmds
+	@touch $@
+
+test-perf_loaded: TEST_TIMEOUT := 10800
+test-perf_loaded: $(TOP_TB) $(LOADED)/done
+	$(call run_test,perf_loaded,top,/usr/bin/time -v $(RUN_TOP) +test=perf_loaded +seed=1 \
+	  +routes=$(LOADED)/table.routes +image=$(LOADED)/table.image +groups=$(LOADED)/table.groups \
+	  +alloc=$(LOADED)/table.alloc +churn_file=$(LOADED)/churn.cmds)
+
+perf_loaded:
+	@rm -f $(RESULTS)/perf_loaded.status
+	@$(MAKE) --no-print-directory -k test-perf_loaded || true
+	@python3 dv/summary.py $(RESULTS) dv/known_failures.txt perf_loaded
 
 # Top-level testbench of the route-ACL build, from the same sources
 ACL_F := rtl/gr_fib_acl.f

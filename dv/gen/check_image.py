@@ -101,6 +101,44 @@ class ImageFile:
         return (0, 0, 0, 0, 0)
 
 
+def alloc_faults(image, alloc_path):
+    # Compare an allocation file with the dense nodes and node records of the image
+    counts = {}
+    blocks = set()
+    with open(alloc_path) as source:
+        for line in source:
+            fields = line.split()
+            if not fields or fields[0].startswith("#"):
+                continue
+            if fields[0] == "C":
+                counts[int(fields[1])] = int(fields[2])
+            elif fields[0] == "B":
+                blocks.add(tuple(int(field) for field in fields[1:4]))
+
+    faults = []
+    used = {}
+    for level in range(1, LEVELS[1]):
+        indexes = sorted(index for node_level, index in image.nodes if node_level == level)
+        if indexes != list(range(counts.get(level, 0))):
+            faults.append(f"level {level}: node records are not indexes 0 to {counts.get(level, 0) - 1}")
+    words = [(0, word) for word, extension in image.roots.values() if extension >> 18 & 1]
+    words += [(level, word) for (level, _), word in image.nodes.items()]
+    dense = set()
+    for level, word in words:
+        if word >> 277 & 1:
+            continue
+        runs = bin(word & ((1 << 256) - 1)).count("1")
+        dense.add((level, word >> 256 & ((1 << 21) - 1), 1 << (runs - 1).bit_length()))
+    if dense != blocks:
+        faults.append(f"{len(blocks - dense)} run blocks without a dense node, "
+                      f"{len(dense - blocks)} dense nodes without a run block")
+    for level, base, size in sorted(blocks):
+        if base % size or used.get(level, 0) > base:
+            faults.append(f"level {level}: run block {base}+{size} overlaps or is not aligned")
+        used[level] = base + size
+    return faults
+
+
 def expectations(routes_path):
     # Read "# expect nodes <level> <count>" and "# expect dense <level> <count>"
     found = []
@@ -158,7 +196,7 @@ def sample_keys(rng, table, count):
     return keys
 
 
-def check(routes_path, image_path, count, seed):
+def check(routes_path, image_path, count, seed, alloc_path=None):
     started = time.time()
     table = read_routes(routes_path)
     if image_path is None:
@@ -172,7 +210,10 @@ def check(routes_path, image_path, count, seed):
     image = ImageFile(image_path)
     reference = Reference(table)
     failed = 0
-    for fault in image.node_faults() + structure_faults(image, expectations(routes_path)):
+    faults = image.node_faults() + structure_faults(image, expectations(routes_path))
+    if alloc_path:
+        faults += alloc_faults(image, alloc_path)
+    for fault in faults:
         failed += 1
         say(f"  FAIL {fault}")
 
@@ -206,18 +247,22 @@ def main():
     parser = argparse.ArgumentParser(description="Compare lookups over a table image with the route list.")
     parser.add_argument("routes", nargs="+", help="route list files")
     parser.add_argument("--image", help="image of a single route list, encoded when left out")
+    parser.add_argument("--alloc", help="allocation file of the image, compared with its dense nodes")
     parser.add_argument("--count", type=int, default=20000, help="lookups per table")
     parser.add_argument("--seed", default="image_check_a", help="seed name of the lookup keys")
     args = parser.parse_args()
     if args.image and len(args.routes) != 1:
         print("error: --image takes one route list", file=sys.stderr)
         return 1
+    if args.alloc and not args.image:
+        print("error: --alloc needs --image", file=sys.stderr)
+        return 1
 
     total_passed = 0
     total_failed = 0
     for routes_path in args.routes:
         try:
-            passed, failed = check(routes_path, args.image, args.count, args.seed)
+            passed, failed = check(routes_path, args.image, args.count, args.seed, args.alloc)
         except (OSError, ValueError) as error:
             say(f"{routes_path}: FAIL {error}")
             passed, failed = 0, 1

@@ -37,6 +37,7 @@ def parse_args():
     parser.add_argument("--image", help="write a table image to this file")
     parser.add_argument("--data-seed", default="next_hop_data_a",
                         help="seed name for the next-hop data of the image")
+    parser.add_argument("--alloc", help="write the node counts and run blocks of the image to this file")
     return parser.parse_args()
 
 
@@ -55,6 +56,8 @@ class Image:
         self.lines = []
         self.roots = {}
         self.pending = []
+        self.blocks = []
+        self.node_counts = [0] * POOL_LEVELS
 
     def place(self, level, name, word):
         if level == 0:
@@ -88,6 +91,7 @@ class Image:
             if next_run[level] > 1 << RUN_BASE_BITS:
                 raise ValueError(f"level {level}: run pool address out of range")
             self.place(level, name, base << 256 | bitmap)
+            self.blocks.append((level, base, size))
             self.lines += [f"U {level:x} {base + i:x} {value:07x}\n" for i, value in enumerate(values)]
         self.pending = []
 
@@ -278,6 +282,14 @@ def write_image(path, table, image, routes_path, data_seed):
                        for index in sorted(next_hops))
 
 
+def write_alloc(path, image, image_path):
+    # Level 0 nodes are root entries, so only levels 1 and up get a count
+    with open(path, "w") as out:
+        out.write(f"# allocation of {os.path.basename(image_path)}: C level nodes, B level base words\n")
+        out.writelines(f"C {level} {image.node_counts[level]}\n" for level in range(1, POOL_LEVELS))
+        out.writelines(f"B {level} {base} {size}\n" for level, base, size in image.blocks)
+
+
 def encode_table(table, image, started):
     stats = [{"nodes": 0, "dense": 0, "sparse": 0, "runs": 0, "run_words": 0, "max_runs": 0,
               "family_run_words": [0, 0]} for _ in range(POOL_LEVELS)]
@@ -288,12 +300,16 @@ def encode_table(table, image, started):
         counts = encode_family(family, table[family], stats, base, image)
         index_base = [index_base[level] + counts[level] for level in range(POOL_LEVELS)]
     if image is not None:
+        image.node_counts = index_base[:]
         image.finish()
     return stats
 
 
 def main():
     args = parse_args()
+    if args.alloc and not args.image:
+        print("error: --alloc needs --image", file=sys.stderr)
+        return 1
     started = time.time()
     say(f"reading {args.routes}")
     try:
@@ -313,6 +329,9 @@ def main():
     if image is not None:
         write_image(args.image, table, image, args.routes, args.data_seed)
         say(f"wrote {args.image}")
+        if args.alloc:
+            write_alloc(args.alloc, image, args.image)
+            say(f"wrote {args.alloc}")
     say(f"done in {time.time() - started:.1f} s")
     return 0 if passed else 2
 

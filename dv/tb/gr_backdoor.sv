@@ -83,6 +83,223 @@ module gr_backdoor;
     end
   end
 
+  // Run words of each level that a loaded table holds, one bit per word
+  bit run_taken[LEVELS][];
+  int unsigned alloc_faults;
+
+  // Chunk geometry of the buddy allocators
+  // These functions repeat the localparams of gr_alloc_buddy, and
+  // load_allocator compares the result with the buddy's own registers.
+  localparam int unsigned CHUNK = 1 << MAX_ORDER;
+  localparam int unsigned ORDERS = MAX_ORDER + 1;
+  localparam int unsigned MAP_W = 2 * CHUNK - 1;
+  localparam int unsigned BANK_LIMIT = 256;
+
+  function automatic int unsigned map_banks(input int unsigned level);
+    return (RUN_DEPTH[level] / CHUNK + BANK_LIMIT - 1) / BANK_LIMIT;
+  endfunction
+
+  function automatic int unsigned first_bank(input int unsigned level);
+    int unsigned first;
+    first = 0;
+    for (int below = 0; below < level; below++) first += map_banks(below);
+    return first;
+  endfunction
+
+  function automatic int unsigned bank_level(input int unsigned slot);
+    int unsigned level;
+    level = 0;
+    while (level + 1 < LEVELS && first_bank(level + 1) <= slot) level++;
+    return level;
+  endfunction
+
+  localparam int unsigned MAP_SLOTS = first_bank(LEVELS - 1) + map_banks(LEVELS - 1);
+
+  // Chunk map rows, one step per level and bank
+  // The steps form one flat chain because a chain nested in the per-level
+  // scope stops the model compiler with an internal fault.
+  for (genvar slot = 0; slot < MAP_SLOTS; slot++) begin : g_map
+    localparam int unsigned LEVEL = bank_level(slot);
+    localparam int unsigned BANK = slot - first_bank(LEVEL);
+    localparam int unsigned CHUNKS = RUN_DEPTH[LEVEL] / CHUNK;
+    localparam int unsigned BANK_DEPTH = (map_banks(LEVEL) > 1) ? BANK_LIMIT : CHUNKS;
+
+    function automatic void store(input int unsigned chunk, input logic [MAP_W-1:0] map);
+      dut.u_alloc.g_level[LEVEL].u_buddy.g_bank[BANK].u_map.g_flops.mem[chunk%BANK_DEPTH] = map;
+    endfunction
+
+    if (slot == MAP_SLOTS - 1) begin : g_step
+      function automatic void visit(input int unsigned level, input int unsigned chunk,
+                                    input logic [MAP_W-1:0] map);
+        if (level == LEVEL && chunk / BANK_DEPTH == BANK) begin
+          store(chunk, map);
+        end
+      endfunction
+    end else begin : g_step
+      function automatic void visit(input int unsigned level, input int unsigned chunk,
+                                    input logic [MAP_W-1:0] map);
+        if (level == LEVEL && chunk / BANK_DEPTH == BANK) begin
+          store(chunk, map);
+        end else begin
+          g_map[slot+1].g_step.visit(level, chunk, map);
+        end
+      endfunction
+    end
+  end
+
+  // Map bit of a block, as the buddy numbers them
+  function automatic int unsigned map_bit(input int unsigned order, input int unsigned index);
+    return 2 * CHUNK - 2 * (CHUNK >> order) + index;
+  endfunction
+
+  // Free map of one chunk: the largest free blocks, each not merged with its buddy
+  function automatic logic [MAP_W-1:0] chunk_map(input int unsigned level, input int unsigned chunk);
+    bit whole[MAP_W];
+    logic [MAP_W-1:0] map;
+    for (int index = 0; index < CHUNK; index++) begin
+      whole[index] = !run_taken[level][chunk*CHUNK+index];
+    end
+    for (int order = 1; order <= MAX_ORDER; order++) begin
+      for (int index = 0; index < (CHUNK >> order); index++) begin
+        whole[map_bit(order, index)] = whole[map_bit(order-1, 2*index)] &&
+            whole[map_bit(order-1, 2*index+1)];
+      end
+    end
+    map = '0;
+    for (int order = 0; order <= MAX_ORDER; order++) begin
+      for (int index = 0; index < (CHUNK >> order); index++) begin
+        map[map_bit(order, index)] = whole[map_bit(order, index)] &&
+            (order == MAX_ORDER || !whole[map_bit(order+1, index/2)]);
+      end
+    end
+    return map;
+  endfunction
+
+  // Node high-water marks of levels 1 and up, with empty free lists
+  for (genvar level = 1; level < LEVELS; level++) begin : g_mark
+    localparam int unsigned COUNT_W = $clog2(NODE_DEPTH[level]) + 1;
+
+    function automatic void store(input int unsigned count);
+      dut.u_alloc.g_level[level].g_node.u_node.mark_q = COUNT_W'(count);
+      dut.u_alloc.g_level[level].g_node.u_node.top_q  = '0;
+    endfunction
+
+    if (level == LEVELS - 1) begin : g_step
+      function automatic void visit(input int unsigned target, input int unsigned count);
+        if (target == level) begin
+          store(count);
+        end
+      endfunction
+    end else begin : g_step
+      function automatic void visit(input int unsigned target, input int unsigned count);
+        if (target == level) begin
+          store(count);
+        end else begin
+          g_mark[level+1].g_step.visit(target, count);
+        end
+      endfunction
+    end
+  end
+
+  // Allocator registers of one level, one step per level
+  for (genvar level = 0; level < LEVELS; level++) begin : g_alloc
+    localparam int unsigned CHUNKS = RUN_DEPTH[level] / CHUNK;
+    localparam int unsigned AVAIL_W = (CHUNKS < 64) ? CHUNKS : 64;
+    localparam int unsigned AVAIL_WORDS = CHUNKS / AVAIL_W;
+
+    function automatic void load_level();
+      logic [MAP_W-1:0] map;
+      logic [ORDERS-1:0][AVAIL_W-1:0] avail;
+      logic [ORDERS-1:0][AVAIL_WORDS-1:0] summary;
+      int unsigned taken;
+
+      // Refuse a buddy that is working or built to another geometry
+      if (dut.u_alloc.g_level[level].u_buddy.busy ||
+          $bits(dut.u_alloc.g_level[level].u_buddy.summary_q) != $bits(summary) ||
+          $bits(dut.u_alloc.g_level[level].u_buddy.avail_q) != $bits(avail)) begin
+        $error("gr_backdoor: allocator of level %0d is busy or of another size", level);
+        alloc_faults++;
+        return;
+      end
+
+      // Write the chunk maps and availability words
+      summary = '0;
+      for (int word = 0; word < AVAIL_WORDS; word++) begin
+        avail = '0;
+        for (int slot = 0; slot < AVAIL_W; slot++) begin
+          map = chunk_map(level, word * AVAIL_W + slot);
+          g_map[0].g_step.visit(level, word * AVAIL_W + slot, map);
+          for (int order = 0; order <= MAX_ORDER; order++) begin
+            for (int index = 0; index < (CHUNK >> order); index++) begin
+              if (map[map_bit(order, index)]) avail[order][slot] = 1'b1;
+            end
+          end
+        end
+        dut.u_alloc.g_level[level].u_buddy.u_avail.g_flops.mem[word] = avail;
+        for (int order = 0; order <= MAX_ORDER; order++) begin
+          summary[order][word] = avail[order] != '0;
+        end
+      end
+
+      // Count the words in use and drop the delete reserve, which refills from the new maps
+      taken = 0;
+      for (int word = 0; word < run_taken[level].size(); word++) begin
+        taken += 32'(run_taken[level][word]);
+      end
+      dut.u_alloc.g_level[level].u_buddy.summary_q = summary;
+      dut.u_alloc.g_level[level].u_buddy.used_q = (RUN_AW + 1)'(taken);
+      dut.u_alloc.g_level[level].u_buddy.reserve_valid_q = '0;
+      dut.u_alloc.g_level[level].u_buddy.blocked_q = '0;
+      dut.u_alloc.g_level[level].u_buddy.refilled_q = 1'b0;
+    endfunction
+
+    if (level == LEVELS - 1) begin : g_step
+      function automatic void visit(input int unsigned target);
+        if (target == level) begin
+          load_level();
+        end
+      endfunction
+    end else begin : g_step
+      function automatic void visit(input int unsigned target);
+        if (target == level) begin
+          load_level();
+        end else begin
+          g_alloc[level+1].g_step.visit(target);
+        end
+      endfunction
+    end
+  end
+
+  // Mark one run block of a loaded table as taken
+  function automatic void take_run_block(input int unsigned level, input int unsigned base,
+                                         input int unsigned words);
+    if (level >= LEVELS || base + words > RUN_DEPTH[level]) begin
+      $error("gr_backdoor: run block %0d+%0d at level %0d is out of range", base, words, level);
+      return;
+    end
+    if (run_taken[level].size() == 0) run_taken[level] = new[RUN_DEPTH[level]];
+    for (int word = 0; word < words; word++) run_taken[level][base+word] = 1'b1;
+  endfunction
+
+  // Allocator state of a loaded table, every level at once
+  // Call it while no command runs. Nodes of level 1 and up are taken from
+  // index 0 upwards, as the encoding model places them.
+  function automatic bit load_allocator(input int unsigned node_count[LEVELS]);
+    alloc_faults = 0;
+    for (int level = 0; level < LEVELS; level++) begin
+      if (run_taken[level].size() == 0) run_taken[level] = new[RUN_DEPTH[level]];
+      g_alloc[0].g_step.visit(level);
+      if (level == 0) continue;
+      if (node_count[level] > NODE_DEPTH[level]) begin
+        $error("gr_backdoor: %0d nodes at level %0d exceed the pool", node_count[level], level);
+        alloc_faults++;
+      end else begin
+        g_mark[1].g_step.visit(level, node_count[level]);
+      end
+    end
+    return alloc_faults == 0;
+  endfunction
+
   // Root entry of one VRF and family, level 0
   function automatic void write_root(input logic family, input logic [VRF_W-1:0] vrf,
                                      input node_t node, input root_ext_t ext);
@@ -132,3 +349,14 @@ module gr_backdoor;
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
+
+
+// The backdoor sets allocator registers between clock edges
+`verilator_config
+lint_off -rule MULTIDRIVEN -file "*rtl/alloc/gr_alloc_node.sv" -match "*'mark_q'"
+lint_off -rule MULTIDRIVEN -file "*rtl/alloc/gr_alloc_node.sv" -match "*'top_q'"
+lint_off -rule MULTIDRIVEN -file "*rtl/alloc/gr_alloc_buddy.sv" -match "*'used_q'"
+lint_off -rule MULTIDRIVEN -file "*rtl/alloc/gr_alloc_buddy.sv" -match "*'refilled_q'"
+lint_off -rule MULTIDRIVEN -file "*rtl/alloc/gr_alloc_buddy.sv" -match "*'reserve_valid_q'"
+lint_off -rule MULTIDRIVEN -file "*rtl/alloc/gr_alloc_buddy.sv" -match "*'blocked_q'"
+lint_off -rule MULTIDRIVEN -file "*rtl/alloc/gr_alloc_buddy.sv" -match "*'summary_q'"

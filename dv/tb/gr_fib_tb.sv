@@ -277,6 +277,7 @@ module gr_fib_tb;
 `else
   `include "gr_fib_no_acl_tests.svh"
   `include "gr_fib_no_pool_tests.svh"
+  `include "gr_fib_load_tests.svh"
   `include "gr_fib_cover_tests.svh"
 `endif
 

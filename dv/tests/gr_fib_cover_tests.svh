@@ -237,6 +237,6 @@ task automatic run_cover_test(string name, output bit found);
     "cover_v4": test_cover_v4();
     "cover_stall": test_cover_stall();
     "cover_reset": test_cover_reset();
-    default: found = 1'b0;
+    default: run_load_test(name, found);
   endcase
 endtask
