@@ -85,6 +85,7 @@ module gr_backdoor;
 
   // Run words of each level that a loaded table holds, one bit per word
   bit run_taken[LEVELS][];
+  logic [MAX_ORDER:0] chunk_orders[];
   int unsigned alloc_faults;
 
   // Chunk geometry of the buddy allocators
@@ -153,11 +154,14 @@ module gr_backdoor;
   endfunction
 
   // Free map of one chunk: the largest free blocks, each not merged with its buddy
-  function automatic logic [MAP_W-1:0] chunk_map(input int unsigned level, input int unsigned chunk);
+  // This and the next function are kept out of line, because every inlined
+  // copy of their unrolled loops made the testbench C++ larger by megabytes.
+  function automatic logic [MAP_W-1:0] chunk_map(input logic [CHUNK-1:0] taken);
+    /* verilator no_inline_task */
     bit whole[MAP_W];
     logic [MAP_W-1:0] map;
     for (int index = 0; index < CHUNK; index++) begin
-      whole[index] = !run_taken[level][chunk*CHUNK+index];
+      whole[index] = !taken[index];
     end
     for (int order = 1; order <= MAX_ORDER; order++) begin
       for (int index = 0; index < (CHUNK >> order); index++) begin
@@ -173,6 +177,19 @@ module gr_backdoor;
       end
     end
     return map;
+  endfunction
+
+  // Orders that have a free block in a chunk map
+  function automatic logic [ORDERS-1:0] map_orders(input logic [MAP_W-1:0] map);
+    /* verilator no_inline_task */
+    logic [ORDERS-1:0] orders;
+    orders = '0;
+    for (int order = 0; order <= MAX_ORDER; order++) begin
+      for (int index = 0; index < (CHUNK >> order); index++) begin
+        if (map[map_bit(order, index)]) orders[order] = 1'b1;
+      end
+    end
+    return orders;
   endfunction
 
   // Node high-water marks of levels 1 and up, with empty free lists
@@ -208,7 +225,6 @@ module gr_backdoor;
     localparam int unsigned AVAIL_WORDS = CHUNKS / AVAIL_W;
 
     function automatic void load_level();
-      logic [MAP_W-1:0] map;
       logic [ORDERS-1:0][AVAIL_W-1:0] avail;
       logic [ORDERS-1:0][AVAIL_WORDS-1:0] summary;
       int unsigned taken;
@@ -222,17 +238,13 @@ module gr_backdoor;
         return;
       end
 
-      // Write the chunk maps and availability words
+      // Write the availability words from the free orders of each chunk
       summary = '0;
       for (int word = 0; word < AVAIL_WORDS; word++) begin
         avail = '0;
         for (int slot = 0; slot < AVAIL_W; slot++) begin
-          map = chunk_map(level, word * AVAIL_W + slot);
-          g_map[0].g_step.visit(level, word * AVAIL_W + slot, map);
           for (int order = 0; order <= MAX_ORDER; order++) begin
-            for (int index = 0; index < (CHUNK >> order); index++) begin
-              if (map[map_bit(order, index)]) avail[order][slot] = 1'b1;
-            end
+            avail[order][slot] = chunk_orders[word*AVAIL_W+slot][order];
           end
         end
         dut.u_alloc.g_level[level].u_buddy.u_avail.g_flops.mem[word] = avail;
@@ -285,10 +297,23 @@ module gr_backdoor;
   // Call it while no command runs. Nodes of level 1 and up are taken from
   // index 0 upwards, as the encoding model places them.
   function automatic bit load_allocator(input int unsigned node_count[LEVELS]);
+    logic [CHUNK-1:0] taken;
+    logic [MAP_W-1:0] map;
     alloc_faults = 0;
     for (int level = 0; level < LEVELS; level++) begin
       if (run_taken[level].size() == 0) run_taken[level] = new[RUN_DEPTH[level]];
+
+      // Write the chunk maps and keep their free orders
+      chunk_orders = new[RUN_DEPTH[level] / CHUNK];
+      for (int chunk = 0; chunk < chunk_orders.size(); chunk++) begin
+        for (int index = 0; index < CHUNK; index++) taken[index] = run_taken[level][chunk*CHUNK+index];
+        map = chunk_map(taken);
+        g_map[0].g_step.visit(level, chunk, map);
+        chunk_orders[chunk] = map_orders(map);
+      end
       g_alloc[0].g_step.visit(level);
+
+      // Set the node marks of levels 1 and up
       if (level == 0) continue;
       if (node_count[level] > NODE_DEPTH[level]) begin
         $error("gr_backdoor: %0d nodes at level %0d exceed the pool", node_count[level], level);
