@@ -288,6 +288,7 @@ module gr_fib_tb;
 `elsif GR_SMALL_POOLS
   `include "gr_fib_pool_tests.svh"
 `else
+  `include "gr_fib_load_tests.svh"
   `include "gr_fib_cover_tests.svh"
 `endif
 
