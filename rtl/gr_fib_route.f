@@ -13,6 +13,7 @@ rtl/if/gr_pool_rd_if.sv
 rtl/if/gr_reg_if.sv
 rtl/prim/gr_fifo.sv
 rtl/prim/gr_ram_1r1w.sv
+rtl/prim/gr_ram_1r1w_pack.sv
 rtl/prim/gr_ram_sp.sv
 rtl/prim/gr_skid.sv
 rtl/lkfe/gr_crc32.sv

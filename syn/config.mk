@@ -15,9 +15,7 @@ ACL_UNITS := gr_fib_acl gr_acl gr_aclupd gr_cnt
 SOURCE_LIST := $(if $(filter $(UNIT),$(ACL_UNITS)),rtl/gr_fib_acl.f,rtl/gr_fib_route.f)
 # Expand the nested file list of the route-ACL build
 SOURCES := $(shell cd $(REPO_DIR) && awk '$$1 == "-f" { system("cat " $$2); next } { print }' $(SOURCE_LIST))
-export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(SOURCES)) \
-                       $(if $(filter rtl/prim/gr_ram_1r1w_pack.sv,$(SOURCES)),,$(REPO_DIR)/rtl/prim/gr_ram_1r1w_pack.sv) \
-                       $(wildcard $(SYN_DIR)/*_syn.sv)
+export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(SOURCES)) $(wildcard $(SYN_DIR)/*_syn.sv)
 export VERILOG_DEFINES = -D GR_ASAP7_MACROS
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports

@@ -15,8 +15,8 @@ module gr_backdoor;
     localparam int unsigned BANK = slot % RUN_BANKS;
 
     function automatic void store(input int unsigned row, input run_t word);
-      dut.g_level[LEVEL].u_pool.g_run_bank[BANK].g_lane[0].u_ram.g_flops.mem[row] = word;
-      dut.g_level[LEVEL].u_pool.g_run_bank[BANK].g_lane[1].u_ram.g_flops.mem[row] = word;
+      dut.g_level[LEVEL].u_pool.g_run_pair[BANK/2].g_lane[0].u_ram.g_banks.g_bank[BANK%2].u_ram.g_flops.mem[row] = word;
+      dut.g_level[LEVEL].u_pool.g_run_pair[BANK/2].g_lane[1].u_ram.g_banks.g_bank[BANK%2].u_ram.g_flops.mem[row] = word;
       dut.g_level[LEVEL].u_pool.g_run_bank[BANK].u_ctl.g_flops.mem[row] = word;
     endfunction
 
@@ -125,8 +125,25 @@ module gr_backdoor;
                                        input logic [NH_W-1:0] member);
     logic [BUCKET_AW-1:0] addr;
     addr = {GROUP_W'(group), BUCKET_W'(bucket)};
-    dut.u_nhop.g_lane[0].u_bkt_ram.g_flops.mem[addr] = member;
-    dut.u_nhop.g_lane[1].u_bkt_ram.g_flops.mem[addr] = member;
+    // Lane copies hold four buckets to a word, one bank per bucket slot
+    case (addr[1:0])
+      2'd0: begin
+        dut.u_nhop.g_lane[0].u_bkt_ram.g_banks.g_bank[0].u_ram.g_flops.mem[addr[BUCKET_AW-1:2]] = member;
+        dut.u_nhop.g_lane[1].u_bkt_ram.g_banks.g_bank[0].u_ram.g_flops.mem[addr[BUCKET_AW-1:2]] = member;
+      end
+      2'd1: begin
+        dut.u_nhop.g_lane[0].u_bkt_ram.g_banks.g_bank[1].u_ram.g_flops.mem[addr[BUCKET_AW-1:2]] = member;
+        dut.u_nhop.g_lane[1].u_bkt_ram.g_banks.g_bank[1].u_ram.g_flops.mem[addr[BUCKET_AW-1:2]] = member;
+      end
+      2'd2: begin
+        dut.u_nhop.g_lane[0].u_bkt_ram.g_banks.g_bank[2].u_ram.g_flops.mem[addr[BUCKET_AW-1:2]] = member;
+        dut.u_nhop.g_lane[1].u_bkt_ram.g_banks.g_bank[2].u_ram.g_flops.mem[addr[BUCKET_AW-1:2]] = member;
+      end
+      default: begin
+        dut.u_nhop.g_lane[0].u_bkt_ram.g_banks.g_bank[3].u_ram.g_flops.mem[addr[BUCKET_AW-1:2]] = member;
+        dut.u_nhop.g_lane[1].u_bkt_ram.g_banks.g_bank[3].u_ram.g_flops.mem[addr[BUCKET_AW-1:2]] = member;
+      end
+    endcase
     g_bucket[0].g_step.visit(32'(addr), member);
   endfunction
 

@@ -19,6 +19,9 @@ module gr_nhop
 
   localparam int unsigned BUCKET_ROWS = GROUPS * BUCKETS / RUN_BANKS;
   localparam int unsigned BUCKET_ROW_AW = BUCKET_AW - RUN_BANK_W;
+  localparam int unsigned BUCKET_SLOTS = 4;
+  localparam int unsigned BUCKET_SLOT_W = $clog2(BUCKET_SLOTS);
+  localparam int unsigned BUCKET_WORDS = GROUPS * BUCKETS / BUCKET_SLOTS;
 
   gr_nhop_wr_if wr_if ();
 
@@ -67,18 +70,37 @@ module gr_nhop
         .out_result   (result)
     );
 
-    gr_ram_1r1w #(
+    // Bucket copy, four buckets to a tile word
+    logic [ BUCKET_SLOTS-1:0]           bkt_slot_we;
+    logic [ BUCKET_SLOTS-1:0][NH_W-1:0] bkt_slot_rdata;
+    logic [BUCKET_SLOT_W-1:0]           bkt_slot_q;
+
+    for (genvar slot = 0; slot < BUCKET_SLOTS; slot++) begin : g_bkt_slot
+      assign bkt_slot_we[slot] =
+          wr_if.bkt_we && (wr_if.bkt_addr[BUCKET_SLOT_W-1:0] == BUCKET_SLOT_W'(slot));
+    end
+
+    gr_ram_1r1w_pack #(
         .WIDTH(NH_W),
-        .DEPTH(GROUPS * BUCKETS)
+        .DEPTH(BUCKET_WORDS),
+        .BANKS(BUCKET_SLOTS)
     ) u_bkt_ram (
         .clk  (clk),
-        .we   (wr_if.bkt_we),
-        .waddr(wr_if.bkt_addr),
-        .wdata(wr_if.bkt_wdata),
+        .we   (bkt_slot_we),
+        .waddr(wr_if.bkt_addr[BUCKET_AW-1:BUCKET_SLOT_W]),
+        .wdata({BUCKET_SLOTS{wr_if.bkt_wdata}}),
         .re   (bkt_re),
-        .raddr(bkt_addr),
-        .rdata(bkt_rdata)
+        .raddr(bkt_addr[BUCKET_AW-1:BUCKET_SLOT_W]),
+        .rdata(bkt_slot_rdata)
     );
+
+    always_ff @(posedge clk) begin
+      if (bkt_re) begin
+        bkt_slot_q <= bkt_addr[BUCKET_SLOT_W-1:0];
+      end
+    end
+
+    assign bkt_rdata = bkt_slot_rdata[bkt_slot_q];
 
     gr_ram_1r1w #(
         .WIDTH(NH_DATA_W),

@@ -20,6 +20,7 @@ module gr_pool
   localparam int unsigned RUN_ROWS = RUN_DEPTH[LEVEL] / RUN_BANKS;
   localparam int unsigned RUN_LEVEL_AW = $clog2(RUN_DEPTH[LEVEL]);
   localparam int unsigned RUN_ROW_LEVEL_AW = RUN_LEVEL_AW - RUN_BANK_W;
+  localparam int unsigned RUN_PAIRS = RUN_BANKS / 2;
 
   typedef enum logic {
     INIT_SWEEP,
@@ -44,6 +45,7 @@ module gr_pool
   logic        [        LANES-1:0]                    run_en;
   logic        [        LANES-1:0][ RUN_LEVEL_AW-1:0] run_addr;
   logic        [        LANES-1:0][   RUN_BANK_W-1:0] run_bank_q;
+  logic        [    RUN_BANKS-1:0]                    run_bank_we;
   logic        [        LANES-1:0][    RUN_BANKS-1:0] run_bank_re;
   run_t        [        LANES-1:0][    RUN_BANKS-1:0] run_bank_rdata;
 
@@ -150,29 +152,17 @@ module gr_pool
     assign ctl.root_rdata = '0;
   end
 
-  // Run banks: lane copies and the control copy share the row write
+  // Run bank enables
   for (genvar bank = 0; bank < RUN_BANKS; bank++) begin : g_run_bank
     localparam logic [RUN_BANK_W-1:0] BANK = RUN_BANK_W'(bank);
 
     logic bank_we;
 
     assign bank_we = ctl.run_en && ctl.run_we && ctl.run_wmask[bank];
+    assign run_bank_we[bank] = bank_we;
 
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
       assign run_bank_re[lane][bank] = run_en[lane] && (run_addr[lane][RUN_BANK_W-1:0] == BANK);
-
-      gr_ram_1r1w #(
-          .WIDTH(RUN_W),
-          .DEPTH(RUN_ROWS)
-      ) u_ram (
-          .clk  (clk),
-          .we   (bank_we),
-          .waddr(RUN_ROW_LEVEL_AW'(ctl.run_row)),
-          .wdata(ctl.run_wdata[bank]),
-          .re   (run_bank_re[lane][bank]),
-          .raddr(run_addr[lane][RUN_BANK_W+:RUN_ROW_LEVEL_AW]),
-          .rdata(run_bank_rdata[lane][bank])
-      );
     end
 
     gr_ram_sp #(
@@ -186,6 +176,27 @@ module gr_pool
         .wdata(ctl.run_wdata[bank]),
         .rdata(ctl.run_rdata[bank])
     );
+  end
+
+  // Lane copies, two banks to a tile
+  // Both banks of a pair are read when either is addressed. The lane keeps
+  // only the bank it asked for, so the extra word is never used.
+  for (genvar pair = 0; pair < RUN_PAIRS; pair++) begin : g_run_pair
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      gr_ram_1r1w_pack #(
+          .WIDTH(RUN_W),
+          .DEPTH(RUN_ROWS),
+          .BANKS(2)
+      ) u_ram (
+          .clk  (clk),
+          .we   (run_bank_we[2*pair+:2]),
+          .waddr(RUN_ROW_LEVEL_AW'(ctl.run_row)),
+          .wdata(ctl.run_wdata[2*pair+:2]),
+          .re   (|run_bank_re[lane][2*pair+:2]),
+          .raddr(run_addr[lane][RUN_BANK_W+:RUN_ROW_LEVEL_AW]),
+          .rdata(run_bank_rdata[lane][2*pair+:2])
+      );
+    end
   end
 
   // Steer the answering bank to each lane

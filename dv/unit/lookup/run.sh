@@ -35,7 +35,7 @@ status=0
 for test in $tests; do
   echo "== $test: build"
   # shellcheck disable=SC2046
-  verilator --binary --timing --assert -Wall --x-assign unique --x-initial unique -j 4 \
+  verilator --binary --timing --assert -Wall --x-assign unique --x-initial unique -j 2 \
     --timescale 1ns/1ps "$root/rtl/lint.vlt" "$root/dv/unit/lookup/lint.vlt" --top-module "$test" --Mdir "$build/$test" -o "$test" \
     "${common[@]}" $(sources "$test") "$root/dv/unit/lookup/$test.sv" >"$build/$test.build.log" 2>&1 ||
     { cat "$build/$test.build.log"; status=1; continue; }

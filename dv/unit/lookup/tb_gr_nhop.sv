@@ -357,6 +357,28 @@ module tb_gr_nhop;
     group_live[group] = 1'b1;
   endtask
 
+  // Write one bucket into both lane copies, four buckets to a RAM word
+  task automatic write_lane_bucket(input logic [BUCKET_AW-1:0] addr, input logic [NH_W-1:0] member);
+    case (addr[1:0])
+      2'd0: begin
+        dut.g_lane[0].u_bkt_ram.g_banks.g_bank[0].u_ram.g_flops.mem[addr[BUCKET_AW-1:2]] = member;
+        dut.g_lane[1].u_bkt_ram.g_banks.g_bank[0].u_ram.g_flops.mem[addr[BUCKET_AW-1:2]] = member;
+      end
+      2'd1: begin
+        dut.g_lane[0].u_bkt_ram.g_banks.g_bank[1].u_ram.g_flops.mem[addr[BUCKET_AW-1:2]] = member;
+        dut.g_lane[1].u_bkt_ram.g_banks.g_bank[1].u_ram.g_flops.mem[addr[BUCKET_AW-1:2]] = member;
+      end
+      2'd2: begin
+        dut.g_lane[0].u_bkt_ram.g_banks.g_bank[2].u_ram.g_flops.mem[addr[BUCKET_AW-1:2]] = member;
+        dut.g_lane[1].u_bkt_ram.g_banks.g_bank[2].u_ram.g_flops.mem[addr[BUCKET_AW-1:2]] = member;
+      end
+      default: begin
+        dut.g_lane[0].u_bkt_ram.g_banks.g_bank[3].u_ram.g_flops.mem[addr[BUCKET_AW-1:2]] = member;
+        dut.g_lane[1].u_bkt_ram.g_banks.g_bank[3].u_ram.g_flops.mem[addr[BUCKET_AW-1:2]] = member;
+      end
+    endcase
+  endtask
+
   // Spread the buckets of a live group over random next hops in the lane copies
   task automatic scatter_buckets(input int unsigned group);
     logic [BUCKET_AW-1:0] addr;
@@ -364,8 +386,7 @@ module tb_gr_nhop;
     for (int unsigned bucket = 0; bucket < BUCKETS; bucket++) begin
       addr = {GROUP_W'(group), BUCKET_W'(bucket)};
       member = NH_W'(nh_pool[$urandom_range(NH_USED-1)]);
-      dut.g_lane[0].u_bkt_ram.g_flops.mem[addr] = member;
-      dut.g_lane[1].u_bkt_ram.g_flops.mem[addr] = member;
+      write_lane_bucket(addr, member);
       bucket_table[addr] = member;
     end
   endtask

@@ -8,11 +8,15 @@ module tb_gr_ram;
   localparam int unsigned PACK_W = 26;
   localparam int unsigned PACK_D = 300;
   localparam int unsigned PACK_BANKS = 3;
+  localparam int unsigned QUAD_W = 16;
+  localparam int unsigned QUAD_D = 300;
+  localparam int unsigned QUAD_BANKS = 4;
   localparam int unsigned WIDE_W = 70;
   localparam int unsigned WIDE_D = 300;
   localparam int unsigned SP_W = 50;
   localparam int unsigned SP_D = 2500;
   localparam int unsigned PACK_AW = $clog2(PACK_D);
+  localparam int unsigned QUAD_AW = $clog2(QUAD_D);
   localparam int unsigned WIDE_AW = $clog2(WIDE_D);
   localparam int unsigned SP_AW = $clog2(SP_D);
 
@@ -49,6 +53,31 @@ module tb_gr_ram;
       .re   (pack_re),
       .raddr(pack_raddr),
       .rdata(pack_rdata)
+  );
+
+  // Four banks to a tile word
+  logic [QUAD_BANKS-1:0] quad_we;
+  logic [QUAD_AW-1:0] quad_waddr;
+  logic [QUAD_BANKS-1:0][QUAD_W-1:0] quad_wdata;
+  logic quad_re;
+  logic [QUAD_AW-1:0] quad_raddr;
+  logic [QUAD_BANKS-1:0][QUAD_W-1:0] quad_rdata;
+  logic [QUAD_BANKS-1:0][QUAD_W-1:0] quad_expect;
+  logic quad_check;
+  logic [QUAD_W-1:0] quad_model[QUAD_BANKS][QUAD_D];
+
+  gr_ram_1r1w_pack #(
+      .WIDTH(QUAD_W),
+      .DEPTH(QUAD_D),
+      .BANKS(QUAD_BANKS)
+  ) u_quad (
+      .clk  (clk),
+      .we   (quad_we),
+      .waddr(quad_waddr),
+      .wdata(quad_wdata),
+      .re   (quad_re),
+      .raddr(quad_raddr),
+      .rdata(quad_rdata)
   );
 
   // Wide one-read one-write
@@ -111,6 +140,14 @@ module tb_gr_ram;
     pack_re    = $urandom_range(3) != 0;
     pack_raddr = ($urandom_range(3) == 0) ? pack_waddr : PACK_AW'($urandom_range(PACK_D - 1));
 
+    quad_we    = QUAD_BANKS'($urandom);
+    quad_waddr = QUAD_AW'($urandom_range(QUAD_D - 1));
+    for (int bank = 0; bank < QUAD_BANKS; bank++) begin
+      quad_wdata[bank] = QUAD_W'(random_word());
+    end
+    quad_re    = $urandom_range(3) != 0;
+    quad_raddr = ($urandom_range(3) == 0) ? quad_waddr : QUAD_AW'($urandom_range(QUAD_D - 1));
+
     wide_we    = 1'($urandom_range(1));
     wide_waddr = WIDE_AW'($urandom_range(WIDE_D - 1));
     wide_wdata = WIDE_W'(random_word());
@@ -131,6 +168,12 @@ module tb_gr_ram;
       if (pack_we[bank]) pack_model[bank][pack_waddr] = pack_wdata[bank];
     end
 
+    quad_check = quad_re;
+    for (int bank = 0; bank < QUAD_BANKS; bank++) begin
+      quad_expect[bank] = quad_model[bank][quad_raddr];
+      if (quad_we[bank]) quad_model[bank][quad_waddr] = quad_wdata[bank];
+    end
+
     wide_check  = wide_re;
     wide_expect = wide_model[wide_raddr];
     if (wide_we) wide_model[wide_waddr] = wide_wdata;
@@ -146,6 +189,13 @@ module tb_gr_ram;
       if (pack_rdata !== pack_expect) begin
         errors++;
         if (errors < 10) $display("tb_gr_ram: packed read %h, expected %h", pack_rdata, pack_expect);
+      end
+    end
+    if (quad_check) begin
+      checks++;
+      if (quad_rdata !== quad_expect) begin
+        errors++;
+        if (errors < 10) $display("tb_gr_ram: quad read %h, expected %h", quad_rdata, quad_expect);
       end
     end
     if (wide_check) begin
@@ -168,9 +218,11 @@ module tb_gr_ram;
     // Fill every word first, so that each read has a known answer
     $display("tb_gr_ram: filling");
     pack_re = 1'b0;
+    quad_re = 1'b0;
     wide_re = 1'b0;
     sp_en   = 1'b0;
     pack_check = 1'b0;
+    quad_check = 1'b0;
     wide_check = 1'b0;
     sp_check = 1'b0;
     for (int address = 0; address < SP_D; address++) begin
@@ -180,6 +232,9 @@ module tb_gr_ram;
       wide_re = 1'b0;
       pack_we = '1;
       pack_waddr = PACK_AW'(address % PACK_D);
+      quad_re = 1'b0;
+      quad_we = '1;
+      quad_waddr = QUAD_AW'(address % QUAD_D);
       wide_we = 1'b1;
       wide_waddr = WIDE_AW'(address % WIDE_D);
       sp_en = 1'b1;
