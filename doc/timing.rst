@@ -149,7 +149,7 @@ Slack is in picoseconds, and depth counts the cells on the worst path. Every row
      - +36.7
      - ``sweeping`` to the write address of the ``u_count`` tiles, one unbuffered net of 1,024 tile pins
 
-Every unit above meets hold. Every unit but ``gr_cnt`` meets setup, and their worst setup paths pass from an input port to an output port, where the 30% budgets of both neighbours apply together. The failing path of ``gr_cnt`` is the address net of its counter tiles, which the repair before placement leaves unbuffered, as in the tile tree below. Its other path groups meet setup, with +802 ps from ``rst`` to ``cmd_ready`` as the worst. The counter designers should check this net after placement, or register the tile address per group of tile rows. The following units have no figure yet, because their synthesis did not end in the time available on a machine shared with other builds:
+Every unit above meets hold. Every unit but ``gr_cnt`` meets setup, and their worst setup paths pass from an input port to an output port, where the 30% budgets of both neighbours apply together. The failing path of ``gr_cnt`` is the address net of its counter tiles, which the repair before placement leaves unbuffered, as in the tile tree below. Its other path groups meet setup, with +802 ps from ``rst`` to ``cmd_ready`` as the worst. The counter designers should check this net after placement, or register the tile address per group of tile rows. The following units have no figure yet. The runs of ``gr_nhop`` and ``gr_alloc`` were made by ``make synth UNIT=<unit>`` with ``NUM_CORES=2`` on a machine shared with other builds.
 
 .. list-table::
    :header-rows: 1
@@ -157,12 +157,16 @@ Every unit above meets hold. Every unit but ``gr_cnt`` meets setup, and their wo
    * - UNIT
      - State when it stopped
    * - gr_nhop
-     - Stopped by its 40-minute limit, still in the Yosys check pass of coarse synthesis
+     - Stopped by its 45-minute limit after 31 minutes in ABC technology mapping, at about 1.3 GB, with the buckets packed. Coarse synthesis, with its check passes, took 14 minutes
    * - gr_acl
      - Ended by signal 9 after 20 minutes in the SHARE pass of coarse synthesis, at 3.8 GB, while the machine's memory was exhausted
    * - gr_aclupd
      - Stopped at the deadline after 20 minutes in ABC technology mapping
-   * - gr_alloc, gr_build, gr_pool
+   * - gr_alloc
+     - Stopped by its 45-minute limit in the optimization after the generic technology mapping of step 1_2 (pass 4.5), before ABC, at about 3 GB. The SHARE pass of coarse synthesis took about 25 of the 45 minutes
+   * - gr_pool
+     - Not started, for lack of time. At level 2 its lane copies hold 12,800 run tiles in eight trees the size of ``gr_run_pair``, whose synthesis alone took 40 minutes, so the run is not expected to end within a 45-minute limit
+   * - gr_build
      - Not started
 
 The earlier run of ``gr_alloc_buddy`` failed setup by 11,062 ps on the address pins of its 400-tile chunk map, with the nets unbuffered. The chunk map is now split into banks of 256 chunks, each with its own registered address, so no register drives more than 16 tiles. ``make synth UNIT=gr_alloc_buddy`` then gave 81,114 cells and 409 macros, +727.5 ps setup at WC (``alloc_valid`` to ``alloc_ready``, 5 cells) and +14.7 ps hold at BC, with +1,273.8 ps on its register-to-register paths. That run started before the buffering step of ``syn/timing.tcl`` was added, so its buffer count is not recorded. ``gr_build`` did not finish technology mapping in 20 minutes in an earlier run and has not been timed again.
@@ -172,11 +176,34 @@ RAM tile trees
 
 The RAM wrappers map an array of more than 4,096 bits to ASAP7 macros when ``GR_ASAP7_MACROS`` is defined: fakeregfile_128x64 tiles for ``gr_ram_1r1w`` and fakeram7_2048x39 tiles for ``gr_ram_sp``. Each tile row answers for 128 (or 2,048) words, the write and read enables select one row, and a register of the read row steers the read multiplexer one cycle later.
 
-A run word is 26 bits wide, so ``gr_ram_1r1w`` leaves 38 bits of every 64-bit tile unused. ``gr_ram_1r1w_pack`` holds several banks that share the write row and the read address, two to a tile for 26-bit words. Each bank writes its own slice of the tile word through the tile's write mask, so a write to one bank keeps the other. A read returns every bank of the row, and the read latency and the old-data rule are those of ``gr_ram_1r1w``. Without ``GR_ASAP7_MACROS``, or for words wider than half a tile, it is built from one ``gr_ram_1r1w`` per bank.
+A run word is 26 bits wide, so ``gr_ram_1r1w`` would leave 38 bits of every 64-bit tile unused. ``gr_ram_1r1w_pack`` holds several banks that share the write row and the read address, as many to a tile as fit in its 64 bits. Each bank writes its own slice of the tile word through the tile's write mask, so a write to one bank keeps the others. A read returns every bank of the row, and the read latency and the old-data rule are those of ``gr_ram_1r1w``. Without ``GR_ASAP7_MACROS``, or for words wider than half a tile, it is built from one ``gr_ram_1r1w`` per bank.
 
-The run banks of ``gr_pool`` share the row write and, per lane, the read address, and the lane reads only the bank it addressed. Packing the lane copies in pairs therefore leaves the pool's behaviour unchanged and halves their tiles. It saves 17,600 of the 35,200 lane-copy run tiles of the route build, which brings its 87,512 fakeregfile_128x64 tiles down to 69,912. The control copies use single-port tiles, which have no write mask, and stay as they are. ``gr_pool`` does not use the packed wrapper yet.
+Two units use it for their lane copies:
 
-``make test-ram`` checks ``gr_ram_1r1w``, ``gr_ram_sp`` and ``gr_ram_1r1w_pack`` in the macro mapping against a model of the arrays, with behavioural tile models in ``dv/unit/ram/``. The shapes span several tile rows and a partly used last row and column.
+* ``gr_pool`` places the eight run banks of each lane copy in four pairs of 26-bit banks. A pair is read when the lane addresses either of its banks, and the bank register of the lane picks the word it asked for, so the pool behaves as before.
+* ``gr_nhop`` places four 16-bit buckets in each tile word, and the two low bits of the bucket address choose the bank. A register of these bits picks the bucket one cycle later.
+
+The control copies use single-port tiles, which have no write mask, and stay as they are. The packing changes the tile count of the full-size route build as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - fakeregfile_128x64 unpacked
+     - fakeregfile_128x64 packed
+   * - Run pool lane copies, 16 levels and both lanes
+     - 35,200
+     - 17,600
+   * - Bucket lane copies, both lanes
+     - 8,192
+     - 2,048
+   * - Route build in total
+     - 87,512
+     - 63,768
+
+The counts are worked out from the wrapper geometry. For ``gr_nhop`` they agree with the tile count that Yosys reports after elaboration (9,220 tiles unpacked and 3,076 packed, including the next-hop and result queue tiles). The route build keeps its 3,346 fakeram7_2048x39 tiles.
+
+``make test-ram`` checks ``gr_ram_1r1w``, ``gr_ram_sp`` and ``gr_ram_1r1w_pack`` in the macro mapping against a model of the arrays, with behavioural tile models in ``dv/unit/ram/``. The shapes span several tile rows and a partly used last row and column, and the packed wrapper is tested with three 26-bit banks and with four 16-bit banks.
 
 The deepest pool is the level-2 run pool, with 1,638,400 words in eight banks of 204,800 rows. One packed bank pair (``make synth UNIT=gr_run_pair``) holds 1,600 tiles in 1,600 tile rows. It synthesizes to 179,420 cells, almost all of them in the read multiplexer and the row decoders.
 
@@ -200,9 +227,30 @@ The read path meets setup and leaves 30% of the cycle to the walk. The write sid
 
 No cycle has been added to the lookup. If the placed address tree misses, the walk can register a copy of ``run_addr`` for each group of tile rows in the stage that computes it, so that the latency stays the same.
 
+Read multiplexers in the check pass
+-----------------------------------
+
+The Yosys check pass runs three times during coarse synthesis, and its time grows with the read multiplexers of the tile trees. Each multiplexer is one ``$bmux`` cell whose input holds every tile word of the tree, and the pass builds the combinational edges of every such cell before it looks for loops. You will see the flow sit in ``CHECK pass`` for minutes when a unit contains a deep tile tree.
+
+The earlier ``gr_nhop`` run stopped in this pass. Its bucket lane copies had 4,096 tile rows each, so each of the two multiplexers took 262,144 input bits. With the buckets packed four to a tile word they have 1,024 rows. The pass was then measured alone on the netlist after ``proc``, with this result:
+
+.. list-table::
+   :header-rows: 1
+
+   * - gr_nhop netlist
+     - One check pass
+   * - Unpacked buckets, 9,220 tiles
+     - Not ended after 3 minutes, stopped
+   * - Packed buckets, 3,076 tiles
+     - 110 s
+   * - Packed buckets with every ``$bmux`` cell removed
+     - 4 s
+
+A unit with several deep trees (``gr_pool`` at level 2, or the whole block) spends correspondingly longer in this pass before technology mapping starts.
+
 Whole block
 -----------
 
-The full-size route build (``make synth UNIT=gr_fib``) did not finish, and it is a listed miss. The run was started at 16:34 on a copy of the repository taken at that time. It was ended by signal 9 at 18:03, after 1 h 27 min, while the machine's 23 GB were taken up by parallel testbench builds. At that point Yosys was still in its coarse synthesis (the SHARE pass of step 1_2) at a peak of 11.5 GB, and technology mapping had not begun. The design contains 87,512 fakeregfile_128x64 and 3,346 fakeram7_2048x39 instances, and almost all of its logic is the tile selection and read multiplexers of these RAMs. A full-size run will need a machine of its own and more than the 2.5 hours that were available here.
+The full-size route build (``make synth UNIT=gr_fib``) did not finish, and it is a listed miss. The run was started at 16:34 on a copy of the repository taken at that time. It was ended by signal 9 at 18:03, after 1 h 27 min, while the machine's 23 GB were taken up by parallel testbench builds. At that point Yosys was still in its coarse synthesis (the SHARE pass of step 1_2) at a peak of 11.5 GB, and technology mapping had not begun. That design, from before the packing, contained 87,512 fakeregfile_128x64 and 3,346 fakeram7_2048x39 instances, and almost all of its logic was the tile selection and read multiplexers of these RAMs. The packed route build has 63,768 fakeregfile_128x64 tiles. A full-size run will need a machine of its own and more than the 2.5 hours that were available here.
 
 The route-ACL build (``make synth UNIT=gr_fib_acl``) was not started, because it contains the whole route build. A run of the route build with the small pools of the pool tests (``make synth UNIT=gr_fib_small``) was started and stopped during its coarse synthesis to leave the machine to the units. Timing of the block is therefore given unit by unit, and the full-size RAM tile trees are timed on their own.
