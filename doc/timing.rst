@@ -142,14 +142,14 @@ Slack is in picoseconds, and depth counts the cells on the worst path. Every row
      - +49.2
      - ``rst`` to ``cmd_tready``, 6 cells
    * - gr_cnt
-     - 192,646
+     - 231,431
      - 2,096
      - 213
-     - -14,203
-     - +36.7
-     - ``sweeping`` to the write address of the ``u_count`` tiles, one unbuffered net of 1,024 tile pins
+     - +726.9
+     - +13.5
+     - ``rst`` to ``cmd_ready``, 5 cells. Register to register +1,679.6, 16 cells
 
-Every unit above meets hold. Every unit but ``gr_cnt`` meets setup, and their worst setup paths pass from an input port to an output port, where the 30% budgets of both neighbours apply together. The failing path of ``gr_cnt`` is the address net of its counter tiles, which the repair before placement leaves unbuffered, as in the tile tree below. Its other path groups meet setup, with +802 ps from ``rst`` to ``cmd_ready`` as the worst. The counter designers should check this net after placement, or register the tile address per group of tile rows. The following units have no figure yet. The runs of ``gr_nhop`` and ``gr_alloc`` were made by ``make synth UNIT=<unit>`` with ``NUM_CORES=2`` on a machine shared with other builds.
+Every unit above meets setup and hold, and their worst setup paths pass from an input port to an output port, where the 30% budgets of both neighbours apply together. An earlier ``gr_cnt`` failed setup by 14.2 ns, because one multiplexer on the sweep state drove the address of all 1,024 counter tiles. Each lane's counters are now cut into slices of 512 identifiers, and every slice registers its own address, enable and write data, so no register drives more than 16 tile pins. The extra write stage makes a counter read take 6 cycles from dispatch instead of 5. The following units have no figure yet. The runs of ``gr_nhop`` and ``gr_alloc`` were made by ``make synth UNIT=<unit>`` with ``NUM_CORES=2`` on a machine shared with other builds.
 
 .. list-table::
    :header-rows: 1
@@ -159,7 +159,7 @@ Every unit above meets hold. Every unit but ``gr_cnt`` meets setup, and their wo
    * - gr_nhop
      - Stopped by its 45-minute limit after 31 minutes in ABC technology mapping, at about 1.3 GB, with the buckets packed. Coarse synthesis, with its check passes, took 14 minutes
    * - gr_acl
-     - Ended by signal 9 after 20 minutes in the SHARE pass of coarse synthesis, at 3.8 GB, while the machine's memory was exhausted
+     - Stopped by its 45-minute limit in the SHARE pass of coarse synthesis, at 4.4 GB. An earlier run was ended by signal 9 after 20 minutes in the same pass, while the machine's memory was exhausted
    * - gr_aclupd
      - Stopped at the deadline after 20 minutes in ABC technology mapping
    * - gr_alloc
