@@ -31,6 +31,7 @@ rtl/cmd/gr_cmd_drain.sv
 rtl/cmd/gr_csr.sv
 rtl/build/gr_build.sv
 rtl/build/gr_build_collect.sv
+rtl/build/gr_build_lanes.sv
 rtl/build/gr_build_fetch.sv
 rtl/build/gr_build_index.sv
 rtl/build/gr_build_runbuf.sv

@@ -110,7 +110,6 @@ module gr_build
   logic      [     CNT_W-1:0]                fetch_entry;
   logic      [    STRIDE-1:0]                fetch_idx;
   logic      [    STRIDE-1:0]                fetch_idx_next;
-  logic      [    RUN_AW-1:0]                fetch_addr;
   logic                                      fetch_go;
   logic      [     CNT_W-1:0]                fetch_end;
   logic      [    STRIDE-1:0]                range_low;
@@ -121,7 +120,6 @@ module gr_build
   logic                                      s1_valid;
   logic      [    STRIDE-1:0]                s1_entry;
   logic      [    STRIDE-1:0]                s1_idx;
-  logic      [RUN_BANK_W-1:0]                s1_bank;
   logic                                      s2_valid;
   logic      [    STRIDE-1:0]                s2_entry;
   logic      [    STRIDE-1:0]                s2_idx;
@@ -131,6 +129,25 @@ module gr_build
   logic                                      mode_path;
   logic                                      mode_range;
   logic                                      node_collapse;
+
+  // Wide stream of a dense node
+  logic                                      stream_wide;
+  logic                                      lanes_rd_en;
+  logic      [RUN_ROW_AW-1:0]                lanes_rd_row;
+  logic                                      lanes_valid;
+  logic                                      lanes_last;
+  logic      [     ROW_W-1:0]                lanes_group;
+  logic      [ RUN_BANKS-1:0][   STRIDE-1:0] lanes_idx;
+  run_t      [ RUN_BANKS-1:0]                lanes_old;
+  logic      [ RUN_BANKS-1:0]                lanes_hit;
+  run_t      [ RUN_BANKS-1:0]                lanes_new;
+  logic                                      wide_valid_q;
+  logic                                      wide_last_q;
+  logic      [     ROW_W-1:0]                wide_group_q;
+  logic      [ RUN_BANKS-1:0][   STRIDE-1:0] wide_idx_q;
+  logic      [ RUN_BANKS-1:0]                wide_hit_q;
+  run_t      [ RUN_BANKS-1:0]                wide_old_q;
+  run_t      [ RUN_BANKS-1:0]                wide_new_q;
 
   // Covered descendants
   logic                                      cover_q;
@@ -154,14 +171,19 @@ module gr_build
   logic      [RUN_ROW_AW-1:0]                cover_run_row;
   node_t                                     cover_node_word;
 
-  // Commit of one rebuilt entry
+  // Commit of rebuilt entries
   logic                                      commit_en;
-  logic      [    STRIDE-1:0]                commit_entry;
-  logic      [    STRIDE-1:0]                commit_idx;
-  logic      [     CNT_W-1:0]                commit_end;
+  logic      [ RUN_BANKS-1:0]                commit_lanes;
+  logic      [ RUN_BANKS-1:0][   STRIDE-1:0] commit_entry;
+  logic      [ RUN_BANKS-1:0][   STRIDE-1:0] commit_idx;
+  logic      [ RUN_BANKS-1:0]                commit_hit;
   logic                                      commit_last;
-  run_t                                      commit_old;
-  run_t                                      commit_new;
+  logic      [     CNT_W-1:0]                commit_old_count;
+  run_t      [ RUN_BANKS-1:0]                commit_old;
+  run_t      [ RUN_BANKS-1:0]                commit_new;
+  logic      [    STRIDE-1:0]                cover_first;
+  logic      [    STRIDE-1:0]                cover_final;
+  logic                                      cover_child_hit;
 
   // Rebuilt node of the current level
   logic      [     CNT_W-1:0]                node_count;
@@ -346,31 +368,31 @@ module gr_build
 
   // Collect the rebuilt runs of every level
   gr_build_collect u_collect (
-      .clk         (clk),
-      .level       (cur),
-      .init        (state == ST_NODE_INIT),
-      .commit_en   (commit_en),
-      .commit_entry(commit_entry),
-      .commit_idx  (commit_idx),
-      .commit_old  (commit_old),
-      .commit_new  (commit_new),
-      .commit_last (commit_last),
-      .base        (alloc.run_base),
-      .rd_en       (buf_rd_en),
-      .rd_row      (copy_row[ROW_W-1:0]),
-      .rd_data     (buf_rdata),
-      .count       (node_count),
-      .changed     (node_changed),
-      .old_count   (node_old_count),
-      .first       (node_first),
-      .sparse_node (node_sparse),
-      .dense_node  (node_dense)
+      .clk             (clk),
+      .init            (state == ST_NODE_INIT),
+      .commit_en       (commit_en),
+      .commit_lanes    (commit_lanes),
+      .commit_entry    (commit_entry),
+      .commit_old      (commit_old),
+      .commit_new      (commit_new),
+      .commit_last     (commit_last),
+      .commit_old_count(commit_old_count),
+      .base            (alloc.run_base),
+      .rd_en           (buf_rd_en),
+      .rd_row          (copy_row[ROW_W-1:0]),
+      .rd_data         (buf_rdata),
+      .count           (node_count),
+      .changed         (node_changed),
+      .old_count       (node_old_count),
+      .first           (node_first),
+      .sparse_node     (node_sparse),
+      .dense_node      (node_dense)
   );
 
   assign buf_rd_en  = (state == ST_RUN_COPY) && (copy_row < copy_rows);
 
   // Fetch a segment every cycle until the last entry
-  assign fetch_go   = (state == ST_STREAM) && !fetch_entry[STRIDE];
+  assign fetch_go   = (state == ST_STREAM) && !stream_wide && !fetch_entry[STRIDE];
 
   // Find the run index and the end of the next segment
   assign range_low  = key_byte_q[depth_q] & range_mask_q;
@@ -388,38 +410,112 @@ module gr_build
       .range_high(range_high),
       .path_entry(key_byte_q[cur]),
       .idx_next  (fetch_idx_next),
-      .seg_end   (fetch_end),
-      .addr      (fetch_addr)
+      .seg_end   (fetch_end)
   );
 
-  // Apply the change to the oldest entry of the stream
-  always_comb begin
-    logic [LEN_W-1:0] old_len;
-    old_len = run_as_leaf(s2_old).len;
-    s2_apply = (mode_path && (s2_entry == key_byte_q[cur])) ||
-        (mode_range && (((s2_entry ^ key_byte_q[cur]) & range_mask_q) == '0));
-    s2_new = s2_old;
-    if (s2_apply) begin
+  // Expand a dense node a row of entries at a time
+  gr_build_lanes u_lanes (
+      .clk     (clk),
+      .rst     (rst),
+      .load    (state == ST_STREAM_START),
+      .node    (lv_node[cur]),
+      .go      ((state == ST_STREAM) && stream_wide),
+      .rd_en   (lanes_rd_en),
+      .rd_row  (lanes_rd_row),
+      .rd_data (run_rdata),
+      .valid   (lanes_valid),
+      .last    (lanes_last),
+      .group   (lanes_group),
+      .idx     (lanes_idx),
+      .old_runs(lanes_old)
+  );
+
+  // New run of an entry that the change reaches
+  // A path entry takes the rebuilt child. A leaf no longer than an add, or
+  // exactly as long as a delete, takes the new word.
+  function automatic run_t change_run(input run_t old_run, input logic hit);
+    run_t new_run;
+    new_run = old_run;
+    if (hit) begin
       if (mode_path) begin
-        s2_new = sub_run;
-      end else if (!s2_old.child) begin
-        if (is_add && (old_len <= cmd_len)) begin
-          s2_new = add_run;
-        end else if (!is_add && (old_len == cmd_len)) begin
-          s2_new = cover_run;
+        new_run = sub_run;
+      end else if (!old_run.child) begin
+        if (is_add && (run_as_leaf(old_run).len <= cmd_len)) begin
+          new_run = add_run;
+        end else if (!is_add && (run_as_leaf(old_run).len == cmd_len)) begin
+          new_run = cover_run;
         end
       end
     end
+    return new_run;
+  endfunction
+
+  function automatic logic entry_hit(input logic [STRIDE-1:0] entry);
+    return (mode_path && (entry == key_byte_q[cur])) ||
+        (mode_range && (((entry ^ key_byte_q[cur]) & range_mask_q) == '0));
+  endfunction
+
+  // Apply the change to the oldest segment of the stream
+  assign s2_apply = entry_hit(s2_entry);
+  assign s2_new   = change_run(s2_old, s2_apply);
+
+  // Apply the change to every lane of the wide stream
+  always_comb begin
+    for (int lane = 0; lane < RUN_BANKS; lane++) begin
+      lanes_hit[lane] = entry_hit({lanes_group, RUN_BANK_W'(lane)});
+      lanes_new[lane] = change_run(lanes_old[lane], lanes_hit[lane]);
+    end
   end
 
-  // Commit one segment of the stream
-  assign commit_en = (state == ST_STREAM) && s2_valid;
-  assign commit_entry = s2_entry;
-  assign commit_idx = s2_idx;
-  assign commit_end = s2_end;
-  assign commit_old = s2_old;
-  assign commit_new = s2_new;
-  assign commit_last = (commit_end == CNT_W'(FANOUT));
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      wide_valid_q <= 1'b0;
+    end else begin
+      wide_valid_q <= lanes_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wide_last_q  <= lanes_last;
+    wide_group_q <= lanes_group;
+    wide_idx_q   <= lanes_idx;
+    wide_hit_q   <= lanes_hit;
+    wide_old_q   <= lanes_old;
+    wide_new_q   <= lanes_new;
+  end
+
+  // Commit a segment or a row of entries
+  always_comb begin
+    commit_lanes = '0;
+    commit_entry = '0;
+    commit_idx = '0;
+    commit_hit = '0;
+    commit_old = '0;
+    commit_new = '0;
+    if (stream_wide) begin
+      commit_en = (state == ST_STREAM) && wide_valid_q;
+      commit_lanes = '1;
+      for (int lane = 0; lane < RUN_BANKS; lane++) begin
+        commit_entry[lane] = {wide_group_q, RUN_BANK_W'(lane)};
+      end
+      commit_idx = wide_idx_q;
+      commit_hit = wide_hit_q;
+      commit_old = wide_old_q;
+      commit_new = wide_new_q;
+      commit_last = wide_last_q;
+      commit_old_count = CNT_W'(wide_idx_q[RUN_BANKS-1]) + 1'b1;
+    end else begin
+      commit_en = (state == ST_STREAM) && s2_valid;
+      commit_lanes[0] = 1'b1;
+      commit_entry[0] = s2_entry;
+      commit_idx[0] = s2_idx;
+      commit_hit[0] = s2_apply;
+      commit_old[0] = s2_old;
+      commit_new[0] = s2_new;
+      commit_last = (s2_end == CNT_W'(FANOUT));
+      commit_old_count = CNT_W'(s2_idx) + 1'b1;
+    end
+  end
 
   // Publish write contents
   always_comb begin
@@ -435,7 +531,27 @@ module gr_build
   assign pub_write = pub_req_q && alloc.publish_grant;
 
   // Note the run window of the range in the depth node
-  assign cover_note = commit_en && mode_range && s2_apply && !stream_virtual;
+  always_comb begin
+    cover_first = '0;
+    cover_final = '0;
+    cover_child_hit = 1'b0;
+    for (int lane = RUN_BANKS - 1; lane >= 0; lane--) begin
+      if (commit_lanes[lane] && commit_hit[lane]) begin
+        cover_first = commit_idx[lane];
+      end
+    end
+    for (int lane = 0; lane < RUN_BANKS; lane++) begin
+      if (commit_lanes[lane] && commit_hit[lane]) begin
+        cover_final = commit_idx[lane];
+        if (commit_old[lane].child) begin
+          cover_child_hit = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign cover_note = commit_en && mode_range && ((commit_lanes & commit_hit) != '0) &&
+      !stream_virtual;
 
   // Rewrite one row of covered run words
   // A leaf no longer than an add, or exactly as long as a delete, takes the
@@ -523,8 +639,8 @@ module gr_build
         drv_run_row = RUN_ROW_AW'((dense_base(walk_node_q) + RUN_AW'(walk_index)) >> RUN_BANK_W);
       end
       ST_STREAM: begin
-        drv_run_en  = fetch_go && !stream_virtual && !node_is_sparse(stream_node);
-        drv_run_row = RUN_ROW_AW'(fetch_addr >> RUN_BANK_W);
+        drv_run_en  = lanes_rd_en;
+        drv_run_row = lanes_rd_row;
       end
       ST_RUN_COPY: begin
         drv_run_en = cp2_valid;
@@ -845,7 +961,7 @@ module gr_build
 
       if (cover_note) begin
         cover_seen_q <= 1'b1;
-        if (s2_old.child) begin
+        if (cover_child_hit) begin
           cover_q <= 1'b1;
         end
       end
@@ -950,13 +1066,13 @@ module gr_build
       stream_node <= lv_node[cur];
       stream_virtual <= lv_virtual[cur];
       stream_fill <= lv_fill[cur];
+      stream_wide <= !lv_virtual[cur] && !node_is_sparse(lv_node[cur]);
     end
 
     s1_valid <= fetch_go;
     s1_entry <= fetch_entry[STRIDE-1:0];
     s1_idx   <= fetch_idx_next;
     s1_end   <= fetch_end;
-    s1_bank  <= fetch_addr[RUN_BANK_W-1:0];
 
     s2_valid <= (state == ST_STREAM) && s1_valid;
     s2_entry <= s1_entry;
@@ -964,10 +1080,8 @@ module gr_build
     s2_end   <= s1_end;
     if (stream_virtual) begin
       s2_old <= stream_fill;
-    end else if (node_is_sparse(stream_node)) begin
-      s2_old <= sparse_run(stream_node, int'(s1_idx[SPARSE_CNT_W-1:0]));
     end else begin
-      s2_old <= run_rdata[s1_bank];
+      s2_old <= sparse_run(stream_node, int'(s1_idx[SPARSE_CNT_W-1:0]));
     end
   end
 
@@ -1017,9 +1131,9 @@ module gr_build
   always_ff @(posedge clk) begin
     if (cover_note) begin
       if (!cover_seen_q) begin
-        cover_low_q <= s2_idx;
+        cover_low_q <= cover_first;
       end
-      cover_high_q <= s2_idx;
+      cover_high_q <= cover_final;
     end
 
     unique case (state)

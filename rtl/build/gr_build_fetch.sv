@@ -1,4 +1,4 @@
-// Segment fetch of the rebuild stream
+// Segment fetch of a sparse or empty node
 
 module gr_build_fetch
   import gr_pkg::*;
@@ -13,8 +13,7 @@ module gr_build_fetch
     input  logic  [  STRIDE:0] range_high,
     input  logic  [STRIDE-1:0] path_entry,
     output logic  [STRIDE-1:0] idx_next,
-    output logic  [  STRIDE:0] seg_end,
-    output logic  [RUN_AW-1:0] addr
+    output logic  [  STRIDE:0] seg_end
 );
 
   localparam int unsigned CNT_W = STRIDE + 1;
@@ -29,18 +28,14 @@ module gr_build_fetch
     idx_next = '0;
     if (fill_only || (entry == '0)) begin
       idx_next = '0;
-    end else if (node_is_sparse(node)) begin
-      if ((SPARSE_CNT_W'(idx) < sparse_last(
-              node
-          )) && (sparse_start(
-              node, int'(idx[SPARSE_CNT_W-1:0]) + 1
-          ) == entry)) begin
-        idx_next = idx + 1'b1;
-      end else begin
-        idx_next = idx;
-      end
+    end else if ((SPARSE_CNT_W'(idx) < sparse_last(
+            node
+        )) && (sparse_start(
+            node, int'(idx[SPARSE_CNT_W-1:0]) + 1
+        ) == entry)) begin
+      idx_next = idx + 1'b1;
     end else begin
-      idx_next = idx + STRIDE'(dense_bitmap(node) [entry]);
+      idx_next = idx;
     end
   end
 
@@ -49,18 +44,8 @@ module gr_build_fetch
     logic [STRIDE-1:0] entry;
     entry   = entry_in;
     run_end = CNT_W'(FANOUT);
-    if (fill_only) begin
-      run_end = CNT_W'(FANOUT);
-    end else if (node_is_sparse(node)) begin
-      if (SPARSE_CNT_W'(idx_next) < sparse_last(node)) begin
-        run_end = CNT_W'(sparse_start(node, int'(idx_next[SPARSE_CNT_W-1:0]) + 1));
-      end
-    end else begin
-      for (int bit_index = FANOUT - 1; bit_index > 0; bit_index--) begin
-        if (dense_bitmap(node) [bit_index] && (STRIDE'(bit_index) > entry)) begin
-          run_end = CNT_W'(bit_index);
-        end
-      end
+    if (!fill_only && (SPARSE_CNT_W'(idx_next) < sparse_last(node))) begin
+      run_end = CNT_W'(sparse_start(node, int'(idx_next[SPARSE_CNT_W-1:0]) + 1));
     end
 
     region_end = CNT_W'(FANOUT);
@@ -80,7 +65,5 @@ module gr_build_fetch
 
     seg_end = (run_end < region_end) ? run_end : region_end;
   end
-
-  assign addr = dense_base(node) + RUN_AW'(idx_next);
 
 endmodule

@@ -12,6 +12,7 @@ rtl/build/gr_build_index.sv
 rtl/build/gr_build_fetch.sv
 rtl/build/gr_build_collect.sv
 rtl/build/gr_build_runbuf.sv
+rtl/build/gr_build_lanes.sv
 rtl/build/gr_build.sv
 rtl/alloc/gr_alloc_node.sv
 rtl/alloc/gr_alloc_buddy.sv

@@ -1,0 +1,122 @@
+// Old runs of a dense node, one row of entries per cycle
+
+module gr_build_lanes
+  import gr_pkg::*;
+(
+    input  logic                                  clk,
+    input  logic                                  rst,
+    input  logic                                  load,
+    input  node_t                                 node,
+    input  logic                                  go,
+    output logic                                  rd_en,
+    output logic  [           RUN_ROW_AW-1:0]     rd_row,
+    input  run_t  [            RUN_BANKS-1:0]     rd_data,
+    output logic                                  valid,
+    output logic                                  last,
+    output logic  [  STRIDE-RUN_BANK_W-1:0]       group,
+    output logic  [            RUN_BANKS-1:0][STRIDE-1:0] idx,
+    output run_t  [            RUN_BANKS-1:0]     old_runs
+);
+
+  localparam int unsigned ROW_W = STRIDE - RUN_BANK_W;
+  localparam int unsigned LAST_LANE = RUN_BANKS - 1;
+
+  logic [           FANOUT-1:0]             bits_q;
+  logic [       RUN_ROW_AW-1:0]             base_row_q;
+  logic [           STRIDE-1:0]             count_q;
+  logic [            ROW_W:0]               group_q;
+  logic                                     fetch;
+  logic [        RUN_BANKS-1:0][STRIDE-1:0] lane_idx;
+
+  logic                                     valid1_q;
+  logic [            ROW_W-1:0]             group1_q;
+  logic [        RUN_BANKS-1:0][STRIDE-1:0] idx1_q;
+  logic                                     valid2_q;
+  logic [            ROW_W-1:0]             group2_q;
+  logic [        RUN_BANKS-1:0][STRIDE-1:0] idx2_q;
+  run_t [        RUN_BANKS-1:0]             row_q;
+  run_t [        RUN_BANKS-1:0]             prev_row_q;
+
+  assign fetch = go && !group_q[ROW_W];
+
+  // Count the run starts up to each entry of the row
+  // Bit 0 of a dense bitmap never advances the run index, so it is cleared on load.
+  always_comb begin
+    logic [STRIDE-1:0] running;
+    running = count_q;
+    for (int lane = 0; lane < RUN_BANKS; lane++) begin
+      running = running + STRIDE'(bits_q[lane]);
+      lane_idx[lane] = running;
+    end
+  end
+
+  // Read the row that holds the last run of the group
+  // Dense run blocks are aligned to a whole row, so the low index bits pick the bank.
+  assign rd_en  = fetch;
+  assign rd_row = base_row_q + RUN_ROW_AW'(lane_idx[LAST_LANE] >> RUN_BANK_W);
+
+  // Step through the groups
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      group_q <= '0;
+    end else if (load) begin
+      group_q <= '0;
+    end else if (fetch) begin
+      group_q <= group_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      bits_q <= dense_bitmap(node) & ~FANOUT'(1);
+      base_row_q <= RUN_ROW_AW'(dense_base(node) >> RUN_BANK_W);
+      count_q <= '0;
+    end else if (fetch) begin
+      bits_q  <= bits_q >> RUN_BANKS;
+      count_q <= lane_idx[LAST_LANE];
+    end
+  end
+
+  // Hold the row just read and the one before it
+  // Eight entries span at most eight runs, so every run of a group lies in
+  // the row read for it or in the row read for the group before.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      valid1_q <= 1'b0;
+      valid2_q <= 1'b0;
+      valid <= 1'b0;
+    end else begin
+      valid1_q <= fetch;
+      valid2_q <= valid1_q;
+      valid <= valid2_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    group1_q <= group_q[ROW_W-1:0];
+    idx1_q <= lane_idx;
+    group2_q <= group1_q;
+    idx2_q <= idx1_q;
+    if (valid1_q) begin
+      row_q <= rd_data;
+      prev_row_q <= row_q;
+    end
+  end
+
+  // Pick each old run from its row
+  always_ff @(posedge clk) begin
+    group <= group2_q;
+    last  <= (group2_q == '1);
+    idx   <= idx2_q;
+    for (int lane = 0; lane < RUN_BANKS; lane++) begin
+      logic [RUN_BANK_W-1:0] bank;
+      bank = idx2_q[lane][RUN_BANK_W-1:0];
+      if ((idx2_q[lane] >> RUN_BANK_W) == (idx2_q[LAST_LANE] >> RUN_BANK_W)) begin
+        old_runs[lane] <= row_q[bank];
+      end else begin
+        old_runs[lane] <= prev_row_q[bank];
+      end
+    end
+  end
+
+endmodule
