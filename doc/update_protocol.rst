@@ -21,6 +21,22 @@ block into newly allocated memory, bottom up. One publish write then
 swaps the rebuilt subtree in. A depth node whose entries do not change is
 not copied.
 
+A dense node is expanded eight entries per cycle. For each group of eight
+entries the rebuilder reads the control-copy row that holds the run of the
+last entry, and keeps the row it read for the group before. Eight
+consecutive entries span at most eight consecutive runs, so every run of
+the group is found in one of the two rows. The change is applied to each
+entry by the source length of its old leaf, and a run starts at every
+entry whose new word differs from the entry before it. Up to eight new
+runs per cycle are packed into the rebuilt run buffer, one in each of its
+eight banks. A node of 256 entries therefore takes 32 cycles plus a
+pipeline fill of four, whatever its run count. A sparse node, and a node
+of the path that does not exist yet, is changed on its run list at one run
+per cycle.
+
+The row reads assume that every dense run block starts on an eight-word
+row, as the in-place rewrite below does.
+
 The nodes below the prefix's range are covered by it wholly, and a change
 there never moves a run boundary. Every leaf in such a node that is no
 longer than the prefix comes from one covering prefix, so these leaves
