@@ -100,6 +100,8 @@ module tb_build;
   end
 
   // Stop a hung run
+  // Idle time counts whether or not a command is offered, because the
+  // completion, limbo and initialization waits have no bound of their own.
   initial begin
     longint last_seen;
     int idle;
@@ -107,7 +109,7 @@ module tb_build;
     idle = 0;
     forever begin
       #(10 * 1000);
-      if (cmd_count == last_seen && cmd_if.cmd_valid) begin
+      if (cmd_count == last_seen) begin
         idle += 1000;
       end else begin
         idle = 0;
