@@ -66,10 +66,10 @@ endef
 # first: the top-level builds with their longest tests, the rebuilder test
 # with its mutants, and the allocator proofs. The short steps fill the cores
 # that remain.
-CI_FIRST = test-top_cover_v6 test-top_pool_churn mutants-build formal-gr_alloc.prove formal-gr_alloc.cover \
+CI_FIRST = test-top_cover_v6 test-top_pool_churn mutants-build ci-coverage formal-gr_alloc.prove formal-gr_alloc.cover \
 	$(filter-out mutants-build,$(MUTANT_STEPS)) test-build_model elab test-top_cover_v4 test-top_cover_stall test-perf
 CI_STEPS = $(CI_FIRST) $(filter-out $(CI_FIRST),$(addprefix test-,$(ALL_TESTS)) $(FORMAL_STEPS)) lint
-CI_NAMES = lint elab $(ALL_TESTS) $(FORMAL_STEPS) $(MUTANT_STEPS)
+CI_NAMES = lint elab $(ALL_TESTS) $(FORMAL_STEPS) $(MUTANT_STEPS) coverage
 
 ci:
 	@mkdir -p $(RESULTS)
@@ -429,7 +429,7 @@ COV_TB := $(COV_DIR)/obj/Vgr_fib_tb
 COV_TESTS ?= $(TOP_TESTS)
 COV_MIN ?= 90
 
-.PHONY: coverage coverage-runs
+.PHONY: coverage coverage-runs ci-coverage
 
 $(COV_TB):
 	@mkdir -p $(COV_DIR)
@@ -459,3 +459,7 @@ coverage: $(COV_TB) $(TABLES)/done
 	  echo "coverage: tests ended after $$(( $$(date +%s) - start )) s"
 	python3 dv/coverage.py --dir $(COV_DIR) --exclusions dv/coverage_exclusions.txt \
 	  --min $(COV_MIN) $(COV_TESTS)
+
+# Coverage as one step of make ci
+ci-coverage:
+	$(call run_step,coverage,$(MAKE) --no-print-directory coverage)

@@ -78,12 +78,13 @@ and encoding model in `doc/table_model.rst`, the verification plan in
 | Command | What it runs |
 |---|---|
 | `bash .ci/run` | The test command: installs what is missing, then `make ci` |
-| `make ci` | Every step of `lint`, `elab`, `test`, `formal` and `mutants` in one parallel make (8 jobs), longest chains first, with one line per step and a closing summary line |
+| `make ci` | Every step of `lint`, `elab`, `test`, `formal`, `mutants` and `coverage` in one parallel make (8 jobs), longest chains first, with one line per step and a closing summary line |
 | `make lint` | Verilator `-Wall` and slang on both builds, and slang on the formal parameter set |
 | `make elab` | Yosys reads both builds through read_slang and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | Every unit and top-level test and both performance runs, with a summary line |
 | `make test-<name>` | One test, for example `make test-aclupd` or `make test-top_route` |
-| `make perf` | The performance runs alone: keys at two per clock while commands run |
+| `make perf` | The performance runs alone: keys at two per clock while commands run, on a small table in both builds and on a loaded table of 1,180,253 routes (perf_loaded, outside CI) |
+| `make coverage` | The route tests on a testbench built with line and cover-point coverage, and the coverage of the RTL against 90% after the exclusions in `dv/coverage_exclusions.txt` |
 | `make formal` | The SymbiYosys proofs at the small parameter set (doc/formal.rst); `make formal-<file>.<task>` runs one |
 | `make mutants` | The mutation table's one-line faults, one step per catching test (`make mutants-build` runs the rebuilder's), each after its unit test, whose result is the baseline |
 | `make acl_load` | Inserts by command into every tuple table up to 90% load (outside CI) |
@@ -107,15 +108,17 @@ have not passed yet.
 | Lookup rate, route build | Two per clock with no bubble over 200,000 mixed keys while commands run | 0 bubbles on either lane over 200,000 IPv4 and IPv6 keys while 500 churn commands run | `make perf` |
 | Lookup rate, route-ACL build | The same | Not measured yet (`perf_acl` has not passed) | `make perf` |
 | Fixed latency | 88 cycles or less, both lanes, families and builds | 86 cycles in the route build. In the route-ACL build the classifier's result meets the resolve stage in exactly the 80th cycle after intake in every unit-test lookup | `make test` (top_lookup, acl) |
-| Route command time | 960 cycles on average over /16 to /24 and /32 to /48 churn on a loaded table | 101 cycles over 500 churn commands on a 2,568-route table; 116.3 cycles over the rebuilder's churn with the shipped allocator | `make perf`, `make test-build` |
+| Route command time | 960 cycles on average over /16 to /24 and /32 to /48 churn on a loaded table | 109 cycles over 2,000 churn commands on a loaded table of 1,180,253 routes in 1,024 VRFs (full-size IPv6, seven eighths of full-size IPv4, the most that the level-2 run pool holds with room for the churn); 87 cycles over 500 churn commands on a 2,568-route table; 137.2 cycles over the rebuilder's own churn with the shipped allocator | `make perf` (perf_loaded, perf), `make test-build` |
+| Recompression | Eight entries per cycle | A dense node of 256 entries is streamed in 32 cycles plus a fill of 4, whatever its run count. A /24 change into a node of 256 runs completes in 202 cycles, a /48 in 220 | `make test` (top_dense) |
 | Short prefix over a loaded VRF | Succeeds | A /3 added, replaced and deleted over an IPv6 VRF of 2,000 routes in 3,291 nodes in 34,070 cycles each, with lookups running; a /8 added over 1,024 /32 routes in 12,956 cycles and deleted in 12,951 | `make test` (top_cover_v6), `make test-build` |
 | Run memory | Generated full-size table at 85% of 56 Mbit or less per lane copy | 102.9%, missed | `make encoding` |
 | Node memory | Reported beside the run memory | 95.3 Mbit per lane copy for the generated table | `make encoding` |
 | ACL insert | At most 64 moves | 587 cycles for an insert with 64 moves, 392 cycles for a refused insert | `make test-aclupd` |
 | ACL load | Inserts succeed up to 90% load in every tuple table | One table filled to 1,052 of 1,168 slots (90%) with at most 28 moves per insert, first table-full at 1,138 rules. The top-level target over all 32 tables has not run | `make test-aclupd`, `make acl_load` |
-| Counter read | Bounded with two increments per clock | 5 cycles from dispatch, with both lanes incrementing every cycle | `make test-cnt` |
+| Counter read | Bounded with two increments per clock | 6 cycles from dispatch, with both lanes incrementing every cycle | `make test-cnt` |
 | Completion wait | After the last table read of every older lookup | 86 cycles from the engine to the completion port | `make test-cmd` |
-| Clock | 384 MHz on ASAP7 | Met after synthesis by gr_walk, gr_crc32, gr_lkfe, gr_nhop_lane, gr_cmd_decode, gr_cmd and gr_alloc_buddy; gr_cnt fails on an unbuffered tile address net; see doc/timing.rst for the units not timed | `make synth UNIT=...` |
+| Clock | 384 MHz on ASAP7 | Met after synthesis, before placement, by gr_walk, gr_crc32, gr_lkfe, gr_nhop_lane, gr_cmd_decode, gr_cmd, gr_alloc_buddy, gr_cnt and gr_build. See doc/timing.rst for the units without a figure | `make synth UNIT=...` |
+| Code coverage | 90% of lines and branches | Route build: 98.0% of lines and 95.1% of branches after the listed exclusions, every cover point of the test plan hit | `make coverage` |
 
 ## Known issues
 
@@ -128,11 +131,13 @@ have not passed yet.
 - The generated full-size table needs 102.9% of 56 Mbit of run memory per
   lane copy against the target of 85%. Two-block run arrays (a head and a
   tail block per dense node) are not built. Measured by `make encoding`.
-- The rebuilder streams one run per cycle rather than eight entries per
-  cycle. A single /24 or /48 change into a node of 256 runs takes 423 to
-  441 cycles (`make test`, top_dense).
-- The route command time was measured on tables of up to 2,568 routes, not
-  on the loaded full-size table.
+- The generated full-size table does not fit the level-2 run pool (it
+  needs 1,788,208 words, the pool holds 1,638,400), so the loaded command
+  time is measured on the largest table tried that fits with room for the
+  churn (`make perf`, perf_loaded, 25 minutes, outside CI).
+- The rebuilder streams a dense node of few runs in about 38 cycles, where
+  the earlier run-per-cycle stream took its run count plus two, so its own
+  churn test averages 137.2 cycles per command instead of 116.3.
 - The in-place rewrite assumes that every dense node's run block is aligned
   to an eight-word row, which holds because the rebuilder never writes a
   dense node of eight runs or fewer. A table image loaded by backdoor with
@@ -144,17 +149,18 @@ have not passed yet.
   gr_build and gr_pool have no timing figure. gr_cnt fails setup by 14.2 ns
   on the unbuffered address net of its counter tiles before placement. See
   `doc/timing.rst`.
-- The packed RAM wrapper (two 26-bit run banks per 64-bit tile) is built
-  and tested, but the pools do not use it yet. With it the route build
-  would need 69,912 instead of 87,512 fakeregfile_128x64 tiles.
 - The ASAP7 platform has no one-read one-write macro deeper than 128 words
-  or narrower than 64 bits, so the full-size route build maps to 87,512
-  fakeregfile_128x64 and 3,346 fakeram7_2048x39 tiles. `make pnr` is not
-  written.
+  or narrower than 64 bits. The run pools and the ECMP bucket lane copies
+  use the packed RAM wrapper (two 26-bit banks or four 16-bit buckets per
+  64-bit tile), so the full-size route build maps to 63,768
+  fakeregfile_128x64 tiles (87,512 unpacked) and 3,346 fakeram7_2048x39
+  tiles, counted from the wrapper geometry. `make pnr` is not written.
 - The cuckoo-move proofs are bounded (20 cycles from reset with free
   commands, 140 and 120 cycles after a scripted opening), the allocator
-  proofs and the overlap proof are bounded (34 and 32 cycles). Coverage is
-  not measured.
+  proofs and the overlap proof are bounded (34 and 32 cycles).
+- Code coverage is measured on the route build only, and its exclusions
+  name line numbers, which must follow the RTL when it moves. The
+  route-ACL units (`rtl/acl`, `rtl/cnt`) have no coverage figure.
 - `make ci` has not been timed end to end since the mutants became one
   step per catching test, built through ccache. The last full run on a
   clean clone took 62 minutes and failed only because rebuilder mutant M19
