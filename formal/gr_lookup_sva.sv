@@ -70,9 +70,10 @@ module gr_lookup_sva
     result_has_key :
     assert property (@(posedge clk) disable iff (rst) res_tvalid[lane] |-> (outstanding_q != '0));
 
+    // Skip results with a rule hit, because a Remark rule replaces the class
     watched_in_turn :
     assert property (@(posedge clk) disable iff (rst)
-        res_fire |-> (res_tdata[lane].tclass == expected_tclass));
+        res_fire && !res_tdata[lane].acl_hit |-> (res_tdata[lane].tclass == expected_tclass));
 
     watched_on_time :
     assert property (@(posedge clk) disable iff (rst)
