@@ -24,6 +24,7 @@ longint dense_times[$];
 function automatic void step(string text);
   $display("[%0t] cycle %0d: %s (%0d passed, %0d failed)", $time, cycle, text, model.passed,
            model.failed + dut.chk.failures);
+  $fflush();
 endfunction
 
 // Copy newly queued command beats into the plan, which tracks the table as queued
