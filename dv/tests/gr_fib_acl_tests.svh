@@ -480,7 +480,7 @@ task automatic test_acl_ranges();
   rules[205].source_length = 16;
   rules[206] = make_rule(0, 206, 10, ACTION_DENY, vrf, FAMILY_IPV4, ipv4(10, 7, 6, 7), 32);
   rules[207] = make_rule(0, 207, 10, ACTION_DENY, vrf, FAMILY_IPV4, ipv4(10, 7, 7, 0), 25);
-  rules[207].destination[7:0] = 8'hFF;
+  rules[207].destination[6:0] = 7'h7F;
   rules[210] = make_rule(1, 210, 10, ACTION_DENY, vrf, FAMILY_IPV6, {32'h2001_0db8, 96'd5}, 128);
   rules[211] = make_rule(1, 211, 10, ACTION_DENY, vrf, FAMILY_IPV6, {32'h2001_0db8, 32'h1, 64'd0},
                          65);
