@@ -791,7 +791,7 @@ task automatic test_acl_stash();
   void'(acl_commit());
   wait_commands();
   check_code(tag, CODE_NONE, "25th rule after a delete");
-  expect_rule(acl_key(rules[24]), 424, STATUS_DENY, "25th rule live");
+  expect_rule(acl_key(rules[24]), 424, STATUS_HIT, "25th rule live");
   expect_rule(acl_key(rules[0]), -1, STATUS_HIT, "deleted rule gone");
 endtask
 
