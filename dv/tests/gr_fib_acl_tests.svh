@@ -1132,7 +1132,10 @@ task automatic test_acl_counters();
               ));
 
   step("64 rules hit at random, each read at random during traffic");
+
+  // Commit the delete on its own, because 64 inserts fill the stage
   void'(acl_delete(1100));
+  void'(acl_commit());
   for (int k = 0; k < 64; k++) begin
     rules.push_back(make_rule(k % 4, 1200 + k, 1, k % 3 ? ACTION_PERMIT : ACTION_DENY, vrf,
                               FAMILY_IPV4, ipv4(10, 15, k, 0), 24));
