@@ -14,10 +14,8 @@ TOP_TESTS := registers smoke lookup route errors ecmp barrier reset random1 rand
 ACL_TOP_TESTS := smoke lookup random1 reset registers actions priority ranges tuple stash commit \
 	discard generation stage counters reset_traffic
 ALL_TESTS := $(UNIT_TESTS) $(addprefix top_,$(TOP_TESTS)) perf
-# The route-ACL testbench's tests are run on their own with make acl_top.
-# They stay out of make test and make ci until they have passed once,
-# because their testbench had not finished compiling when they were added.
 ACL_TOP_ALL := $(addprefix top_acl_,$(ACL_TOP_TESTS)) perf_acl
+ALL_TESTS += $(ACL_TOP_ALL)
 COVER_TOP_TESTS := cover_v6 cover_v4 cover_stall cover_reset
 ALL_TESTS += $(addprefix top_,$(COVER_TOP_TESTS))
 POOL_TOP_TESTS := exhaust limbo churn refill
@@ -217,11 +215,16 @@ ACL_TOP_TB := $(ACL_TOP_DIR)/obj/Vgr_fib_tb
 ACL_TOP_SOURCES := $(patsubst $(ROUTE_F),$(ACL_F),$(TOP_SOURCES)) $(ACL_CHECKERS)
 RUN_ACL_TOP = $(ACL_TOP_TB) +verilator+rand+reset+2
 
+# The classifier and the rule engine give single model functions of up to
+# 10 MB of C++. This model is compiled without optimization and one C++ file
+# at a time, which takes about 13 CPU minutes, and its tests run far slower
+# than those of the route build.
 $(ACL_TOP_TB):
 	@mkdir -p $(ACL_TOP_DIR)
 	@echo "top: building the route-ACL testbench"
-	$(VERILATOR) --binary --timing --timescale 1ns/1ps --assert --x-assign unique --x-initial unique \
-	  -j $(JOBS) -Wno-fatal -DGR_TB_ACL rtl/lint.vlt +incdir+dv/tests --top-module gr_fib_tb \
+	VERILATOR_OPT_FAST=-O0 $(VERILATOR) --binary --timing --timescale 1ns/1ps --assert \
+	  --x-assign unique --x-initial unique -j $(JOBS) --output-groups 0 -MAKEFLAGS "OPT_SLOW=-O0" \
+	  -Wno-fatal -DGR_TB_ACL rtl/lint.vlt +incdir+dv/tests --top-module gr_fib_tb \
 	  --Mdir $(ACL_TOP_DIR)/obj $(ACL_TOP_SOURCES) > $(ACL_TOP_DIR)/build.log 2>&1 || \
 	  { tail -n 40 $(ACL_TOP_DIR)/build.log; exit 1; }
 
