@@ -480,7 +480,7 @@ task automatic test_acl_ranges();
   rules[205].source_length = 16;
   rules[206] = make_rule(0, 206, 10, ACTION_DENY, vrf, FAMILY_IPV4, ipv4(10, 7, 6, 7), 32);
   rules[207] = make_rule(0, 207, 10, ACTION_DENY, vrf, FAMILY_IPV4, ipv4(10, 7, 7, 0), 25);
-  rules[207].destination[7:0] = 8'hFF;
+  rules[207].destination[6:0] = 7'h7F;
   rules[210] = make_rule(1, 210, 10, ACTION_DENY, vrf, FAMILY_IPV6, {32'h2001_0db8, 96'd5}, 128);
   rules[211] = make_rule(1, 211, 10, ACTION_DENY, vrf, FAMILY_IPV6, {32'h2001_0db8, 32'h1, 64'd0},
                          65);
@@ -791,7 +791,7 @@ task automatic test_acl_stash();
   void'(acl_commit());
   wait_commands();
   check_code(tag, CODE_NONE, "25th rule after a delete");
-  expect_rule(acl_key(rules[24]), 424, STATUS_DENY, "25th rule live");
+  expect_rule(acl_key(rules[24]), 424, STATUS_HIT, "25th rule live");
   expect_rule(acl_key(rules[0]), -1, STATUS_HIT, "deleted rule gone");
 endtask
 
@@ -1132,7 +1132,10 @@ task automatic test_acl_counters();
               ));
 
   step("64 rules hit at random, each read at random during traffic");
+
+  // Commit the delete on its own, because 64 inserts fill the stage
   void'(acl_delete(1100));
+  void'(acl_commit());
   for (int k = 0; k < 64; k++) begin
     rules.push_back(make_rule(k % 4, 1200 + k, 1, k % 3 ? ACTION_PERMIT : ACTION_DENY, vrf,
                               FAMILY_IPV4, ipv4(10, 15, k, 0), 24));
