@@ -15,7 +15,11 @@ ACL_TOP_TESTS := smoke lookup random1 reset registers actions priority ranges tu
 	discard generation stage counters reset_traffic
 ALL_TESTS := $(UNIT_TESTS) $(addprefix top_,$(TOP_TESTS)) perf
 ACL_TOP_ALL := $(addprefix top_acl_,$(ACL_TOP_TESTS)) perf_acl
-ALL_TESTS += $(ACL_TOP_ALL)
+# The route-ACL model runs unoptimized and far slower than the route model,
+# so its lookup test over the medium table image and perf_acl run only with
+# make acl_top and make perf.
+ACL_SLOW_TESTS := top_acl_lookup perf_acl
+ALL_TESTS += $(filter-out $(ACL_SLOW_TESTS),$(ACL_TOP_ALL))
 COVER_TOP_TESTS := cover_v6 cover_v4 cover_stall cover_reset
 ALL_TESTS += $(addprefix top_,$(COVER_TOP_TESTS))
 POOL_TOP_TESTS := exhaust limbo churn refill
@@ -29,8 +33,8 @@ all: lint elab test
 # Verilator build slots
 # Every Verilator run waits for one of VERILATOR_SLOTS slots in .ci/bin, so
 # that parallel model builds stay within the memory of the machine. A
-# top-level testbench build peaks at about 2.5 GB, and each top-level
-# build holds its slot for about ten minutes in one C++ file.
+# top-level testbench build peaks at about 2.5 GB and holds its slot for
+# about ten minutes.
 VERILATOR_SLOTS ?= 5
 export VERILATOR_SLOTS
 export VERILATOR_SLOT_DIR := $(abspath $(BUILD))/slots
@@ -64,7 +68,7 @@ endef
 # first: the top-level builds with their longest tests, the rebuilder test
 # with its mutants, and the allocator proofs. The short steps fill the cores
 # that remain.
-CI_FIRST = test-top_cover_v6 test-top_pool_churn mutants-build ci-coverage formal-gr_alloc.prove formal-gr_alloc.cover \
+CI_FIRST = test-top_acl_commit test-top_acl_random1 test-top_cover_v6 test-top_pool_churn mutants-build ci-coverage formal-gr_alloc.prove formal-gr_alloc.cover \
 	$(filter-out mutants-build,$(MUTANT_STEPS)) test-build_model elab test-top_cover_v4 test-top_cover_stall test-perf
 CI_STEPS = $(CI_FIRST) $(filter-out $(CI_FIRST),$(addprefix test-,$(ALL_TESTS)) $(FORMAL_STEPS)) lint
 CI_NAMES = lint elab $(ALL_TESTS) $(FORMAL_STEPS) $(MUTANT_STEPS) coverage
