@@ -141,6 +141,13 @@ Slack is in picoseconds, and depth counts the cells on the worst path. Every row
      - +817
      - +49.2
      - ``rst`` to ``cmd_tready``, 6 cells
+   * - gr_build
+     - 154,027
+     - 0
+     - not recorded
+     - +268.9
+     - +36.7
+     - A run buffer register to ``alloc_retire_blk``. Register to register +837.7, into the run buffer
    * - gr_cnt
      - 231,431
      - 2,096
@@ -166,10 +173,8 @@ Every unit above meets setup and hold, and their worst setup paths pass from an 
      - Stopped by its 45-minute limit in the optimization after the generic technology mapping of step 1_2 (pass 4.5), before ABC, at about 3 GB. The SHARE pass of coarse synthesis took about 25 of the 45 minutes
    * - gr_pool
      - Not started, for lack of time. At level 2 its lane copies hold 12,800 run tiles in eight trees the size of ``gr_run_pair``, whose synthesis alone took 40 minutes, so the run is not expected to end within a 45-minute limit
-   * - gr_build
-     - Not started
 
-The earlier run of ``gr_alloc_buddy`` failed setup by 11,062 ps on the address pins of its 400-tile chunk map, with the nets unbuffered. The chunk map is now split into banks of 256 chunks, each with its own registered address, so no register drives more than 16 tiles. ``make synth UNIT=gr_alloc_buddy`` then gave 81,114 cells and 409 macros, +727.5 ps setup at WC (``alloc_valid`` to ``alloc_ready``, 5 cells) and +14.7 ps hold at BC, with +1,273.8 ps on its register-to-register paths. That run started before the buffering step of ``syn/timing.tcl`` was added, so its buffer count is not recorded. ``gr_build`` did not finish technology mapping in 20 minutes in an earlier run and has not been timed again.
+The earlier run of ``gr_alloc_buddy`` failed setup by 11,062 ps on the address pins of its 400-tile chunk map, with the nets unbuffered. The chunk map is now split into banks of 256 chunks, each with its own registered address, so no register drives more than 16 tiles. ``make synth UNIT=gr_alloc_buddy`` then gave 81,114 cells and 409 macros, +727.5 ps setup at WC (``alloc_valid`` to ``alloc_ready``, 5 cells) and +14.7 ps hold at BC, with +1,273.8 ps on its register-to-register paths. That run started before the buffering step of ``syn/timing.tcl`` was added, so its buffer count is not recorded. ``gr_build`` did not finish technology mapping in 20 minutes in an earlier run. With the eight-entry stream it keeps one rebuilt run buffer instead of one per level, and its synthesis ends in 34 minutes.
 
 RAM tile trees
 --------------
@@ -251,6 +256,6 @@ A unit with several deep trees (``gr_pool`` at level 2, or the whole block) spen
 Whole block
 -----------
 
-The full-size route build (``make synth UNIT=gr_fib``) did not finish, and it is a listed miss. The run was started at 16:34 on a copy of the repository taken at that time. It was ended by signal 9 at 18:03, after 1 h 27 min, while the machine's 23 GB were taken up by parallel testbench builds. At that point Yosys was still in its coarse synthesis (the SHARE pass of step 1_2) at a peak of 11.5 GB, and technology mapping had not begun. That design, from before the packing, contained 87,512 fakeregfile_128x64 and 3,346 fakeram7_2048x39 instances, and almost all of its logic was the tile selection and read multiplexers of these RAMs. The packed route build has 63,768 fakeregfile_128x64 tiles. A full-size run will need a machine of its own and more than the 2.5 hours that were available here.
+The whole block has no timing figure, and it is a listed miss. Two full-size runs of the route build (``make synth UNIT=gr_fib``) were made, both on sources from before the packing of the pools, which held 87,512 fakeregfile_128x64 and 3,346 fakeram7_2048x39 instances. Almost all of the logic of that design was the tile selection and read multiplexers of these RAMs. The first, flat, was ended by signal 9 after 1 h 27 min in the SHARE pass of coarse synthesis, at a peak of 11.5 GB, while parallel testbench builds took up the machine's 23 GB. The second, with ``SYNTH_HIERARCHICAL=1``, was stopped after 2 h 24 min in the check pass that follows coarse synthesis (pass 6.6 of step 1_2), at 1.3 GB, to free the machine for the test runs. The packed route build has 63,768 fakeregfile_128x64 tiles, and its check passes are far shorter (see above), but it has not been run as a whole. A full-size run will need a machine of its own for several hours.
 
-The route-ACL build (``make synth UNIT=gr_fib_acl``) was not started, because it contains the whole route build. A run of the route build with the small pools of the pool tests (``make synth UNIT=gr_fib_small``) was started and stopped during its coarse synthesis to leave the machine to the units. Timing of the block is therefore given unit by unit, and the full-size RAM tile trees are timed on their own.
+The route-ACL build (``make synth UNIT=gr_fib_acl``) was not started, because it contains the whole route build. Timing of the block is therefore given unit by unit, and the full-size RAM tile trees are timed on their own.
