@@ -15,10 +15,9 @@ ACL_TOP_TESTS := smoke lookup random1 reset registers actions priority ranges tu
 	discard generation stage counters reset_traffic
 ALL_TESTS := $(UNIT_TESTS) $(addprefix top_,$(TOP_TESTS)) perf
 ACL_TOP_ALL := $(addprefix top_acl_,$(ACL_TOP_TESTS)) perf_acl
-# The route-ACL model runs unoptimized and far slower than the route model,
-# so its lookup test over the medium table image and perf_acl run only with
-# make acl_top and make perf.
-ACL_SLOW_TESTS := top_acl_lookup perf_acl
+# perf_acl runs only with make acl_top and make perf, because the route-ACL
+# model needs far longer than the route model for its 200,000 keys.
+ACL_SLOW_TESTS := perf_acl
 ALL_TESTS += $(filter-out $(ACL_SLOW_TESTS),$(ACL_TOP_ALL))
 COVER_TOP_TESTS := cover_v6 cover_v4 cover_stall cover_reset
 ALL_TESTS += $(addprefix top_,$(COVER_TOP_TESTS))
@@ -68,7 +67,7 @@ endef
 # first: the top-level builds with their longest tests, the rebuilder test
 # with its mutants, and the allocator proofs. The short steps fill the cores
 # that remain.
-CI_FIRST = test-top_acl_commit test-top_acl_random1 test-top_cover_v6 test-top_pool_churn mutants-build ci-coverage formal-gr_alloc.prove formal-gr_alloc.cover \
+CI_FIRST = test-top_acl_counters test-top_acl_commit test-top_acl_random1 test-top_cover_v6 test-top_pool_churn mutants-build ci-coverage formal-gr_alloc.prove formal-gr_alloc.cover \
 	$(filter-out mutants-build,$(MUTANT_STEPS)) test-build_model elab test-top_cover_v4 test-top_cover_stall test-perf
 CI_STEPS = $(CI_FIRST) $(filter-out $(CI_FIRST),$(addprefix test-,$(ALL_TESTS)) $(FORMAL_STEPS)) lint
 CI_NAMES = lint elab $(ALL_TESTS) $(FORMAL_STEPS) $(MUTANT_STEPS) coverage
@@ -268,13 +267,13 @@ ACL_TOP_SOURCES := $(patsubst $(ROUTE_F),$(ACL_F),$(TOP_SOURCES)) $(ACL_CHECKERS
 RUN_ACL_TOP = $(ACL_TOP_TB) +verilator+rand+reset+2
 
 # The classifier and the rule engine give single model functions of up to
-# 10 MB of C++. This model is compiled without optimization and one C++ file
-# at a time, which takes about 13 CPU minutes, and its tests run far slower
-# than those of the route build.
+# 10 MB of C++, so the model is compiled one C++ file at a time, and its
+# rarely run code without optimization. Its evaluation code keeps -O1,
+# under which its tests run about ten times faster than without.
 $(ACL_TOP_TB):
 	@mkdir -p $(ACL_TOP_DIR)
 	@echo "top: building the route-ACL testbench"
-	VERILATOR_OPT_FAST=-O0 $(VERILATOR) --binary --timing --timescale 1ns/1ps --assert \
+	VERILATOR_OPT_FAST=-O1 $(VERILATOR) --binary --timing --timescale 1ns/1ps --assert \
 	  --x-assign unique --x-initial unique -j $(JOBS) --output-groups 0 -MAKEFLAGS "OPT_SLOW=-O0" \
 	  -Wno-fatal -DGR_TB_ACL rtl/lint.vlt +incdir+dv/tests --top-module gr_fib_tb \
 	  --Mdir $(ACL_TOP_DIR)/obj $(ACL_TOP_SOURCES) > $(ACL_TOP_DIR)/build.log 2>&1 || \

@@ -417,9 +417,10 @@ The same testbench drives the route-ACL build (``ACL_EN = 1``, file list
 ``rtl/gr_fib_acl.f``). The Makefile builds it with ``-DGR_TB_ACL`` into
 ``$(BUILD)/top_acl`` and adds the checkers under ``dv/chk`` whose names begin
 with ``gr_acl`` or ``gr_cnt``, which the route build leaves out. You run one
-test with ``make test-top_acl_<name>``. The list ``ACL_TOP_TESTS`` is part of
-``make test`` and holds the ACL tests and the route tests ``smoke``,
-``lookup``, ``random1`` and ``reset``, which run unchanged on this build.
+test with ``make test-top_acl_<name>``. The list ``ACL_TOP_TESTS`` holds the
+ACL tests and the route tests ``smoke``, ``lookup``, ``random1`` and
+``reset``, which run unchanged on this build. Its tests are part of
+``make test`` and ``make ci``, and ``make acl_top`` runs them alone.
 
 ACL reference model
 ~~~~~~~~~~~~~~~~~~~
@@ -517,7 +518,7 @@ with a rule hit and the latency per lane and family. Order per lane is
 checked by the model as in every test.
 
 ``make acl_load`` runs outside CI, because it sends more than 34,000 rule
-commands. Its run time has not been measured yet. It generates 1,051 rules per table (90% of the 1,168 slots) with distinct
+commands. It generates 1,051 rules per table (90% of the 1,168 slots) with distinct
 hashed keys and a tuple per table (``dv/gen/acl_rules.py``, NumPy, seed
 ``acl_load``), and inserts them by command in batches of 60, each followed
 by a commit. Because 32 tables of 1,051 rules need more than the 32,768
@@ -542,10 +543,11 @@ Continuous integration
 ``bash .ci/run`` installs what is missing and then runs ``make ci``. Every
 check is a make target of its own, and ``make ci`` runs all of them in one
 ``make -k -j8``: lint, elab, every unit and top-level test, every SymbiYosys
-task (``formal-<file>.<task>``, for example ``formal-gr_alloc.prove``) and the
+task (``formal-<file>.<task>``, for example ``formal-gr_alloc.prove``), the
 mutants of each catching test (``mutants-<test>``, for example
-``mutants-build``). Make starts the goals in the order given, so the longest
-chains are named first: the two top-level builds with their longest tests,
+``mutants-build``) and ``make coverage``. Make starts the goals in the order
+given, so the longest chains are named first: the top-level builds with their
+longest tests,
 the rebuilder test with its mutants, and the allocator proofs. The mutant
 runner takes further jobs from the make jobserver as they come free. Without
 a jobserver it runs ``MUTANT_JOBS`` at a time.

@@ -11,9 +11,7 @@ changes arrive as commands and never stall or disturb a lookup in flight.
 Two builds come from one source, with the same ports. The route build
 (`ACL_EN = 0`, file list `rtl/gr_fib_route.f`) does route lookups only. The
 route-ACL build (`ACL_EN = 1`, file list `rtl/gr_fib_acl.f`) adds 32 tuple
-tables of ACL rules, their update engine and per-rule counters. Its units
-pass their own testbenches, but its top-level tests have not passed yet
-(see Known issues).
+tables of ACL rules, their update engine and per-rule counters.
 
 ```
  key lane 0 ──►┐                                                  ┌──► result lane 0
@@ -99,15 +97,13 @@ OpenROAD flow scripts in `FLOW_HOME`. The RTL is in `rtl/`, testbenches in
 
 ## Measured results
 
-Each figure names the make target whose run printed it. Figures of the
-route-ACL build come from the unit testbenches, because its top-level tests
-have not passed yet.
+Each figure names the make target whose run printed it.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Lookup rate, route build | Two per clock with no bubble over 200,000 mixed keys while commands run | 0 bubbles on either lane over 200,000 IPv4 and IPv6 keys while 500 churn commands run | `make perf` |
 | Lookup rate, route-ACL build | The same | Not measured yet (`perf_acl` has not passed) | `make perf` |
-| Fixed latency | 88 cycles or less, both lanes, families and builds | 86 cycles in the route build. In the route-ACL build the classifier's result meets the resolve stage in exactly the 80th cycle after intake in every unit-test lookup | `make test` (top_lookup, acl) |
+| Fixed latency | 88 cycles or less, both lanes, families and builds | 86 cycles on both lanes and both families, in the route build and in the route-ACL build | `make test` (top_lookup, top_acl_actions, top_acl_priority) |
 | Route command time | 960 cycles on average over /16 to /24 and /32 to /48 churn on a loaded table | 109 cycles over 2,000 churn commands on a loaded table of 1,180,253 routes in 1,024 VRFs (full-size IPv6, seven eighths of full-size IPv4, the most that the level-2 run pool holds with room for the churn); 87 cycles over 500 churn commands on a 2,568-route table; 137.2 cycles over the rebuilder's own churn with the shipped allocator | `make perf` (perf_loaded, perf), `make test-build` |
 | Recompression | Eight entries per cycle | A dense node of 256 entries is streamed in 32 cycles plus a fill of 4, whatever its run count. A /24 change into a node of 256 runs completes in 202 cycles, a /48 in 220 | `make test` (top_dense) |
 | Short prefix over a loaded VRF | Succeeds | A /3 added, replaced and deleted over an IPv6 VRF of 2,000 routes in 3,291 nodes in 34,070 cycles each, with lookups running; a /8 added over 1,024 /32 routes in 12,956 cycles and deleted in 12,951 | `make test` (top_cover_v6), `make test-build` |
@@ -122,12 +118,9 @@ have not passed yet.
 
 ## Known issues
 
-- The route-ACL build's top-level tests (`top_acl_*`, `perf_acl`) and the
-  ACL load target have not passed. A testbench built from an earlier state
-  of the sources never saw initialization finish, and the testbench built
-  from the final sources did not finish compiling in time to be run. They
-  run with `make acl_top` and are left out of `make test` and `make ci`
-  until they have passed once.
+- The ACL load target over all 32 tuple tables (`make acl_load`) has not
+  been run, so the 90% load is shown on one table by the rule engine's unit
+  test only.
 - The generated full-size table needs 102.9% of 56 Mbit of run memory per
   lane copy against the target of 85%. Two-block run arrays (a head and a
   tail block per dense node) are not built. Measured by `make encoding`.
