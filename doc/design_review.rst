@@ -7,9 +7,7 @@ case that fails, its severity, the fix that the design carries or the
 reason for none, and the test or run that covers it. Findings D-1 to D-13
 come from the first review, R-1 to R-6 from a second reading of the plan,
 and M-1 from the protocol models. Tests named here are the make targets
-and unit testbenches listed in the README. A finding on the route-ACL
-build names the unit tests that cover it, because the top-level tests of
-that build have not passed yet.
+and unit testbenches listed in the README.
 
 Findings
 --------
@@ -60,7 +58,8 @@ Findings
        the hashes, and the specification states the per-key limit of 8
        bucket slots and the stash.
      - gr_aclupd unit test (case_per_key_limit: 24 rules with one hashed
-       key fit, the 25th completes table full and changes nothing)
+       key fit, the 25th completes table full and changes nothing),
+       top-level acl_stash test (the same at the top, with keys streaming)
    * - D-5
      - ACL generation tags flip visibility when the generation wraps.
      - High
@@ -70,7 +69,8 @@ Findings
        relocates.
      - gr_aclupd unit test (case_generation and the per-cycle check that
        no slot stays staged after a commit or discard), gr_aclupd smoke
-       test
+       test, top-level acl_generation test (40 commits, each followed by a
+       staged change and a discard)
    * - D-6
      - A paused result port held lookups of an old epoch and stopped every
        update.
@@ -178,7 +178,8 @@ Findings
        deletes to live, needs no free entry and ends before the next
        command is taken.
      - gr_aclupd unit test (discard in case_error_codes and the random
-       mixes), gr_aclupd smoke test
+       mixes), gr_aclupd smoke test, top-level acl_discard and acl_stage
+       tests (a deny rule whose replacement is refused until a discard)
    * - R-5
      - A bucket write to a group without members either leaves the group
        missing for ever or exposes 127 stale buckets, and a later member
