@@ -119,10 +119,12 @@ Findings
      - A /24 in a node of 256 runs, or a /32 change over 64 /48s, is far
        over the command budget at one run word per cycle.
      - Medium
-     - Run reads and writes move eight words per cycle, and sparse nodes
+     - Run reads and writes move eight words per cycle, a dense node is
+       expanded and recompressed eight entries per cycle, and sparse nodes
        are edited on their run lists.
      - gr_build unit test (cycles per command), top-level dense test
-       (single changes into a node of 256 runs), make perf
+       (a /24 into a node of 256 runs in 202 cycles), make perf (on a
+       2,568-route table and on a loaded table of 1,180,253 routes)
    * - D-13
      - Node memory is not in any budget.
      - Medium
