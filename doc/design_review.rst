@@ -5,7 +5,7 @@ The plan of Grenoble-FIB was reviewed before design work by reviewers who
 had only the requirements and the plan. Each finding below comes with the
 case that fails, its severity, the fix that the design carries or the
 reason for none, and the test or run that covers it. Findings D-1 to D-13
-come from the first review, R-1 to R-6 from a second reading of the plan,
+come from the first review, R-1 to R-8 from later readings of the plan,
 and M-1 from the protocol models. Tests named here are the make targets
 and unit testbenches listed in the README.
 
@@ -199,6 +199,33 @@ Findings
        the bucket bits are taken, and the specification tells users to
        give successive routers windows that do not overlap.
      - gr_lkfe unit test (every rotation against a bit-serial model)
+   * - R-7
+     - 10.1/16, 10.2/16 and 10.3/16 share one leaf word and one run.
+       Deleting 10.2/16 under its /8 cover splits that run into three, so
+       a delete can need more run words than it frees, and repeated
+       deletes drain a fixed reserve.
+     - Medium
+     - The delete reserve of R-3 is held by block order and refilled first
+       from reclaimed memory, so a delete that grows a node takes a block
+       of the order it needs. A delete completes pool-full only after
+       deletes have drained the reserve, and RESERVE[L] shows its level.
+     - Small-pool top-level tests pool_churn (RESERVE[1] read after each
+       run-splitting delete on a fragmented pool, and a refused delete
+       after the reserve is drained) and pool_refill (deletes that wait
+       for the limbo to refill the reserve), gr_alloc unit test
+   * - R-8
+     - A packing rule written the wrong way round packs 26-bit words into
+       32-bit tiles and leaves 64-bit tiles unpacked. Counted in tile
+       bits, 56 Mbit holds 1.84 M run words instead of 2.26 M.
+     - Medium
+     - Two run banks share one 64-bit tile row through its write mask, and
+       four 16-bit ECMP buckets share one, wherever the tile is at least
+       twice the word wide. The budget and its occupancy are counted in
+       run-word bits, so the packing changes only the macro count
+       (63,768 fakeregfile_128x64 tiles instead of 87,512).
+     - RAM wrapper unit test (packed shapes of two and four banks), make
+       encoding (occupancy in run-word bits), top-level lookup and route
+       tests on the packed pools
    * - M-1
      - A large delete leaves many blocks in limbo, then seven quick
        changes wrap the epoch onto their tag. They look current, are never
