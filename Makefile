@@ -15,10 +15,7 @@ ACL_TOP_TESTS := smoke lookup random1 reset registers actions priority ranges tu
 	discard generation stage counters reset_traffic
 ALL_TESTS := $(UNIT_TESTS) $(addprefix top_,$(TOP_TESTS)) perf
 ACL_TOP_ALL := $(addprefix top_acl_,$(ACL_TOP_TESTS)) perf_acl
-# perf_acl runs only with make acl_top and make perf, because the route-ACL
-# model needs far longer than the route model for its 200,000 keys.
-ACL_SLOW_TESTS := perf_acl
-ALL_TESTS += $(filter-out $(ACL_SLOW_TESTS),$(ACL_TOP_ALL))
+ALL_TESTS += $(ACL_TOP_ALL)
 COVER_TOP_TESTS := cover_v6 cover_v4 cover_stall cover_reset
 ALL_TESTS += $(addprefix top_,$(COVER_TOP_TESTS))
 POOL_TOP_TESTS := exhaust limbo churn refill
@@ -67,7 +64,7 @@ endef
 # first: the top-level builds with their longest tests, the rebuilder test
 # with its mutants, and the allocator proofs. The short steps fill the cores
 # that remain.
-CI_FIRST = test-top_acl_counters test-top_acl_commit test-top_acl_random1 test-top_cover_v6 test-top_pool_churn mutants-build ci-coverage formal-gr_alloc.prove formal-gr_alloc.cover \
+CI_FIRST = test-perf_acl test-top_acl_counters test-top_acl_commit test-top_acl_random1 test-top_cover_v6 test-top_pool_churn mutants-build ci-coverage formal-gr_alloc.prove formal-gr_alloc.cover \
 	$(filter-out mutants-build,$(MUTANT_STEPS)) test-build_model elab test-top_cover_v4 test-top_cover_stall test-perf
 CI_STEPS = $(CI_FIRST) $(filter-out $(CI_FIRST),$(addprefix test-,$(ALL_TESTS)) $(FORMAL_STEPS)) lint
 CI_NAMES = lint elab $(ALL_TESTS) $(FORMAL_STEPS) $(MUTANT_STEPS) coverage
