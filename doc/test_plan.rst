@@ -518,10 +518,10 @@ with a rule hit and the latency per lane and family. Order per lane is
 checked by the model as in every test.
 
 ``make acl_load`` runs outside CI, because it sends more than 34,000 rule
-commands. It generates 1,051 rules per table (90% of the 1,168 slots) with distinct
+commands. It generates 1,052 rules per table (90% of the 1,168 slots, rounded up) with distinct
 hashed keys and a tuple per table (``dv/gen/acl_rules.py``, NumPy, seed
 ``acl_load``), and inserts them by command in batches of 60, each followed
-by a commit. Because 32 tables of 1,051 rules need more than the 32,768
+by a commit. Because 32 tables of 1,052 rules need more than the 32,768
 identifiers, tables 0 to 30 are filled in a first pass. The rules of table
 0 are then deleted, and table 31 is filled with their identifiers. The test
 prints, per table, the rules inserted and the first failure, and closes with

@@ -8,7 +8,7 @@ from routes import rng_from_name, say
 
 TABLES = 32
 SLOTS = 1168
-RULES_PER_TABLE = 1051
+RULES_PER_TABLE = (SLOTS * 9 + 9) // 10
 ID_LIMIT = 32768
 FIRST_PASS_TABLES = 31
 
@@ -20,7 +20,7 @@ IPV6_DESTINATION_LENGTHS = [16, 32, 48, 64, 128]
 HEADER = """# ACL load rules
 # tuple <table> <tuple in the ACL_TUPLE layout, hex>
 # rule <table> <pass> <beat 0> <beat 1> <beat 2> <beat 3>, beats in hex
-# Tables 0 to 30 are filled in pass 1 with identifiers 0 to 32,580. Table 31
+# Tables 0 to 30 are filled in pass 1 with identifiers 0 to 32,611. Table 31
 # is filled in pass 2 with the identifiers of table 0, after they are deleted.
 """
 
