@@ -135,13 +135,14 @@ Each figure names the make target whose run printed it.
   to an eight-word row, which holds because the rebuilder never writes a
   dense node of eight runs or fewer. A table image loaded by backdoor with
   such a node would break it.
-- The full-size synthesis of the whole block (`make synth UNIT=gr_fib`) did
-  not finish. The kernel's out-of-memory killer ended Yosys after 87
-  minutes in the SHARE pass of coarse synthesis, at an 11.5 GB peak, while
-  other builds shared the machine. gr_nhop, gr_acl, gr_aclupd, gr_alloc,
-  gr_build and gr_pool have no timing figure. gr_cnt fails setup by 14.2 ns
-  on the unbuffered address net of its counter tiles before placement. See
-  `doc/timing.rst`.
+- The whole block has no timing figure. Two full-size runs of the route
+  build (`make synth UNIT=gr_fib`), both on the unpacked pools, did not end:
+  the first was ended by the out-of-memory killer after 87 minutes in the
+  SHARE pass of coarse synthesis at 11.5 GB, the second (hierarchical) was
+  stopped after 2 h 24 min in the check pass after coarse synthesis.
+  gr_nhop (45 minutes, in ABC), gr_alloc (45 minutes, before ABC), gr_acl
+  (45 minutes, in SHARE) and gr_aclupd (20 minutes, in ABC) stopped at
+  their time limits, and gr_pool has not been run. See `doc/timing.rst`.
 - The ASAP7 platform has no one-read one-write macro deeper than 128 words
   or narrower than 64 bits. The run pools and the ECMP bucket lane copies
   use the packed RAM wrapper (two 26-bit banks or four 16-bit buckets per
@@ -163,8 +164,6 @@ Each figure names the make target whose run printed it.
   took 14 s instead of 60 to 110 s. A schedule of the last run's step
   times with these savings gives 28 to 32 minutes on 8 cores, so the
   30-minute aim may still be missed.
-- The rebuilder testbench counts idle cycles only while a command waits to
-  be accepted, so a design that stops completing commands would hang the
-  run until the runner's wall-clock limit, which fails `mutants-build`.
-  None of the current mutants does this. The rule engine testbench has the
-  same gap.
+- The rebuilder keeps its per-level node words (16 x 278 bits) and cover
+  row words (16 x 208 bits) in flip-flops rather than RAM wrappers. It meets
+  timing before placement with them.
