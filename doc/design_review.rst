@@ -113,8 +113,8 @@ Findings
      - 32,768 ACL rules fill the tables only at 100% load.
      - High
      - 144 buckets per way, 36,864 slots in all.
-     - gr_aclupd unit test (case_fill: one table to 1,052 of 1,168 slots).
-       The load target over all 32 tables (make acl_load) has not run
+     - gr_aclupd unit test (case_fill: one table to 1,052 of 1,168 slots),
+       make acl_load (all 32 tables to 1,052 of 1,168 slots by command)
    * - D-12
      - A /24 in a node of 256 runs, or a /32 change over 64 /48s, is far
        over the command budget at one run word per cycle.

@@ -110,7 +110,7 @@ Each figure names the make target whose run printed it.
 | Run memory | Generated full-size table at 85% of 56 Mbit or less per lane copy | 102.9%, missed | `make encoding` |
 | Node memory | Reported beside the run memory | 95.3 Mbit per lane copy for the generated table | `make encoding` |
 | ACL insert | At most 64 moves | 587 cycles for an insert with 64 moves, 392 cycles for a refused insert | `make test-aclupd` |
-| ACL load | Inserts succeed up to 90% load in every tuple table | One table filled to 1,052 of 1,168 slots (90%) with at most 28 moves per insert, first table-full at 1,138 rules. The top-level target over all 32 tables has not run | `make test-aclupd`, `make acl_load` |
+| ACL load | Inserts succeed up to 90% load in every tuple table | Every one of the 32 tables filled by command to 1,052 of 1,168 slots (90%) with no refused insert, and lookups of a sample of each table's rules checked (34 minutes). In the unit test one table reached its first table-full at 1,138 rules | `make acl_load`, `make test-aclupd` |
 | Counter read | Bounded with two increments per clock | 6 cycles from dispatch, with both lanes incrementing every cycle | `make test-cnt` |
 | Completion wait | After the last table read of every older lookup | 86 cycles from the engine to the completion port | `make test-cmd` |
 | Clock | 384 MHz on ASAP7 | Met after synthesis, before placement, by gr_walk, gr_crc32, gr_lkfe, gr_nhop_lane, gr_cmd_decode, gr_cmd, gr_alloc_buddy, gr_cnt and gr_build. See doc/timing.rst for the units without a figure | `make synth UNIT=...` |
@@ -118,9 +118,6 @@ Each figure names the make target whose run printed it.
 
 ## Known issues
 
-- The ACL load target over all 32 tuple tables (`make acl_load`) has not
-  been run, so the 90% load is shown on one table by the rule engine's unit
-  test only.
 - The generated full-size table needs 102.9% of 56 Mbit of run memory per
   lane copy against the target of 85%. Two-block run arrays (a head and a
   tail block per dense node) are not built. Measured by `make encoding`.
