@@ -206,8 +206,8 @@ Reset discards every lookup, command and completion in flight. It does not
 clear the route tables. After reset ends, the block clears the VRF root
 table and the ECMP member counts and initializes its allocator, and in the
 route-ACL build it also clears every ACL slot, stash entry and rule counter.
-This takes about 6,400 cycles with the shipped pool sizes and never more
-than 6,500, in both builds. Until then ``key0_tready``, ``key1_tready`` and
+This takes 4,104 cycles with the shipped pool sizes, in both builds, and
+never more than 6,500. Until then ``key0_tready``, ``key1_tready`` and
 ``cmd_tready`` stay low, and ``res*_tvalid`` and ``cpl_tvalid`` stay low.
 STATUS bit 0 goes high when initialization is done. The AXI4-Lite port
 answers from the first cycle after reset, also during initialization.
