@@ -152,15 +152,11 @@ Each figure names the make target whose run printed it.
 - Code coverage is measured on the route build only, and its exclusions
   name line numbers, which must follow the RTL when it moves. The
   route-ACL units (`rtl/acl`, `rtl/cnt`) have no coverage figure.
-- `make ci` has not been timed end to end since the mutants became one
-  step per catching test, built through ccache. The last full run on a
-  clean clone took 62 minutes and failed only because rebuilder mutant M19
-  reached the runner's wall-clock limit, most of which its model build had
-  used. With ccache M19 was killed in 153 s and M05 in 214 s, where the
-  last run took 866 to 1,200 s per rebuilder mutant, and a counter mutant
-  took 14 s instead of 60 to 110 s. A schedule of the last run's step
-  times with these savings gives 28 to 32 minutes on 8 cores, so the
-  30-minute aim may still be missed.
+- `make ci` misses its 30-minute aim. A clean-clone `bash .ci/run` on 8
+  cores passed all 77 steps (37 mutants killed, none survived) in 3,071 s
+  (51 minutes) of make time, while a whole-block synthesis, the ACL load
+  run and the loaded-table run shared the machine. perf_acl joined CI after that run; its
+  own run took 425 s on one core.
 - The rebuilder keeps its per-level node words (16 x 278 bits) and cover
   row words (16 x 208 bits) in flip-flops rather than RAM wrappers. It meets
   timing before placement with them.
