@@ -136,7 +136,9 @@ Each figure names the make target whose run printed it.
   build (`make synth UNIT=gr_fib`), both on the unpacked pools, did not end:
   the first was ended by the out-of-memory killer after 87 minutes in the
   SHARE pass of coarse synthesis at 11.5 GB, the second (hierarchical) was
-  stopped after 2 h 24 min in the check pass after coarse synthesis.
+  stopped after 2 h 24 min in the check pass after coarse synthesis. A flat
+  run at the small pool sizes (`make synth UNIT=gr_fib_small`) was still in
+  ABC technology mapping after 3 h 30 min.
   gr_nhop (45 minutes, in ABC), gr_alloc (45 minutes, before ABC), gr_acl
   (45 minutes, in SHARE) and gr_aclupd (20 minutes, in ABC) stopped at
   their time limits, and gr_pool has not been run. See `doc/timing.rst`.
