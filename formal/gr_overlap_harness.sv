@@ -177,12 +177,15 @@ module gr_overlap_harness
   end
 
   // Encode the root and the covered node without and with 1/1
-  // The dense root keeps its three runs in the block at run address 0.
+  // The dense root keeps its three runs in a head block of two words at run
+  // address 0 and a tail block of one word at run address 2.
   assign root_without = sparse_node(run_leaf('0, '0), 2'd3, run_child(NODE_AW'(CHILD)));
   always_comb begin
     root_with = '0;
     root_with[NODE_FMT_BIT] = NODE_DENSE;
     root_with[DENSE_BITMAP_LSB+:FANOUT] = FANOUT'(4'b1101);
+    root_with[DENSE_ORDER_LSB+:ORDER_W] = ORDER_W'(1);
+    root_with[DENSE_TAIL_LSB+:RUN_AW] = RUN_AW'(2);
   end
   assign block_row0 = {run_leaf(LEN_W'(1), '{ecmp: 1'b0, index: SHORT_HOP}), run_leaf('0, '0)};
   assign block_row1 = {run_leaf('0, '0), run_child(NODE_AW'(CHILD))};

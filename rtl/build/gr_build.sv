@@ -256,18 +256,6 @@ module gr_build
   node_t                                     node_rdata;
   run_t      [ RUN_BANKS-1:0]                run_rdata;
 
-  // Block order of a run count
-  function automatic logic [ORDER_W-1:0] order_of(input logic [CNT_W-1:0] count);
-    logic [ORDER_W-1:0] order;
-    order = ORDER_W'(MAX_ORDER);
-    for (int unsigned candidate = MAX_ORDER; candidate > 0; candidate--) begin
-      if ((CNT_W + 1)'(1 << (candidate - 1)) >= (CNT_W + 1)'(count)) begin
-        order = ORDER_W'(candidate - 1);
-      end
-    end
-    return order;
-  endfunction
-
   // Gather the control copies
   for (genvar level = 0; level < LEVELS; level++) begin : g_ctl
     assign ctl[level].node_en = drv_node_en && (drv_level == LEVEL_W'(level));
@@ -324,7 +312,7 @@ module gr_build
   assign alloc.node_level = cur;
   assign alloc.run_req = (state == ST_RUN_REQ);
   assign alloc.run_level = cur;
-  assign alloc.run_order = order_of(node_count);
+  assign alloc.run_order = block_order(node_count);
   assign alloc.retire_valid = retire_valid;
   assign alloc.retire_blk = retire_blk;
   assign alloc.publish_req = pub_req_q;
@@ -353,8 +341,8 @@ module gr_build
     end else if (state == ST_RETIRE_RUN) begin
       retire_valid = !lv_virtual[cur] && !node_is_sparse(lv_node[cur]);
       retire_blk.kind = BLK_RUN;
-      retire_blk.order = order_of(node_old_count);
-      retire_blk.addr = dense_base(lv_node[cur]);
+      retire_blk.order = block_order(node_old_count);
+      retire_blk.addr = dense_head(lv_node[cur]);
     end
   end
 
@@ -522,7 +510,7 @@ module gr_build
     node_t node;
     logic [RUN_AW-1:0] addr;
     node = lv_node[pub_level];
-    addr = dense_base(node) + RUN_AW'(pub_idx);
+    addr = dense_run_addr(node, pub_idx);
     pub_addr = addr;
     pub_node = node;
     pub_node[SPARSE_RUN_LSB+int'(pub_idx[SPARSE_CNT_W-1:0])*RUN_W+:RUN_W] = pub_run;
@@ -597,8 +585,7 @@ module gr_build
 
   assign cover_more = !node_is_sparse(lv_node[cur]) &&
       ((CNT_W'(cover_row[cur]) + 1'b1) << RUN_BANK_W <= CNT_W'(cover_last[cur]));
-  assign cover_run_row = RUN_ROW_AW'(dense_base(lv_node[cur]) >> RUN_BANK_W) +
-      RUN_ROW_AW'(cover_row[cur]);
+  assign cover_run_row = dense_run_row(lv_node[cur], cover_row[cur]);
 
   // Sparse node word with its rewritten runs
   always_comb begin
@@ -636,7 +623,7 @@ module gr_build
       end
       ST_WALK_RUN_READ: begin
         drv_run_en  = !node_is_sparse(walk_node_q);
-        drv_run_row = RUN_ROW_AW'((dense_base(walk_node_q) + RUN_AW'(walk_index)) >> RUN_BANK_W);
+        drv_run_row = RUN_ROW_AW'(dense_run_addr(walk_node_q, walk_index) >> RUN_BANK_W);
       end
       ST_STREAM: begin
         drv_run_en  = lanes_rd_en;
@@ -991,7 +978,7 @@ module gr_build
     walk_wait_q <= ((state == ST_WALK_INDEX) || (state == ST_COVER_COUNT)) && !walk_wait_q;
     if (state == ST_WALK_RUN_READ) begin
       walk_index_q <= walk_index;
-      walk_bank_q  <= RUN_BANK_W'(dense_base(walk_node_q) + RUN_AW'(walk_index));
+      walk_bank_q  <= RUN_BANK_W'(dense_run_addr(walk_node_q, walk_index));
     end
 
     unique case (state)

@@ -63,16 +63,6 @@ module gr_build_collect
     return word;
   endfunction
 
-  function automatic node_t dense_word(input logic [FANOUT-1:0] bitmap,
-                                       input logic [RUN_AW-1:0] block_base);
-    node_t word;
-    word = '0;
-    word[NODE_FMT_BIT] = NODE_DENSE;
-    word[DENSE_BITMAP_LSB+:FANOUT] = bitmap;
-    word[DENSE_BASE_LSB+:RUN_AW] = block_base;
-    return word;
-  endfunction
-
   // Find the run starts and their places in the new run list
   // A lane starts a run where its new run differs from the lane before, or
   // from the last run committed for lane 0. Valid lanes are contiguous from lane 0.
@@ -162,6 +152,6 @@ module gr_build_collect
   assign old_count = old_count_q;
   assign first = sparse_runs_q[0];
   assign sparse_node = sparse_word(sparse_runs_q, sparse_starts_q, count_q);
-  assign dense_node = dense_word(bitmap_q, base);
+  assign dense_node = dense_word(bitmap_q, base, block_order(count_q), '0);
 
 endmodule

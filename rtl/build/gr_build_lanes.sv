@@ -69,7 +69,7 @@ module gr_build_lanes
   always_ff @(posedge clk) begin
     if (load) begin
       bits_q <= dense_bitmap(node) & ~FANOUT'(1);
-      base_row_q <= RUN_ROW_AW'(dense_base(node) >> RUN_BANK_W);
+      base_row_q <= RUN_ROW_AW'(dense_head(node) >> RUN_BANK_W);
       count_q <= '0;
     end else if (fetch) begin
       bits_q  <= bits_q >> RUN_BANKS;

@@ -174,16 +174,21 @@ package gr_pkg;
 
   // Node word
   // The top bit selects the format. A dense node holds the run bitmap in
-  // the low FANOUT bits and the base of its run block above it. A sparse
-  // node holds its runs inline from bit 0 up, then the start entries of
-  // runs 1 and up, then the index of its last run.
-  localparam int unsigned DENSE_W = 1 + RUN_AW + FANOUT;
+  // the low FANOUT bits, then the base of its head block, the head block's
+  // order and the base of its tail block. Run index i lies at offset i of
+  // the head block when i < 2 ** order, and at offset i - 2 ** order of the
+  // tail block otherwise. A sparse node holds its runs inline from bit 0
+  // up, then the start entries of runs 1 and up, then the index of its
+  // last run.
+  localparam int unsigned DENSE_W = 1 + RUN_AW + ORDER_W + RUN_AW + FANOUT;
   localparam int unsigned SPARSE_W =
       1 + SPARSE_CNT_W + (SPARSE_RUNS - 1) * STRIDE + SPARSE_RUNS * RUN_W;
   localparam int unsigned NODE_W = (DENSE_W > SPARSE_W) ? DENSE_W : SPARSE_W;
   localparam int unsigned NODE_FMT_BIT = NODE_W - 1;
   localparam int unsigned DENSE_BITMAP_LSB = 0;
-  localparam int unsigned DENSE_BASE_LSB = FANOUT;
+  localparam int unsigned DENSE_HEAD_LSB = FANOUT;
+  localparam int unsigned DENSE_ORDER_LSB = DENSE_HEAD_LSB + RUN_AW;
+  localparam int unsigned DENSE_TAIL_LSB = DENSE_ORDER_LSB + ORDER_W;
   localparam int unsigned SPARSE_RUN_LSB = 0;
   localparam int unsigned SPARSE_START_LSB = SPARSE_RUNS * RUN_W;
   localparam int unsigned SPARSE_LAST_LSB = SPARSE_START_LSB + (SPARSE_RUNS - 1) * STRIDE;
@@ -433,8 +438,89 @@ package gr_pkg;
     return node[DENSE_BITMAP_LSB+:FANOUT];
   endfunction
 
-  function automatic logic [RUN_AW-1:0] dense_base(input node_t node);
-    return node[DENSE_BASE_LSB+:RUN_AW];
+  function automatic logic [RUN_AW-1:0] dense_head(input node_t node);
+    return node[DENSE_HEAD_LSB+:RUN_AW];
+  endfunction
+
+  function automatic logic [ORDER_W-1:0] dense_order(input node_t node);
+    return node[DENSE_ORDER_LSB+:ORDER_W];
+  endfunction
+
+  function automatic logic [RUN_AW-1:0] dense_tail(input node_t node);
+    return node[DENSE_TAIL_LSB+:RUN_AW];
+  endfunction
+
+  function automatic node_t dense_word(input logic [FANOUT-1:0] bitmap,
+                                       input logic [RUN_AW-1:0] head,
+                                       input logic [ORDER_W-1:0] order,
+                                       input logic [RUN_AW-1:0] tail);
+    node_t word;
+    word = '0;
+    word[NODE_FMT_BIT] = NODE_DENSE;
+    word[DENSE_BITMAP_LSB+:FANOUT] = bitmap;
+    word[DENSE_HEAD_LSB+:RUN_AW] = head;
+    word[DENSE_ORDER_LSB+:ORDER_W] = order;
+    word[DENSE_TAIL_LSB+:RUN_AW] = tail;
+    return word;
+  endfunction
+
+  // Run pool address of run index `index` of a dense node
+  function automatic logic [RUN_AW-1:0] dense_run_addr(input node_t node,
+                                                       input logic [STRIDE-1:0] index);
+    logic [STRIDE:0] size;
+    size = (STRIDE + 1)'(1) << dense_order(node);
+    if ((STRIDE + 1)'(index) >= size) begin
+      return dense_tail(node) + RUN_AW'((STRIDE + 1)'(index) - size);
+    end
+    return dense_head(node) + RUN_AW'(index);
+  endfunction
+
+  // Run pool row of run group `group`, the run indexes RUN_BANKS group to
+  // RUN_BANKS group + RUN_BANKS - 1. A head block holds at least
+  // RUN_BANKS words, so a group lies in one block. Run index
+  // RUN_BANKS group + j is in bank dense_run_swap(node, group) ^ j, which
+  // differs from j only in a tail block of fewer than RUN_BANKS words.
+  function automatic logic [RUN_ROW_AW-1:0] dense_run_row(
+      input node_t node, input logic [STRIDE-RUN_BANK_W-1:0] group);
+    logic [RUN_AW-1:0] addr;
+    addr = dense_run_addr(node, {group, RUN_BANK_W'(0)});
+    return addr[RUN_AW-1:RUN_BANK_W];
+  endfunction
+
+  function automatic logic [RUN_BANK_W-1:0] dense_run_swap(
+      input node_t node, input logic [STRIDE-RUN_BANK_W-1:0] group);
+    logic [RUN_AW-1:0] addr;
+    addr = dense_run_addr(node, {group, RUN_BANK_W'(0)});
+    return addr[RUN_BANK_W-1:0];
+  endfunction
+
+  // Block orders of a run array of `count` runs, 1 to FANOUT
+  // The head block is the largest power of two not above the count, the
+  // tail the smallest power of two that holds the rest.
+  function automatic logic [ORDER_W-1:0] head_order(input logic [STRIDE:0] count);
+    logic [ORDER_W-1:0] order;
+    order = '0;
+    for (int unsigned bit_index = 0; bit_index <= STRIDE; bit_index++) begin
+      if (count[bit_index]) begin
+        order = ORDER_W'(bit_index);
+      end
+    end
+    return order;
+  endfunction
+
+  function automatic logic [ORDER_W-1:0] block_order(input logic [STRIDE:0] count);
+    logic [ORDER_W-1:0] order;
+    order = ORDER_W'(MAX_ORDER);
+    for (int unsigned candidate = MAX_ORDER + 1; candidate > 0; candidate--) begin
+      if (((STRIDE + 2)'(1) << (candidate - 1)) >= (STRIDE + 2)'(count)) begin
+        order = ORDER_W'(candidate - 1);
+      end
+    end
+    return order;
+  endfunction
+
+  function automatic logic [STRIDE:0] tail_count(input logic [STRIDE:0] count);
+    return count - ((STRIDE + 1)'(1) << head_order(count));
   endfunction
 
   function automatic run_t sparse_run(input node_t node, input int unsigned index);

@@ -84,6 +84,9 @@ module gr_walk
   logic                                           c3_fetch;
   logic      [       PARTS-1:0][PART_COUNT_W-1:0] c3_partial;
   logic      [      RUN_AW-1:0]                   c3_base;
+  logic      [      RUN_AW-1:0]                   c3_tail;
+  logic      [     COUNT_W-1:0]                   c3_head_size;
+  logic                                             c3_in_tail;
   logic      [     COUNT_W-1:0]                   c3_count;
 
   logic                                           c4_valid;
@@ -205,14 +208,18 @@ module gr_walk
   end
 
   // Register the parts and the sparse run
-  // The base is taken one lower here, so the next cycle adds the raw count.
+  // The bases are taken one lower here, and the tail base also less the
+  // head size, so the next cycle adds the raw count to either.
   always_ff @(posedge clk) begin
     if (c2_valid) begin
       c3_stage        <= c2_stage;
       c3_stage.lookup <= c2_walk;
       c3_fetch        <= c2_walk && c2_dense;
       c3_partial      <= c2_partial;
-      c3_base         <= dense_base(c2_node) - RUN_AW'(1);
+      c3_base         <= dense_head(c2_node) - RUN_AW'(1);
+      c3_tail         <= dense_tail(c2_node) - RUN_AW'(1) -
+          RUN_AW'(COUNT_W'(1) << dense_order(c2_node));
+      c3_head_size    <= COUNT_W'(1) << dense_order(c2_node);
       if (LEVEL == 0) begin
         c3_stage.token.dflt_valid  <= c2_root.dflt_valid;
         c3_stage.token.dflt_target <= c2_root.dflt_target;
@@ -226,10 +233,12 @@ module gr_walk
     end
   end
 
-  // Add the parts and the base, issue the run read
+  // Add the parts, form the head and tail addresses, issue the run read
+  // Run index count - 1 lies in the tail when it is at least the head size.
   assign c3_count    = add_parts(c3_partial);
+  assign c3_in_tail  = (c3_count > c3_head_size);
   assign rd.run_en   = c3_valid && c3_fetch;
-  assign rd.run_addr = c3_base + RUN_AW'(c3_count);
+  assign rd.run_addr = c3_in_tail ? (c3_tail + RUN_AW'(c3_count)) : (c3_base + RUN_AW'(c3_count));
 
   // Wait for the run word
   always_ff @(posedge clk) begin

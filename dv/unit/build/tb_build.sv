@@ -212,7 +212,7 @@ module tb_build;
           for (int bit_index = 0; bit_index <= int'(entry); bit_index++) begin
             count += int'(dense_bitmap(node) [bit_index]);
           end
-          run = u_pool.get_run(level, longint'(dense_base(node)) + count - 1);
+          run = u_pool.get_run(level, longint'(dense_run_addr(node, STRIDE'(count - 1))));
         end
         if (!run.child) begin
           break;
@@ -333,14 +333,14 @@ module tb_build;
       longint base;
       int order;
       count = 0;
-      base  = longint'(dense_base(node));
+      base  = longint'(dense_head(node));
       if (!dense_bitmap(node) [0]) begin
         test_errors++;
         $display("  AUDIT level %0d node %0d: bitmap bit 0 clear", level, index);
       end
       for (int entry = 0; entry < FANOUT; entry++) begin
         count += int'(dense_bitmap(node) [entry]);
-        entries[entry] = u_pool.get_run(level, base + count - 1);
+        entries[entry] = u_pool.get_run(level, longint'(dense_run_addr(node, STRIDE'(count - 1))));
       end
       if (count <= SPARSE_RUNS) begin
         test_errors++;

@@ -27,7 +27,7 @@ function automatic int count_nodes(int level, node_t node);
       for (int bit_index = 0; bit_index <= entry; bit_index++) begin
         count += int'(dense_bitmap(node) [bit_index]);
       end
-      run = u_pool.get_run(level, longint'(dense_base(node)) + longint'(count) - 1);
+      run = u_pool.get_run(level, longint'(dense_run_addr(node, STRIDE'(count - 1))));
     end
     if (run.child) begin
       total += count_nodes(level + 1, u_pool.get_node(level + 1, longint'(run_as_child(run))));

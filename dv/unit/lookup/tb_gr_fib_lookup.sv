@@ -139,16 +139,6 @@ module tb_gr_fib_lookup;
     return node;
   endfunction
 
-  function automatic node_t dense_node(input logic [FANOUT-1:0] bitmap,
-                                       input logic [RUN_AW-1:0] base);
-    node_t node;
-    node = '0;
-    node[NODE_FMT_BIT] = NODE_DENSE;
-    node[DENSE_BITMAP_LSB+:FANOUT] = bitmap;
-    node[DENSE_BASE_LSB+:RUN_AW] = base;
-    return node;
-  endfunction
-
   function automatic root_ext_t root_ext(input logic node_valid, input logic dflt_valid,
                                          input int unsigned nh);
     return
@@ -183,10 +173,12 @@ module tb_gr_fib_lookup;
                             run_leaf(LEN_W'(8), next_hop(NH_SPARSE))), root_ext(1'b1, 1'b0, 0));
 
       // Dense root: lower half to a child node, upper half a /1 leaf
+      // Its two runs are held in a one-word head block and a one-word tail block.
       bitmap = '0;
       bitmap[0] = 1'b1;
       bitmap[FANOUT/2] = 1'b1;
-      u_backdoor.write_root(1'(family), VRF_DENSE, dense_node(bitmap, RUN_AW'(DENSE_BASE)),
+      u_backdoor.write_root(1'(family), VRF_DENSE, dense_word(bitmap, RUN_AW'(DENSE_BASE), ORDER_W'(0),
+                            RUN_AW'(DENSE_BASE + 1)),
                             root_ext(1'b1, 1'b0, 0));
     end
     u_backdoor.write_run(0, DENSE_BASE, run_child(NODE_AW'(CHILD_NODE)));

@@ -104,6 +104,9 @@ package tb_walk_pkg;
         node[FANOUT-1:0] = node[FANOUT-1:0] & thin[FANOUT-1:0];
       end
       node[0] = 1'b1;
+
+      // Keep the head order in its defined range
+      node[FANOUT+RUN_AW+:ORDER_W] = ORDER_W'(32'(thin[RANDOM_W-1-:8]) % (MAX_ORDER + 1));
     end
     return node;
   endfunction
@@ -183,12 +186,20 @@ package tb_walk_pkg;
   function automatic void expand(input node_t node, input int unsigned level, input bit synthetic,
                                  output run_t entries[FANOUT]);
     if (!node[NODE_W-1]) begin
+      int unsigned head;
+      int unsigned head_size;
+      int unsigned tail;
+      int unsigned index;
       logic [RUN_AW-1:0] addr;
-      addr = node[FANOUT+:RUN_AW] - 1'b1;
+      head = 32'(node[FANOUT+:RUN_AW]);
+      head_size = 1 << 32'(node[FANOUT+RUN_AW+:ORDER_W]);
+      tail = 32'(node[FANOUT+RUN_AW+ORDER_W+:RUN_AW]);
+      index = 0;
       for (int entry = 0; entry < FANOUT; entry++) begin
-        if (node[entry]) begin
-          addr = addr + 1'b1;
+        if (entry > 0 && node[entry]) begin
+          index++;
         end
+        addr = RUN_AW'((index < head_size) ? head + index : tail + index - head_size);
         entries[entry] = read_run(level, 32'(addr), synthetic);
       end
     end else begin
@@ -331,6 +342,9 @@ package tb_walk_pkg;
     bit sparse;
     node_t node;
     int unsigned base;
+    int unsigned order;
+    int unsigned head_size;
+    int unsigned tail;
 
     // Pick the run count
     if (chance(55)) begin
@@ -395,7 +409,24 @@ package tb_walk_pkg;
 
     // Encode
     if (!sparse) begin
-      base = alloc_runs(level, count);
+      order = random_below(MAX_ORDER + 1);
+      head_size = (count < (1 << order)) ? count : (1 << order);
+      base = alloc_runs(level, head_size);
+      if (base != RUN_SPACE) begin
+        for (int index = 0; index < head_size; index++) begin
+          run_mem[level][base+index] = runs[index];
+        end
+      end
+      tail = 0;
+      if (base != RUN_SPACE && count > head_size) begin
+        tail = alloc_runs(level, count - head_size);
+        if (tail == RUN_SPACE) begin
+          for (int index = 0; index < head_size; index++) begin
+            run_mem[level].delete(base + index);
+          end
+          base = RUN_SPACE;
+        end
+      end
       if (base == RUN_SPACE) begin
         sparse = 1'b1;
         while (runs.size() > SPARSE_RUNS) begin
@@ -420,9 +451,13 @@ package tb_walk_pkg;
       node[FANOUT-1:0] = '0;
       for (int index = 0; index < count; index++) begin
         node[starts[index]] = 1'b1;
-        run_mem[level][base+index] = runs[index];
+        if (index >= head_size) begin
+          run_mem[level][tail+index-head_size] = runs[index];
+        end
       end
       node[FANOUT+:RUN_AW] = RUN_AW'(base);
+      node[FANOUT+RUN_AW+:ORDER_W] = ORDER_W'(order);
+      node[FANOUT+RUN_AW+ORDER_W+:RUN_AW] = RUN_AW'(tail);
     end
     return node;
   endfunction
