@@ -18,16 +18,20 @@ module gr_overlap_harness
     input logic             watch_pick
 );
 
-  // Table: the VRF default to next hop 1 and 1111/4 to next hop 3 in the
-  // level-1 node under root entry 11. The update adds or deletes 1/1 to next
-  // hop 2. Root entry 10 changes by one publish of the root word, which turns
-  // dense when 1/1 is present. The covered node under entry 11 is rewritten
-  // in place by one node write, in either order and at any cycle.
+  // Table: the VRF default to next hop 1, and 1100/4 to next hop 3 and
+  // 110/3 to next hop 0 in the level-1 node under root entry 11. The update
+  // adds or deletes 1/1 to next hop 2. Root entry 10 changes by one publish
+  // of the root word, which turns dense when 1/1 is present. Under entry 11
+  // the leaf pushed down from 1/1 is the last of three runs and sits alone
+  // in a one-word tail block. It is rewritten in place by one run write, in
+  // either order with the publish and at any cycle.
   localparam int unsigned CHILD = 1;
   localparam logic [NODE_AW-1:0] ROOT_ADDR = NODE_AW'({FAMILY_V6, VRF_W'(0)});
+  localparam logic [RUN_AW-1:0] CHILD_TAIL = RUN_AW'(3);
   localparam logic [NH_W-1:0] DEFAULT_HOP = NH_W'(1);
   localparam logic [NH_W-1:0] SHORT_HOP = NH_W'(2);
   localparam logic [NH_W-1:0] LONG_HOP = NH_W'(3);
+  localparam logic [NH_W-1:0] MID_HOP = NH_W'(0);
   localparam int unsigned COUNT_W = 9;
 
   typedef struct packed {
@@ -37,51 +41,54 @@ module gr_overlap_harness
     logic [NH_W-1:0]  nh_index;
   } answer_t;
 
-  logic                                    started = 1'b0;
-  logic      [  LANES-1:0]                 key_tready;
-  logic      [  LANES-1:0]                 res_tvalid;
-  result_t   [  LANES-1:0]                 res_tdata;
-  logic      [EPOCH_W-1:0]                 epoch;
+  logic                                      started = 1'b0;
+  logic      [    LANES-1:0]                 key_tready;
+  logic      [    LANES-1:0]                 res_tvalid;
+  result_t   [    LANES-1:0]                 res_tdata;
+  logic      [  EPOCH_W-1:0]                 epoch;
 
-  logic      [ LEVELS-1:0]                 pool_node_en;
-  logic      [ LEVELS-1:0]                 pool_node_we;
-  logic      [ LEVELS-1:0][   NODE_AW-1:0] pool_node_addr;
-  node_t     [ LEVELS-1:0]                 pool_node_wdata;
-  root_ext_t [ LEVELS-1:0]                 pool_root_wdata;
-  logic      [ LEVELS-1:0]                 pool_run_en;
-  logic      [ LEVELS-1:0]                 pool_run_we;
-  logic      [ LEVELS-1:0][RUN_ROW_AW-1:0] pool_run_row;
-  logic      [ LEVELS-1:0][ RUN_BANKS-1:0] pool_run_wmask;
-  run_t      [ LEVELS-1:0][ RUN_BANKS-1:0] pool_run_wdata;
+  logic      [   LEVELS-1:0]                 pool_node_en;
+  logic      [   LEVELS-1:0]                 pool_node_we;
+  logic      [   LEVELS-1:0][   NODE_AW-1:0] pool_node_addr;
+  node_t     [   LEVELS-1:0]                 pool_node_wdata;
+  root_ext_t [   LEVELS-1:0]                 pool_root_wdata;
+  logic      [   LEVELS-1:0]                 pool_run_en;
+  logic      [   LEVELS-1:0]                 pool_run_we;
+  logic      [   LEVELS-1:0][RUN_ROW_AW-1:0] pool_run_row;
+  logic      [   LEVELS-1:0][ RUN_BANKS-1:0] pool_run_wmask;
+  run_t      [   LEVELS-1:0][ RUN_BANKS-1:0] pool_run_wdata;
 
-  node_t                                   root_without;
-  node_t                                   root_with;
-  node_t                                   child_without;
-  node_t                                   child_with;
-  run_t      [ RUN_BANKS-1:0]              block_row0;
-  run_t      [ RUN_BANKS-1:0]              block_row1;
-  root_ext_t                               root_ext;
-  logic                                    add_route_q;
-  logic                                    setup;
-  logic                                    setup_row_q;
-  logic                                    setup_done_q;
-  logic                                    publish;
-  logic                                    published_q;
-  logic                                    rewrite;
-  logic                                    rewritten_q;
+  node_t                                     root_without;
+  node_t                                     root_with;
+  node_t                                     child_node;
+  run_t                                      pushed_without;
+  run_t                                      pushed_with;
+  run_t      [RUN_BANKS-1:0]                 root_row0;
+  run_t      [RUN_BANKS-1:0]                 root_row1;
+  run_t      [RUN_BANKS-1:0]                 child_row0;
+  run_t      [RUN_BANKS-1:0]                 child_tail_row;
+  root_ext_t                                 root_ext;
+  logic                                      add_route_q;
+  logic                                      setup;
+  logic                                      setup_row_q;
+  logic                                      setup_done_q;
+  logic                                      publish;
+  logic                                      published_q;
+  logic                                      rewrite;
+  logic                                      rewritten_q;
 
-  logic                                    key_fire;
-  logic                                    res_fire;
-  logic                                    watch_start;
-  logic                                    watch_taken_q;
-  logic                                    watch_pending_q;
-  logic                                    watched_late_q;
-  logic      [ ADDR_W-1:0]                 watched_dst_q;
-  logic      [COUNT_W-1:0]                 outstanding_q;
-  logic      [COUNT_W-1:0]                 ahead_q;
-  answer_t                                 seen;
-  answer_t                                 answer_old;
-  answer_t                                 answer_new;
+  logic                                      key_fire;
+  logic                                      res_fire;
+  logic                                      watch_start;
+  logic                                      watch_taken_q;
+  logic                                      watch_pending_q;
+  logic                                      watched_late_q;
+  logic      [   ADDR_W-1:0]                 watched_dst_q;
+  logic      [  COUNT_W-1:0]                 outstanding_q;
+  logic      [  COUNT_W-1:0]                 ahead_q;
+  answer_t                                   seen;
+  answer_t                                   answer_old;
+  answer_t                                   answer_new;
 
   function automatic node_t sparse_node(input run_t first, input logic [STRIDE-1:0] second_start,
                                         input run_t second);
@@ -101,7 +108,10 @@ module gr_overlap_harness
     if (with_short && dst[ADDR_W-1]) begin
       answer = '{status: STATUS_HIT, is_default: 1'b0, len: LEN_W'(1), nh_index: SHORT_HOP};
     end
-    if (dst == 4'b1111) begin
+    if (dst[ADDR_W-1-:3] == 3'b110) begin
+      answer = '{status: STATUS_HIT, is_default: 1'b0, len: LEN_W'(3), nh_index: MID_HOP};
+    end
+    if (dst == 4'b1100) begin
       answer = '{status: STATUS_HIT, is_default: 1'b0, len: LEN_W'(4), nh_index: LONG_HOP};
     end
     return answer;
@@ -176,9 +186,11 @@ module gr_overlap_harness
     end
   end
 
-  // Encode the root and the covered node without and with 1/1
+  // Encode the root without and with 1/1, and the covered node
   // The dense root keeps its three runs in a head block of two words at run
-  // address 0 and a tail block of one word at run address 2.
+  // address 0 and a tail block of one word at run address 2. The covered
+  // node puts its one-word tail at address 3 (bank 1), although its run
+  // index 2 would be in bank 0 of a head block.
   assign root_without = sparse_node(run_leaf('0, '0), 2'd3, run_child(NODE_AW'(CHILD)));
   always_comb begin
     root_with = '0;
@@ -187,19 +199,23 @@ module gr_overlap_harness
     root_with[DENSE_ORDER_LSB+:ORDER_W] = ORDER_W'(1);
     root_with[DENSE_TAIL_LSB+:RUN_AW] = RUN_AW'(2);
   end
-  assign block_row0 = {run_leaf(LEN_W'(1), '{ecmp: 1'b0, index: SHORT_HOP}), run_leaf('0, '0)};
-  assign block_row1 = {run_leaf('0, '0), run_child(NODE_AW'(CHILD))};
-  assign child_without = sparse_node(
-      run_leaf('0, '0), 2'd3, run_leaf(LEN_W'(4), '{ecmp: 1'b0, index: LONG_HOP})
-  );
-  assign child_with = sparse_node(
-      run_leaf(
-          LEN_W'(1), '{ecmp: 1'b0, index: SHORT_HOP}
-      ),
-      2'd3,
-      run_leaf(
-          LEN_W'(4), '{ecmp: 1'b0, index: LONG_HOP})
-  );
+  assign root_row0 = {run_leaf(LEN_W'(1), '{ecmp: 1'b0, index: SHORT_HOP}), run_leaf('0, '0)};
+  assign root_row1 = {run_leaf('0, '0), run_child(NODE_AW'(CHILD))};
+
+  always_comb begin
+    child_node = '0;
+    child_node[NODE_FMT_BIT] = NODE_DENSE;
+    child_node[DENSE_BITMAP_LSB+:FANOUT] = FANOUT'(4'b0111);
+    child_node[DENSE_ORDER_LSB+:ORDER_W] = ORDER_W'(1);
+    child_node[DENSE_TAIL_LSB+:RUN_AW] = CHILD_TAIL;
+  end
+
+  assign child_row0 = {
+    run_leaf(LEN_W'(3), '{ecmp: 1'b0, index: MID_HOP}),
+    run_leaf(LEN_W'(4), '{ecmp: 1'b0, index: LONG_HOP})
+  };
+  assign pushed_without = run_leaf('0, '0);
+  assign pushed_with = run_leaf(LEN_W'(1), '{ecmp: 1'b0, index: SHORT_HOP});
   assign root_ext = '{
           node_valid: 1'b1,
           dflt_valid: 1'b1,
@@ -260,19 +276,40 @@ module gr_overlap_harness
       pool_root_wdata[0] = root_ext;
       pool_node_wdata[0] = (add_route_q == publish) ? root_with : root_without;
     end
-    if (setup || rewrite) begin
+    if (setup) begin
       pool_node_en[1]    = 1'b1;
       pool_node_we[1]    = 1'b1;
       pool_node_addr[1]  = NODE_AW'(CHILD);
-      pool_node_wdata[1] = (add_route_q == rewrite) ? child_with : child_without;
+      pool_node_wdata[1] = child_node;
     end
     if (setup || setup_row_q) begin
       pool_run_en[0]    = 1'b1;
       pool_run_we[0]    = 1'b1;
       pool_run_row[0]   = RUN_ROW_AW'(setup_row_q);
       pool_run_wmask[0] = '1;
-      pool_run_wdata[0] = setup_row_q ? block_row1 : block_row0;
+      pool_run_wdata[0] = setup_row_q ? root_row1 : root_row0;
     end
+    if (setup) begin
+      pool_run_en[1]    = 1'b1;
+      pool_run_we[1]    = 1'b1;
+      pool_run_row[1]   = '0;
+      pool_run_wmask[1] = '1;
+      pool_run_wdata[1] = child_row0;
+    end
+    if (setup_row_q || rewrite) begin
+      pool_run_en[1]    = 1'b1;
+      pool_run_we[1]    = 1'b1;
+      pool_run_row[1]   = CHILD_TAIL[RUN_AW-1:RUN_BANK_W];
+      pool_run_wmask[1] = RUN_BANKS'(1) << CHILD_TAIL[RUN_BANK_W-1:0];
+      pool_run_wdata[1] = child_tail_row;
+    end
+  end
+
+  // Place the pushed leaf in its bank of the tail row
+  always_comb begin
+    child_tail_row = '0;
+    child_tail_row[CHILD_TAIL[RUN_BANK_W-1:0]] =
+        (add_route_q == rewrite) ? pushed_with : pushed_without;
   end
 
   // Offer IPv6 keys of VRF 0 on one lane after the table is in place, and
@@ -338,15 +375,21 @@ module gr_overlap_harness
   end
 
 `ifdef GR_COVER
-  // Show results of both tables from keys in flight across the writes, and
-  // a covered address that switches before the publish
+  // Show results of both tables from keys in flight across the writes, a
+  // covered address that switches before the publish, and an old tail word
+  // returned after its rewrite
   always_comb begin
     if (started && !rst && res_fire && watch_pending_q && (ahead_q == '0) &&
         (answer_old != answer_new)) begin
-      old_answer_seen : cover (!watched_late_q && published_q && rewritten_q && (seen == answer_old));
+      old_answer_seen :
+      cover (!watched_late_q && published_q && rewritten_q && (seen == answer_old));
       new_answer_seen : cover (seen == answer_new);
-      rewrite_first_seen : cover (!published_q && rewritten_q && (watched_dst_q[ADDR_W-1-:2] == 2'b11)
+      rewrite_first_seen :
+      cover (!published_q && rewritten_q && (watched_dst_q[ADDR_W-1-:2] == 2'b11)
                                   && (seen == answer_new));
+      tail_old_seen :
+      cover (!watched_late_q && rewritten_q && (watched_dst_q[ADDR_W-1-:2] == 2'b11)
+                             && (seen == answer_old));
     end
   end
 `endif
