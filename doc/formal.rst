@@ -39,14 +39,18 @@ gr_credit.sby      ready       Key ready only with intake room       smtbmc yice
 gr_epoch.sby       (none)      Epoch counters match the tags         smtbmc yices, k-induction 6    PASS, unbounded    8 s
 gr_alloc.sby       prove       Publish rule and block ownership      smtbmc bitwuzla, BMC 34        PASS, 34 cycles    356 s
 gr_alloc.sby       cover       Block reclaimed and handed out again  smtbmc bitwuzla, cover 40      PASS               217 s
-gr_overlap.sby     prove       Old or new longest match              smtbmc yices, BMC 32           PASS, 32 cycles    9 s
-gr_overlap.sby     cover       Both answers seen across the write    smtbmc yices, cover 32         PASS               7 s
+gr_overlap.sby     prove       Old or new longest match              smtbmc yices, BMC 32           PASS, 32 cycles    108 s
+gr_overlap.sby     cover       Both answers seen across the write    smtbmc yices, cover 32         PASS               63 s
 gr_cuckoo.sby      prove       Rules stay reachable, from reset      smtbmc yices, BMC 20           PASS, 20 cycles    377 s
 gr_cuckoo.sby      moves       As prove, through a cuckoo insert     smtbmc yices, BMC 140          PASS, 140 cycles   342 s
 gr_cuckoo.sby      cover       Committed rule moved                  smtbmc yices, cover 120        PASS               465 s
+gr_walk_addr.sby   level0      Level stage tokens at level 0         smtbmc yices, k-induction 8    PASS, unbounded    3 s
+gr_walk_addr.sby   level1      As level0, at level 1                 smtbmc yices, k-induction 8    PASS, unbounded    3 s
+gr_walk_addr.sby   cover       Head, tail and sparse reads           smtbmc yices, cover 12         PASS               3 s
 =================  ==========  ====================================  =============================  =================  ========
 
-A k-induction proof holds for every reachable state. A BMC result holds
+The overlap times were measured with the machine fully loaded by other
+jobs. A k-induction proof holds for every reachable state. A BMC result holds
 only for the stated number of cycles after reset. A cover task passes when
 every cover statement is reached, which shows that the assumptions of its
 proof still leave the interesting cases open.
@@ -143,16 +147,79 @@ again within 20 cycles, so the bound spans at least one full reuse. The
 proof leaves out lookups that stay longer than three cycles, more than four
 blocks at once, and the ordering of the rebuilder's writes into the pools.
 
+Level stage addresses
+---------------------
+
+The harness ``gr_walk_addr_harness`` drives one level stage (``gr_walk``)
+alone, at level 0 in the task ``level0`` and at level 1 in ``level1``. The
+harness holds the node table, with the root extensions at level 0, and the
+run pool. Their contents are free in the first cycle and held from then
+on. Every read returns its word one cycle after the enable, as the RAM
+wrappers do, and a cycle that follows no read returns free data. The
+tokens are free in every cycle, so they arrive back to back, and resets
+after the first cycle are free as well.
+
+The harness computes every outgoing token from the incoming token and the
+tables. The reference follows the trie format and the field positions of
+the package, and it shares no code with the stage:
+
+* a dense node gives run index i, one less than the number of bitmap bits
+  set at or below the key slice, and run i is read at ``head + i`` when
+  i < 2 ** order and at ``tail + i - 2 ** order`` otherwise;
+* a sparse node gives the inline run with the highest start at or below
+  the key slice, up to its last run;
+* level 0 reads the node and the extension of {family, VRF}, copies the
+  VRF default into the token and ends the lookup on an empty leaf when the
+  node is not valid;
+* a child found at the family's last level ends the lookup on an empty
+  leaf;
+* at level 1 a token that is done passes unchanged, and a token of a
+  family that has no level 1 (IPv4) ends on an empty leaf.
+
+The proof shows that the stage presents a token exactly five cycles after
+each input token and that every field of it equals the reference. Node
+words are kept to the defined encoding, which means that every dense word
+has bitmap bit 0 set and an order of at most ``MAX_ORDER`` (2 at this
+size). The bases are free and need not be aligned to their blocks. Level 0
+receives tokens with ``done`` clear, as the intake sends them. The harness
+also checks the package function ``dense_run_addr``, which the rebuilder
+uses, against its own address for every dense lookup.
+
+The cover task reaches a head read, a tail read, a read from a one-word
+tail block, a sparse node, a child at the last level and a tail read
+directly behind a head read, all by step 7.
+
+A copy of the stage with one of the faults below fails both proof tasks.
+The faults were applied by hand to copies, because the mutant runner runs
+only simulation steps, so they are not rows of the mutation table.
+
+=================================================  =========================
+Fault                                              Result
+=================================================  =========================
+Tail base used in place of the head base           FAIL, ``token_run``
+Tail chosen at ``count >= 2 ** order``             FAIL, ``token_run``
+Order ignored (head size taken as 4)               FAIL, ``token_run``
+Order ignored (head size taken as 1)               FAIL, ``token_run``
+=================================================  =========================
+
 Lookup during a publish
 -----------------------
 
 The harness ``gr_overlap_harness`` installs one IPv6 table in VRF 0 after
-the root sweep, with the VRF default to next hop 1 and 11/2 to next hop 2,
-and a level-1 node that holds 1111/4 to next hop 3. At a freely chosen
-cycle one write of the root entry through the pool write port either adds
-1111/4 (leaf replaced by a child pointer) or deletes it (the reverse). The
-watched key's result must equal the longest match before or after the
-write, and a key accepted in or after the write cycle must see the new
+the root sweep. It holds the VRF default to next hop 1, and 1100/4 to next
+hop 3 and 110/3 to next hop 0 below root entry 11. The update adds or
+deletes 1/1 to next hop 2, which takes two writes:
+
+* the root word is published once, sparse without 1/1 and dense with it
+  (three runs, a head block of two words and a tail block of one word);
+* the level-1 node below entry 11 is dense, with three runs in a head
+  block of two words and a tail block of one word (run address 3, bank 1),
+  and the leaf pushed down from 1/1 is its run 2, the only word of the
+  tail, which one run write rewrites in place.
+
+The two writes come in either order at freely chosen cycles. The watched
+key's result must equal the longest match before or after the update, and
+a key accepted in or after the cycle of the second write must see the new
 table. The comparison covers the status, the default flag, the length and
 the next-hop index. Keys are offered on lane 0 only, every result is
 taken at once and there is no reset after the first cycle, because order,
@@ -160,10 +227,11 @@ backpressure and reset are covered above.
 
 This is a bounded proof of 32 cycles, which lets keys accepted in the
 first eight cycles after the table is installed return. The cover task
-shows a key that was in flight across the write returning the old answer
-and another returning the new one. The proof leaves out ECMP routes, the
-next-hop data, dense nodes and updates that write more than the root
-entry.
+shows a key that was in flight across the writes returning the old answer
+and another returning the new one, a key below entry 11 that sees the new
+tail word before the publish, and one that returns the old tail word after
+the rewrite. The proof leaves out ECMP routes, the next-hop data and
+updates that write more than one node word and one run word.
 
 Cuckoo moves
 ------------
