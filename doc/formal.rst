@@ -197,7 +197,7 @@ only simulation steps, so they are not rows of the mutation table.
 Fault                                              Result
 =================================================  =========================
 Tail base used in place of the head base           FAIL, ``token_run``
-Tail chosen at ``count >= 2 ** order``             FAIL, ``token_run``
+Tail chosen one run early (``>=`` for ``>``)        FAIL, ``token_run``
 Order ignored (head size taken as 4)               FAIL, ``token_run``
 Order ignored (head size taken as 1)               FAIL, ``token_run``
 =================================================  =========================
