@@ -40,6 +40,7 @@ module gr_build
     ST_NODE_WRITE,
     ST_RETIRE_NODE,
     ST_RETIRE_RUN,
+    ST_RETIRE_TAIL,
     ST_RETURN,
     ST_COVER_START,
     ST_COVER_ROW,
@@ -169,6 +170,7 @@ module gr_build
   logic                                      cover_more;
   logic      [   LEVEL_W-1:0]                last_level;
   logic      [RUN_ROW_AW-1:0]                cover_run_row;
+  logic      [RUN_BANK_W-1:0]                cover_swap_q;
   node_t                                     cover_node_word;
 
   // Commit of rebuilt entries
@@ -201,7 +203,10 @@ module gr_build
   // New node
   node_t                                     new_node_q;
   logic      [   NODE_AW-1:0]                new_index_q;
-  logic      [    RUN_AW-1:0]                new_base_q;
+  logic      [    RUN_AW-1:0]                head_base_q;
+  logic      [    RUN_AW-1:0]                tail_base_q;
+  logic                                      tail_req_q;
+  logic                                      new_tail;
   logic                                      retry_q;
   logic      [       ROW_W:0]                copy_row;
   logic      [       ROW_W:0]                copy_rows;
@@ -209,6 +214,8 @@ module gr_build
   logic      [     ROW_W-1:0]                cp1_row;
   logic                                      cp2_valid;
   logic      [     ROW_W-1:0]                cp2_row;
+  logic      [RUN_ROW_AW-1:0]                cp2_run_row;
+  logic      [ RUN_BANKS-1:0]                cp2_mask;
   run_t      [ RUN_BANKS-1:0]                cp2_data;
   run_t      [ RUN_BANKS-1:0]                buf_rdata;
   logic                                      buf_rd_en;
@@ -255,6 +262,13 @@ module gr_build
   run_t      [    LEVELS-1:0][RUN_BANKS-1:0] run_rdata_all;
   node_t                                     node_rdata;
   run_t      [ RUN_BANKS-1:0]                run_rdata;
+
+  // Keep dense heads at least a row wide
+  // A group of RUN_BANKS runs must lie in one block. Dense nodes hold more
+  // than SPARSE_RUNS runs, so this holds while SPARSE_RUNS >= RUN_BANKS.
+  if (SPARSE_RUNS < RUN_BANKS) begin : g_head_check
+    $error("SPARSE_RUNS below RUN_BANKS allows dense heads narrower than a run row");
+  end
 
   // Gather the control copies
   for (genvar level = 0; level < LEVELS; level++) begin : g_ctl
@@ -312,7 +326,8 @@ module gr_build
   assign alloc.node_level = cur;
   assign alloc.run_req = (state == ST_RUN_REQ);
   assign alloc.run_level = cur;
-  assign alloc.run_order = block_order(node_count);
+  assign alloc.run_order = tail_req_q ? block_order(tail_count(node_count)) :
+      head_order(node_count);
   assign alloc.retire_valid = retire_valid;
   assign alloc.retire_blk = retire_blk;
   assign alloc.publish_req = pub_req_q;
@@ -341,8 +356,14 @@ module gr_build
     end else if (state == ST_RETIRE_RUN) begin
       retire_valid = !lv_virtual[cur] && !node_is_sparse(lv_node[cur]);
       retire_blk.kind = BLK_RUN;
-      retire_blk.order = block_order(node_old_count);
+      retire_blk.order = dense_order(lv_node[cur]);
       retire_blk.addr = dense_head(lv_node[cur]);
+    end else if (state == ST_RETIRE_TAIL) begin
+      retire_valid = !lv_virtual[cur] && !node_is_sparse(lv_node[cur]) &&
+          (node_old_count > (CNT_W'(1) << dense_order(lv_node[cur])));
+      retire_blk.kind = BLK_RUN;
+      retire_blk.order = block_order(node_old_count - (CNT_W'(1) << dense_order(lv_node[cur])));
+      retire_blk.addr = dense_tail(lv_node[cur]);
     end
   end
 
@@ -365,7 +386,8 @@ module gr_build
       .commit_new      (commit_new),
       .commit_last     (commit_last),
       .commit_old_count(commit_old_count),
-      .base            (alloc.run_base),
+      .head            (head_base_q),
+      .tail            (tail_base_q),
       .rd_en           (buf_rd_en),
       .rd_row          (copy_row[ROW_W-1:0]),
       .rd_data         (buf_rdata),
@@ -378,6 +400,7 @@ module gr_build
   );
 
   assign buf_rd_en  = (state == ST_RUN_COPY) && (copy_row < copy_rows);
+  assign new_tail   = (tail_count(node_count) != '0);
 
   // Fetch a segment every cycle until the last entry
   assign fetch_go   = (state == ST_STREAM) && !stream_wide && !fetch_entry[STRIDE];
@@ -558,7 +581,7 @@ module gr_build
       if (node_is_sparse(node)) begin
         old_run = (bank < SPARSE_RUNS) ? sparse_run(node, bank) : '0;
       end else begin
-        old_run = run_rdata[bank];
+        old_run = run_rdata[RUN_BANK_W'(bank)^cover_swap_q];
       end
       cover_new[bank] = old_run;
       if (in_window && !old_run.child && (cur != depth_q)) begin
@@ -632,11 +655,9 @@ module gr_build
       ST_RUN_COPY: begin
         drv_run_en = cp2_valid;
         drv_run_we = 1'b1;
-        drv_run_row = RUN_ROW_AW'(new_base_q >> RUN_BANK_W) + RUN_ROW_AW'(cp2_row);
+        drv_run_row = cp2_run_row;
+        drv_run_wmask = cp2_mask;
         drv_run_wdata = cp2_data;
-        for (int bank = 0; bank < RUN_BANKS; bank++) begin
-          drv_run_wmask[bank] = ({1'b0, cp2_row, RUN_BANK_W'(bank)} < node_count);
-        end
       end
       ST_NODE_WRITE: begin
         drv_node_en   = 1'b1;
@@ -656,8 +677,10 @@ module gr_build
           drv_run_en = (cover_write_mask != '0);
           drv_run_we = 1'b1;
           drv_run_row = cover_run_row;
-          drv_run_wmask = cover_write_mask;
-          drv_run_wdata = cover_words[cur];
+          for (int bank = 0; bank < RUN_BANKS; bank++) begin
+            drv_run_wmask[RUN_BANK_W'(bank)^cover_swap_q] = cover_write_mask[bank];
+            drv_run_wdata[RUN_BANK_W'(bank)^cover_swap_q] = cover_words[cur][bank];
+          end
         end
       end
       ST_COVER_READ: begin
@@ -698,6 +721,7 @@ module gr_build
       cpl_valid_q <= 1'b0;
       drain_count <= '0;
       retry_q <= 1'b0;
+      tail_req_q <= 1'b0;
       cur <= '0;
       cover_q <= 1'b0;
       cover_seen_q <= 1'b0;
@@ -807,6 +831,7 @@ module gr_build
           end else if (node_collapse) begin
             state <= ST_RETIRE_NODE;
           end else if (node_count > CNT_W'(SPARSE_RUNS)) begin
+            tail_req_q <= 1'b0;
             state <= ST_RUN_REQ;
           end else begin
             state <= (cur == '0) ? ST_RETIRE_NODE : ST_NODE_REQ;
@@ -816,7 +841,10 @@ module gr_build
         // Allocate a run block or a node
         ST_RUN_REQ, ST_NODE_REQ: begin
           if (alloc_ack) begin
-            if (alloc_ok) begin
+            if (alloc_ok && (state == ST_RUN_REQ) && !tail_req_q && new_tail) begin
+              retry_q <= 1'b0;
+              tail_req_q <= 1'b1;
+            end else if (alloc_ok) begin
               retry_q <= 1'b0;
               state   <= (state == ST_RUN_REQ) ? ST_RUN_COPY : ST_NODE_WRITE;
             end else if (!retry_q && !alloc.limbo_empty) begin
@@ -845,9 +873,13 @@ module gr_build
         ST_NODE_WRITE: state <= ST_RETIRE_NODE;
 
         // Hand the replaced blocks to the allocator
-        ST_RETIRE_NODE, ST_RETIRE_RUN: begin
+        ST_RETIRE_NODE, ST_RETIRE_RUN, ST_RETIRE_TAIL: begin
           if (!retire_valid || alloc.retire_ready) begin
-            state <= (state == ST_RETIRE_NODE) ? ST_RETIRE_RUN : ST_RETURN;
+            unique case (state)
+              ST_RETIRE_NODE: state <= ST_RETIRE_RUN;
+              ST_RETIRE_RUN: state <= ST_RETIRE_TAIL;
+              default: state <= ST_RETURN;
+            endcase
           end
         end
 
@@ -1078,6 +1110,7 @@ module gr_build
       ST_NODE_END: begin
         res_kind <= RES_SAME;
         new_node_q <= node_sparse;
+        tail_base_q <= '0;
         if (node_changed) begin
           res_kind <= (cur == '0 && !node_collapse) ? RES_ROOT : RES_RUN;
           res_run  <= node_first;
@@ -1085,9 +1118,15 @@ module gr_build
       end
       ST_RUN_REQ: begin
         if (alloc.run_ack && alloc.run_ok) begin
-          new_base_q <= alloc.run_base;
-          new_node_q <= node_dense;
+          if (tail_req_q) begin
+            tail_base_q <= alloc.run_base;
+          end else begin
+            head_base_q <= alloc.run_base;
+          end
         end
+      end
+      ST_RUN_COPY: begin
+        new_node_q <= node_dense;
       end
       ST_NODE_REQ: begin
         if (alloc.node_ack && alloc.node_ok) begin
@@ -1145,6 +1184,10 @@ module gr_build
           cover_row[cur] <= cover_row[cur] + 1'b1;
         end
       end
+      ST_COVER_ROW: begin
+        cover_swap_q <= node_is_sparse(lv_node[cur]) ? '0 :
+            dense_run_swap(lv_node[cur], cover_row[cur]);
+      end
       ST_COVER_NODE: begin
         cover_row[cur] <= '0;
       end
@@ -1156,7 +1199,7 @@ module gr_build
     endcase
   end
 
-  // Copy the buffered runs to the new block
+  // Copy the buffered runs to the head and tail blocks
   always_ff @(posedge clk) begin
     if (state != ST_RUN_COPY) begin
       copy_row  <= '0;
@@ -1171,7 +1214,15 @@ module gr_build
       cp1_row   <= copy_row[ROW_W-1:0];
       cp2_valid <= cp1_valid;
       cp2_row   <= cp1_row;
-      cp2_data  <= buf_rdata;
+      cp2_run_row <= dense_run_row(new_node_q, cp1_row);
+
+      // Move each run to its bank in the target row
+      for (int bank = 0; bank < RUN_BANKS; bank++) begin
+        logic [RUN_BANK_W-1:0] target;
+        target = RUN_BANK_W'(bank) ^ dense_run_swap(new_node_q, cp1_row);
+        cp2_data[target] <= buf_rdata[bank];
+        cp2_mask[target] <= ({1'b0, cp1_row, RUN_BANK_W'(bank)} < node_count);
+      end
     end
   end
 

@@ -12,7 +12,8 @@ module gr_build_collect
     input  run_t  [        RUN_BANKS-1:0]               commit_new,
     input  logic                                        commit_last,
     input  logic  [             STRIDE:0]               commit_old_count,
-    input  logic  [           RUN_AW-1:0]               base,
+    input  logic  [           RUN_AW-1:0]               head,
+    input  logic  [           RUN_AW-1:0]               tail,
     input  logic                                        rd_en,
     input  logic  [STRIDE-RUN_BANK_W-1:0]               rd_row,
     output run_t  [        RUN_BANKS-1:0]               rd_data,
@@ -152,6 +153,6 @@ module gr_build_collect
   assign old_count = old_count_q;
   assign first = sparse_runs_q[0];
   assign sparse_node = sparse_word(sparse_runs_q, sparse_starts_q, count_q);
-  assign dense_node = dense_word(bitmap_q, base, block_order(count_q), '0);
+  assign dense_node = dense_word(bitmap_q, head, head_order(count_q), tail);
 
 endmodule

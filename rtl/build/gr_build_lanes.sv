@@ -22,11 +22,13 @@ module gr_build_lanes
   localparam int unsigned LAST_LANE = RUN_BANKS - 1;
 
   logic [           FANOUT-1:0]             bits_q;
-  logic [       RUN_ROW_AW-1:0]             base_row_q;
+  node_t                                    node_q;
   logic [           STRIDE-1:0]             count_q;
   logic [            ROW_W:0]               group_q;
   logic                                     fetch;
   logic [        RUN_BANKS-1:0][STRIDE-1:0] lane_idx;
+  logic [            ROW_W-1:0]             rd_group;
+  logic [       RUN_BANK_W-1:0]             rd_swap;
 
   logic                                     valid1_q;
   logic [            ROW_W-1:0]             group1_q;
@@ -34,8 +36,11 @@ module gr_build_lanes
   logic                                     valid2_q;
   logic [            ROW_W-1:0]             group2_q;
   logic [        RUN_BANKS-1:0][STRIDE-1:0] idx2_q;
+  logic [       RUN_BANK_W-1:0]             swap1_q;
   run_t [        RUN_BANKS-1:0]             row_q;
   run_t [        RUN_BANKS-1:0]             prev_row_q;
+  logic [       RUN_BANK_W-1:0]             row_swap_q;
+  logic [       RUN_BANK_W-1:0]             prev_swap_q;
 
   assign fetch = go && !group_q[ROW_W];
 
@@ -51,9 +56,12 @@ module gr_build_lanes
   end
 
   // Read the row that holds the last run of the group
-  // Dense run blocks are aligned to a whole row, so the low index bits pick the bank.
-  assign rd_en  = fetch;
-  assign rd_row = base_row_q + RUN_ROW_AW'(lane_idx[LAST_LANE] >> RUN_BANK_W);
+  // A tail block of fewer than RUN_BANKS words starts inside a row, so the
+  // bank swap of each row read travels with its data.
+  assign rd_group = lane_idx[LAST_LANE][STRIDE-1:RUN_BANK_W];
+  assign rd_en    = fetch;
+  assign rd_row   = dense_run_row(node_q, rd_group);
+  assign rd_swap  = dense_run_swap(node_q, rd_group);
 
   // Step through the groups
   always_ff @(posedge clk) begin
@@ -69,7 +77,7 @@ module gr_build_lanes
   always_ff @(posedge clk) begin
     if (load) begin
       bits_q <= dense_bitmap(node) & ~FANOUT'(1);
-      base_row_q <= RUN_ROW_AW'(dense_head(node) >> RUN_BANK_W);
+      node_q <= node;
       count_q <= '0;
     end else if (fetch) begin
       bits_q  <= bits_q >> RUN_BANKS;
@@ -95,11 +103,14 @@ module gr_build_lanes
   always_ff @(posedge clk) begin
     group1_q <= group_q[ROW_W-1:0];
     idx1_q <= lane_idx;
+    swap1_q <= rd_swap;
     group2_q <= group1_q;
     idx2_q <= idx1_q;
     if (valid1_q) begin
       row_q <= rd_data;
       prev_row_q <= row_q;
+      row_swap_q <= swap1_q;
+      prev_swap_q <= row_swap_q;
     end
   end
 
@@ -112,9 +123,9 @@ module gr_build_lanes
       logic [RUN_BANK_W-1:0] bank;
       bank = idx2_q[lane][RUN_BANK_W-1:0];
       if ((idx2_q[lane] >> RUN_BANK_W) == (idx2_q[LAST_LANE] >> RUN_BANK_W)) begin
-        old_runs[lane] <= row_q[bank];
+        old_runs[lane] <= row_q[bank^row_swap_q];
       end else begin
-        old_runs[lane] <= prev_row_q[bank];
+        old_runs[lane] <= prev_row_q[bank^prev_swap_q];
       end
     end
   end
