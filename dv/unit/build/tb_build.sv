@@ -123,6 +123,15 @@ module tb_build;
     end
   end
 
+  // Record the retire stream and the granted run blocks
+  blk_t retired[$];
+  int run_grants;
+
+  always @(posedge clk) begin
+    if (alloc_if.retire_valid && alloc_if.retire_ready) retired.push_back(alloc_if.retire_blk);
+    if (alloc_if.run_ack && alloc_if.run_ok) run_grants++;
+  end
+
   // Prefix helpers
   function automatic addr_t prefix_mask(bit family, int len);
     addr_t mask;
@@ -301,6 +310,59 @@ module tb_build;
   // Structural audit of every reachable node
   int audit_nodes;
   int reach[longint];
+  int run_owner[longint];
+
+  // Block sizes of a run array, worked out apart from the package helpers
+  function automatic int expect_head_size(int count);
+    int size;
+    size = 1;
+    while (size * 2 <= count) size *= 2;
+    return size;
+  endfunction
+
+  function automatic int expect_tail_size(int count);
+    int rest;
+    int size;
+    rest = count - expect_head_size(count);
+    if (rest == 0) return 0;
+    size = 1;
+    while (size < rest) size *= 2;
+    return size;
+  endfunction
+
+  function automatic int log2_of(int size);
+    int order;
+    order = 0;
+    while ((1 << order) < size) order++;
+    return order;
+  endfunction
+
+  // Claim the words of a reachable run block
+  function automatic void claim_run(int level, longint index, longint base, int order,
+                                    string role);
+    longint key;
+    key = (longint'(1) << 40) | (longint'(level) << 32) | base;
+    if (base % (longint'(1) << order) != 0) begin
+      test_errors++;
+      $display("  AUDIT level %0d node %0d: %s block %0d not aligned to %0d words", level, index,
+               role, base, 1 << order);
+    end
+    if (reach.exists(key)) begin
+      test_errors++;
+      $display("  AUDIT level %0d node %0d: %s block %0d reached twice", level, index, role, base);
+    end
+    reach[key] = order;
+    for (longint word = base; word < base + (longint'(1) << order); word++) begin
+      longint word_key;
+      word_key = (longint'(level) << 32) | word;
+      if (run_owner.exists(word_key)) begin
+        test_errors++;
+        $display("  AUDIT level %0d: run word %0d shared by nodes %0d and %0d", level, word,
+                 run_owner[word_key], index);
+      end
+      run_owner[word_key] = int'(index);
+    end
+  endfunction
 
   function automatic void audit_node(int level, longint index, node_t node, bit family);
     run_t entries[FANOUT];
@@ -330,10 +392,10 @@ module tb_build;
       end
     end else begin
       int count;
-      longint base;
       int order;
+      int head_size;
+      int tail_size;
       count = 0;
-      base  = longint'(dense_head(node));
       if (!dense_bitmap(node) [0]) begin
         test_errors++;
         $display("  AUDIT level %0d node %0d: bitmap bit 0 clear", level, index);
@@ -346,13 +408,18 @@ module tb_build;
         test_errors++;
         $display("  AUDIT level %0d node %0d: dense node of %0d runs", level, index, count);
       end
-      order = 0;
-      while ((1 << order) < count) order++;
-      if (base % (1 << order) != 0) begin
+      order = int'(dense_order(node));
+      head_size = expect_head_size(count);
+      tail_size = expect_tail_size(count);
+      if ((1 << order) != head_size) begin
         test_errors++;
-        $display("  AUDIT level %0d node %0d: run block %0d not aligned", level, index, base);
+        $display("  AUDIT level %0d node %0d: head of %0d words for %0d runs, expected %0d", level,
+                 index, 1 << order, count, head_size);
       end
-      reach[(longint'(1)<<40)|(longint'(level)<<32)|base] = order;
+      claim_run(level, index, longint'(dense_head(node)), order, "head");
+      if (tail_size != 0) begin
+        claim_run(level, index, longint'(dense_tail(node)), log2_of(tail_size), "tail");
+      end
     end
     for (int entry = 0; entry < FANOUT; entry++) begin
       if (entry == 0 || entries[entry] != entries[entry-1]) runs++;
@@ -436,6 +503,7 @@ module tb_build;
     int live_outside;
 `endif
     reach.delete();
+    run_owner.delete();
     audit_nodes = 0;
     for (int family = 0; family < 2; family++) begin
       for (int vrf = 0; vrf < (1 << VRF_W); vrf++) begin
@@ -486,8 +554,84 @@ module tb_build;
       $display("  AUDIT %0d live blocks unreachable, limbo holds %0d", live_outside,
                u_alloc.limbo.size());
     end
+    audit_partition();
 `endif
   endfunction
+
+`ifdef GR_TB_ALLOC_MODEL
+  // Reachable, limbo and free blocks must tile every pool exactly
+  function automatic void audit_partition();
+    for (int level = 0; level < LEVELS; level++) begin
+      bit node_seen[longint];
+      bit word_seen[longint];
+      int duplicates;
+      longint words;
+      duplicates = 0;
+      words = 0;
+      foreach (reach[key]) begin
+        if (int'((key >> 32) & 255) == level) begin
+          if (key[40]) begin
+            for (longint word = key & 32'hFFFF_FFFF;
+                 word < (key & 32'hFFFF_FFFF) + (longint'(1) << reach[key]); word++) begin
+              if (word_seen.exists(word)) duplicates++;
+              word_seen[word] = 1'b1;
+              words++;
+            end
+          end else begin
+            if (node_seen.exists(key & 32'hFFFF_FFFF)) duplicates++;
+            node_seen[key&32'hFFFF_FFFF] = 1'b1;
+          end
+        end
+      end
+      foreach (u_alloc.limbo[item]) begin
+        blk_t blk;
+        blk = u_alloc.limbo[item];
+        if (int'(blk.level) != level) continue;
+        if (blk.kind == BLK_RUN) begin
+          for (longint word = longint'(blk.addr); word < longint'(blk.addr) + (1 << blk.order);
+               word++) begin
+            if (word_seen.exists(word)) duplicates++;
+            word_seen[word] = 1'b1;
+            words++;
+          end
+        end else begin
+          if (node_seen.exists(longint'(blk.addr))) duplicates++;
+          node_seen[longint'(blk.addr)] = 1'b1;
+        end
+      end
+      foreach (u_alloc.node_free[level][item]) begin
+        if (node_seen.exists(longint'(u_alloc.node_free[level][item]))) duplicates++;
+        node_seen[longint'(u_alloc.node_free[level][item])] = 1'b1;
+      end
+      for (int order = 0; order <= MAX_ORDER; order++) begin
+        foreach (u_alloc.run_free[level][order][item]) begin
+          longint base;
+          base = longint'(u_alloc.run_free[level][order][item]);
+          for (longint word = base; word < base + (longint'(1) << order); word++) begin
+            if (word_seen.exists(word)) duplicates++;
+            word_seen[word] = 1'b1;
+            words++;
+          end
+        end
+      end
+      foreach (word_seen[word]) begin
+        if (word >= longint'(u_alloc.run_next[level])) duplicates++;
+      end
+      if (duplicates != 0) begin
+        test_errors++;
+        $display("  AUDIT level %0d: %0d words or nodes held twice or outside the pool",
+                 level, duplicates);
+      end
+      if (words != longint'(u_alloc.run_next[level]) ||
+          node_seen.num() != u_alloc.node_next[level]) begin
+        test_errors++;
+        $display("  AUDIT level %0d: %0d of %0d run words and %0d of %0d nodes accounted for",
+                 level, words, u_alloc.run_next[level], node_seen.num(),
+                 u_alloc.node_next[level]);
+      end
+    end
+  endfunction
+`endif
 
   // Send one command and wait for its completion
   task automatic send(input opcode_e opcode, input int vrf, input bit family, input int len,

@@ -53,6 +53,21 @@ module tb_build_alloc
     end
   endfunction
 
+  // Free the words skipped to align a new block, largest aligned pieces first
+  function automatic void free_gap(int level, int first, int limit);
+    int word;
+    word = first;
+    while (word < limit) begin
+      int order;
+      order = 0;
+      while (order < MAX_ORDER && word % (2 << order) == 0 && word + (2 << order) <= limit) begin
+        order++;
+      end
+      run_free[level][order].push_back(word);
+      word += 1 << order;
+    end
+  endfunction
+
   function automatic void reset_state();
     for (int level = 0; level < LEVELS; level++) begin
       node_used[level] = 0;
@@ -164,6 +179,7 @@ module tb_build_alloc
               base = run_free[level][order].pop_back();
             end else begin
               base = (run_next[level] + size - 1) / size * size;
+              free_gap(level, run_next[level], base);
               run_next[level] = base + size;
             end
             blk = '{

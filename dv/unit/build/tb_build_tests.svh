@@ -768,9 +768,10 @@ task automatic t_reset_mid_command();
 endtask
 
 // Delete after an add has met pool-full on the shipped allocator
-// Dense level-14 nodes of ten /120 routes each fill the level's run pool
-// until an add is refused, and a delete that keeps its node dense must then
-// still find a run block.
+// Dense level-14 nodes of sixteen /120 routes each fill the level's run
+// pool until an add is refused, and a delete that keeps its node dense must
+// then still find a run block. Each node holds 17 runs, so a head of 16
+// words and a tail of one, and the delete leaves it 16 runs in one head.
 task automatic t_delete_reserve();
   int vrf;
   int nodes;
@@ -784,7 +785,7 @@ task automatic t_delete_reserve();
   full   = 1'b0;
   filled = 0;
   for (int node = 0; node < 256 && !full; node++) begin
-    for (int entry = 0; entry < 10 && !full; entry++) begin
+    for (int entry = 0; entry < 16 && !full; entry++) begin
       prefix = {96'h2001_0db8_0000_0000_0000_0000, 16'(node), 8'(entry), 8'h00};
       drain_limbo();
       nodes = total_nodes();
@@ -821,7 +822,7 @@ task automatic t_delete_reserve();
 
   // Delete the last route of two dense nodes, which stay dense
   for (int node = 0; node < 2; node++) begin
-    prefix = {96'h2001_0db8_0000_0000_0000_0000, 16'(node), 8'(9), 8'h00};
+    prefix = {96'h2001_0db8_0000_0000_0000_0000, 16'(node), 8'(15), 8'h00};
     del_route(vrf, 1, 120, prefix, 0);
   end
   check_vrf(vrf, 1, -1);
@@ -829,6 +830,263 @@ task automatic t_delete_reserve();
   audit_all();
   end_test("delete_reserve");
 endtask
+
+// Run word of one entry of a node in the pool image
+function automatic run_t entry_run(int level, node_t node, int entry);
+  if (node_is_sparse(node)) begin
+    int index;
+    index = 0;
+    for (int candidate = 1; candidate <= int'(sparse_last(node)); candidate++) begin
+      if (int'(sparse_start(node, candidate)) <= entry) index = candidate;
+    end
+    return sparse_run(node, index);
+  end else begin
+    int count;
+    count = 0;
+    for (int bit_index = 0; bit_index <= entry; bit_index++) begin
+      count += int'(dense_bitmap(node) [bit_index]);
+    end
+    return u_pool.get_run(level, longint'(dense_run_addr(node, STRIDE'(count - 1))));
+  end
+endfunction
+
+// Node of a level on the path of an address
+function automatic bit path_node(int vrf, bit family, addr_t addr, int level, output node_t node);
+  node = '0;
+  if (!root_valid(vrf, family)) return 1'b0;
+  node = u_pool.get_node(0, longint'(root_of(vrf, family)));
+  for (int step = 0; step < level; step++) begin
+    run_t run;
+    run = entry_run(step, node, int'(level_slice(addr, family, step)));
+    if (!run.child) return 1'b0;
+    node = u_pool.get_node(step + 1, longint'(run_as_child(run)));
+  end
+  return 1'b1;
+endfunction
+
+function automatic int node_runs(node_t node);
+  int count;
+  if (node_is_sparse(node)) return int'(sparse_last(node)) + 1;
+  count = 0;
+  for (int entry = 0; entry < FANOUT; entry++) count += int'(dense_bitmap(node) [entry]);
+  return count;
+endfunction
+
+// Runs of a level-2 node holding /24 routes at entries 1 to added
+function automatic int runs_for(int added);
+  if (added == 0) return 1;
+  if (added >= FANOUT - 1) return FANOUT;
+  return added + 2;
+endfunction
+
+// Check that a command retired exactly the run blocks of the old node
+function automatic void check_run_retires(int level, bit had_old, node_t old_node);
+  blk_t expect_blks[$];
+  if (had_old && !node_is_sparse(old_node)) begin
+    int count;
+    int tail_size;
+    count = node_runs(old_node);
+    expect_blks.push_back('{kind: BLK_RUN, level: LEVEL_W'(level),
+                            order: ORDER_W'(log2_of(expect_head_size(count))),
+                            addr: dense_head(old_node)});
+    tail_size = expect_tail_size(count);
+    if (tail_size != 0) begin
+      expect_blks.push_back('{kind: BLK_RUN, level: LEVEL_W'(level),
+                              order: ORDER_W'(log2_of(tail_size)), addr: dense_tail(old_node)});
+    end
+  end
+  foreach (retired[item]) begin
+    bit found;
+    if (retired[item].kind != BLK_RUN) continue;
+    found = 1'b0;
+    foreach (expect_blks[want]) begin
+      if (!found && retired[item] == expect_blks[want]) begin
+        expect_blks.delete(want);
+        found = 1'b1;
+      end
+    end
+    if (!found) begin
+      test_errors++;
+      $display("  unexpected run block retired: level %0d addr %0d order %0d", retired[item].level,
+               retired[item].addr, retired[item].order);
+    end
+  end
+  foreach (expect_blks[want]) begin
+    test_errors++;
+    $display("  run block not retired: level %0d addr %0d order %0d", expect_blks[want].level,
+             expect_blks[want].addr, expect_blks[want].order);
+  end
+endfunction
+
+// Check the run count and blocks of the level-2 node at a checkpoint
+task automatic check_grown(int vrf, int added);
+  node_t node;
+  int runs;
+  if (!path_node(vrf, 0, v4(10, 7, 0, 0), 2, node)) begin
+    test_errors++;
+    $display("  no level-2 node with %0d added", added);
+    return;
+  end
+  runs = node_runs(node);
+  if (runs != runs_for(added) || node_is_sparse(node)) begin
+    test_errors++;
+    $display("  %0d routes: %0d runs, sparse %0d, expected %0d dense", added, runs,
+             node_is_sparse(node), runs_for(added));
+  end
+  $display("  %0d runs: head %0d words at %0d, tail %0d words at %0d", runs,
+           1 << dense_order(node), dense_head(node), expect_tail_size(runs), dense_tail(node));
+  check_vrf(vrf, 0, -1);
+  drain_limbo();
+  audit_all();
+endtask
+
+// Grow one node through every tail size and shrink it back
+task automatic t_grow_shrink();
+  int vrf;
+  int checkpoints[$];
+  vrf = 40;
+  begin_test("grow_shrink");
+  checkpoints = '{9, 15, 16, 17, 18, 20, 24, 32, 33, 64, 65, 128, 129, 255, 256};
+
+  // Add one /24 per step
+  for (int added = 1; added < FANOUT; added++) begin
+    node_t old_node;
+    bit had_old;
+    had_old = path_node(vrf, 0, v4(10, 7, 0, 0), 2, old_node);
+    retired.delete();
+    add_route(vrf, 0, 24, v4(10, 7, added, 0), nh(added));
+    check_run_retires(2, had_old, old_node);
+    if (runs_for(added) inside {checkpoints}) check_grown(vrf, added);
+  end
+
+  // Delete them from the top down
+  for (int added = FANOUT - 1; added >= 1; added--) begin
+    node_t old_node;
+    bit had_old;
+    had_old = path_node(vrf, 0, v4(10, 7, 0, 0), 2, old_node);
+    retired.delete();
+    del_route(vrf, 0, 24, v4(10, 7, added, 0), 0);
+    check_run_retires(2, had_old, old_node);
+    if (runs_for(added - 1) inside {checkpoints}) check_grown(vrf, added - 1);
+  end
+
+  if (root_valid(vrf, 0)) begin
+    test_errors++;
+    $display("  root still valid after the last delete");
+  end
+  check_vrf(vrf, 0, -1);
+  drain_limbo();
+  audit_all();
+  end_test("grow_shrink");
+endtask
+
+// Rewrite in place the runs of dense nodes with a one-word tail
+task automatic t_cover_tail();
+  int vrf;
+  int chosen;
+  node_t nodes[4];
+  vrf = 41;
+  begin_test("cover_tail");
+
+  // Build four nodes of 17 runs
+  for (int node = 0; node < 4; node++) begin
+    for (int added = 1; added <= 15; added++) begin
+      add_route(vrf, 0, 24, v4(10, 8 + node, added, 0), nh(16 * node + added));
+    end
+  end
+  chosen = -1;
+  for (int node = 0; node < 4; node++) begin
+    if (!path_node(vrf, 0, v4(10, 8 + node, 0, 0), 2, nodes[node]) ||
+        node_is_sparse(nodes[node]) || node_runs(nodes[node]) != 17) begin
+      test_errors++;
+      $display("  node %0d is not dense with 17 runs", node);
+    end else if (dense_tail(nodes[node]) % RUN_BANKS != 0) begin
+      chosen = node;
+    end
+  end
+  if (chosen < 0) begin
+    test_errors++;
+    $display("  no one-word tail lies inside a row");
+  end else begin
+    $display("  node %0d has its tail at %0d", chosen, dense_tail(nodes[chosen]));
+  end
+
+  // Cover them with a /8 and take it away again
+  for (int step = 0; step < 2; step++) begin
+    if (step == 0) add_route(vrf, 0, 8, v4(10, 0, 0, 0), nh(500));
+    else del_route(vrf, 0, 8, v4(10, 0, 0, 0), 0);
+    check_vrf(vrf, 0, -1);
+    for (int node = 0; node < 4 && chosen >= 0; node++) begin
+      node_t now;
+      run_t tail_run;
+      void'(path_node(vrf, 0, v4(10, 8 + node, 0, 0), 2, now));
+      if (now != nodes[node]) begin
+        test_errors++;
+        $display("  node %0d was replaced by a covering change", node);
+      end
+      tail_run = u_pool.get_run(2, longint'(dense_tail(now)));
+      if (tail_run.child || int'(run_as_leaf(tail_run).len) != (step == 0 ? 8 : 0)) begin
+        test_errors++;
+        $display("  node %0d tail run holds length %0d after step %0d", node,
+                 run_as_leaf(tail_run).len, step);
+      end
+    end
+    drain_limbo();
+    audit_all();
+  end
+  end_test("cover_tail");
+endtask
+
+`ifdef GR_TB_ALLOC_MODEL
+// Pool full on the tail request after the head was granted
+task automatic t_tail_pool_full();
+  int vrf;
+  int nodes;
+  int runs;
+  int grants;
+  addr_t probes[$];
+  lookup_res_t baseline[$];
+  vrf = 42;
+  begin_test("tail_pool_full");
+  for (int added = 1; added <= 14; added++) begin
+    add_route(vrf, 0, 24, v4(10, 7, added, 0), nh(added));
+  end
+  drain_limbo();
+  for (int item = 0; item < 256; item++) probes.push_back(v4(10, 7, item, item));
+  snapshot(vrf, 0, baseline, probes);
+  nodes  = total_nodes();
+  runs   = total_runs();
+  grants = run_grants;
+
+  // Leave room for the head of 16 words only
+  u_alloc.run_limit[2] = u_alloc.run_used[2] + 16;
+  raw_cmd(OP_ROUTE_ADD, vrf, 0, 24, v4(10, 7, 15, 0), nh(15), 0);
+  if (last_cpl.code != ERR_POOL_FULL || last_cpl.level != 2) begin
+    test_errors++;
+    $display("  expected pool full at level 2, got code %0d level %0d", last_cpl.code,
+             last_cpl.level);
+  end
+  if (run_grants - grants != 1) begin
+    test_errors++;
+    $display("  %0d run blocks granted before the failure, expected the head alone",
+             run_grants - grants);
+  end
+  compare_snapshot(vrf, 0, baseline, probes);
+  if (total_nodes() != nodes || total_runs() != runs) begin
+    test_errors++;
+    $display("  occupancy changed by a failed add: %0d nodes %0d runs, was %0d and %0d",
+             total_nodes(), total_runs(), nodes, runs);
+  end
+
+  // The add goes through once the pool has room
+  u_alloc.run_limit[2] = 1 << 30;
+  add_route(vrf, 0, 24, v4(10, 7, 15, 0), nh(15));
+  check_vrf(vrf, 0, -1);
+  drain_limbo();
+  audit_all();
+  end_test("tail_pool_full");
+endtask
+`endif
 
 task automatic run_tests();
   reset_dut();
@@ -840,7 +1098,10 @@ task automatic run_tests();
   t_no_change();
   t_push();
   t_dense_sparse();
+  t_grow_shrink();
+  t_cover_tail();
 `ifdef GR_TB_ALLOC_MODEL
+  t_tail_pool_full();
   t_pool_full();
   t_limbo_retry();
   t_cover_pool_full();
