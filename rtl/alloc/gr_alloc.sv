@@ -17,11 +17,12 @@ module gr_alloc
   localparam int unsigned INFLIGHT_W = 8;
 
   // Delete reserve of every level
-  // It covers the shadow path of one delete that adds two runs to every path
-  // node: one node, and one run block of each order that a dense node can
-  // need, from the order of SPARSE_RUNS + 1 runs up to the largest.
+  // A delete copies one node per level, with up to two more runs. A dense
+  // copy takes a head block of order 3 to 8 and a tail block of order 0 up
+  // to the head order. One block of every order from 0 up holds any such
+  // pair, because the buddy splits a larger reserve block when the head
+  // has already taken the tail's order.
   localparam int unsigned NODE_RESERVE = 1;
-  localparam int unsigned RESERVE_ORDER = $clog2(SPARSE_RUNS + 1);
 
   typedef enum logic [1:0] {
     REQ_IDLE,
@@ -213,7 +214,6 @@ module gr_alloc
     gr_alloc_buddy #(
         .DEPTH        (RUN_DEPTH[level]),
         .MAX_ORDER    (MAX_ORDER),
-        .RESERVE_ORDER(RESERVE_ORDER),
         .ADDR_W       (RUN_AW),
         .ORDER_W      (ORDER_W)
     ) u_buddy (

@@ -3,7 +3,6 @@
 module gr_alloc_buddy #(
     parameter int unsigned DEPTH         = 32768,
     parameter int unsigned MAX_ORDER     = 8,
-    parameter int unsigned RESERVE_ORDER = 4,
     parameter int unsigned ADDR_W        = 21,
     parameter int unsigned ORDER_W       = 4
 ) (
@@ -75,24 +74,14 @@ module gr_alloc_buddy #(
     ST_FREE_WAIT,
     ST_MERGE,
     ST_UPDATE,
-    ST_WRITE
+    ST_WRITE,
+    ST_RESERVE
   } state_e;
 
   // Bit position of order `order`, block `index` in the chunk map
   function automatic int unsigned map_bit(input int unsigned order, input int unsigned index);
     return 2 * CHUNK - 2 * (CHUNK >> order) + index;
   endfunction
-
-  // Orders that keep one block in the delete reserve
-  function automatic logic [ORDERS-1:0] reserved_orders();
-    logic [ORDERS-1:0] mask;
-    for (int order = 0; order <= MAX_ORDER; order++) begin
-      mask[order] = (order >= RESERVE_ORDER);
-    end
-    return mask;
-  endfunction
-
-  localparam logic [ORDERS-1:0] RESERVED = reserved_orders();
 
   state_e                                             state_q;
   logic                                               is_alloc_q;
@@ -110,7 +99,7 @@ module gr_alloc_buddy #(
   logic   [             SWEEP_W-1:0]                  sweep_q;
   logic   [               CNT_W-1:0]                  used_q;
 
-  // Delete reserve, one block per reserved order
+  // Delete reserve, one block of every order
   logic   [              ORDERS-1:0]                  reserve_valid_q;
   logic   [              ORDERS-1:0][     ADDR_W-1:0] reserve_base_q;
   logic   [              ORDERS-1:0]                  blocked_q;
@@ -118,7 +107,10 @@ module gr_alloc_buddy #(
   logic                                               refill_wanted;
   logic   [             ORDER_W-1:0]                  refill_order;
   logic                                               start_refill;
-  logic                                               reserve_hit;
+  logic                                               source_found;
+  logic   [             ORDER_W-1:0]                  source_order;
+  logic                                               source_found_q;
+  logic   [             ORDER_W-1:0]                  source_q;
   logic   [             ORDER_W-1:0]                  order_index;
   logic                                               stash_free;
 
@@ -194,7 +186,7 @@ module gr_alloc_buddy #(
   assign chunk_index = CHUNK_AW'({word_q, slot_q});
 
   // Refill one short reserve order at a time, at most once ahead of each request
-  assign short_orders = RESERVED & ~reserve_valid_q;
+  assign short_orders = ~reserve_valid_q;
   assign refill_wanted = (short_orders & ~blocked_q) != '0;
 
   always_comb begin
@@ -214,7 +206,18 @@ module gr_alloc_buddy #(
   assign fifo_pop = take_free;
   assign stash_free = (32'(head_order) <= MAX_ORDER) && short_orders[head_order];
   assign order_index = (32'(order_q) <= MAX_ORDER) ? order_q : '0;
-  assign reserve_hit = reserve_q && (32'(order_q) <= MAX_ORDER) && reserve_valid_q[order_index];
+
+  // Find the smallest reserve block that holds the request
+  always_comb begin
+    source_found = 1'b0;
+    source_order = '0;
+    for (int order = MAX_ORDER; order >= 0; order--) begin
+      if ((32'(order) >= 32'(order_q)) && reserve_valid_q[order]) begin
+        source_found = 1'b1;
+        source_order = ORDER_W'(order);
+      end
+    end
+  end
   assign busy = (state_q != ST_IDLE) || fifo_valid || refill_wanted;
 
   // Sum the reserve held
@@ -430,6 +433,7 @@ module gr_alloc_buddy #(
       refill_q <= 1'b0;
       refilled_q <= 1'b0;
       reserve_valid_q <= '0;
+      source_found_q <= 1'b0;
       blocked_q <= '0;
       for (int order = 0; order <= MAX_ORDER; order++) begin
         summary_q[order] <= (order == MAX_ORDER) ? '1 : '0;
@@ -479,22 +483,36 @@ module gr_alloc_buddy #(
         ST_PICK: begin
           found_q <= pick_order;
           word_q  <= pick_word;
+          source_found_q <= reserve_q && source_found;
+          source_q <= source_order;
           if (pick_ok) begin
             state_q <= ST_AVAIL;
-          end else begin
+          end else if (refill_q) begin
+            blocked_q[order_index] <= 1'b1;
             state_q <= ST_IDLE;
-            if (refill_q) begin
-              blocked_q[order_index] <= 1'b1;
-            end else begin
-              done <= 1'b1;
-              done_ok <= reserve_hit;
-              done_base <= reserve_base_q[order_index];
-              if (reserve_hit) begin
-                reserve_valid_q[order_index] <= 1'b0;
-                used_q <= used_q + block_words;
+          end else begin
+            state_q <= ST_RESERVE;
+          end
+        end
+
+        // Hand a delete the low end of the smallest reserve block that holds
+        // it. A larger block is split and its upper buddies fill the empty
+        // orders below it, because a tail block can have the order of its head.
+        ST_RESERVE: begin
+          done <= 1'b1;
+          done_ok <= source_found_q;
+          done_base <= reserve_base_q[source_q];
+          if (source_found_q) begin
+            reserve_valid_q[source_q] <= 1'b0;
+            for (int order = 0; order < MAX_ORDER; order++) begin
+              if ((32'(order) >= 32'(order_q)) && (32'(order) < 32'(source_q))) begin
+                reserve_valid_q[order] <= 1'b1;
+                reserve_base_q[order]  <= reserve_base_q[source_q] | (ADDR_W'(1) << order);
               end
             end
+            used_q <= used_q + block_words;
           end
+          state_q <= ST_IDLE;
         end
         ST_AVAIL: begin
           avail_q <= avail_rdata;

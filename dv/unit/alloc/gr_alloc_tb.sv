@@ -14,11 +14,10 @@ module gr_alloc_tb;
   localparam int unsigned PENDING_BOUND = 1024;
   localparam int unsigned LARGEST = 1 << MAX_ORDER;
 
-  // Delete reserve: one node, and one run block of every order that a dense
-  // node of more than SPARSE_RUNS runs can use
+  // Delete reserve: one node, and one run block of every order, which holds
+  // the head and tail blocks of any dense node
   localparam int unsigned NODE_RESERVE = 1;
-  localparam int unsigned RESERVE_ORDER = $clog2(SPARSE_RUNS + 1);
-  localparam int unsigned RUN_RESERVE = 2 * LARGEST - (1 << RESERVE_ORDER);
+  localparam int unsigned RUN_RESERVE = 2 * LARGEST - 1;
   localparam int unsigned BATCH = 1000;
 
   // Worst-case answer times, counted from the cycle the request is driven
@@ -797,6 +796,33 @@ module gr_alloc_tb;
     end
   endtask
 
+  // Reference model of a full run reserve
+  // A delete gets the low end of the smallest held block of its order or
+  // above, and the upper buddies of a split block are held again.
+  bit reserve_slot[MAX_ORDER+1];
+
+  function automatic void reserve_model_fill();
+    foreach (reserve_slot[order]) reserve_slot[order] = 1'b1;
+  endfunction
+
+  function automatic bit reserve_model_take(input int order);
+    for (int source = order; source <= MAX_ORDER; source++) begin
+      if (reserve_slot[source]) begin
+        reserve_slot[source] = 1'b0;
+        for (int split = order; split < source; split++) reserve_slot[split] = 1'b1;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int reserve_model_words();
+    int words;
+    words = 0;
+    foreach (reserve_slot[order]) if (reserve_slot[order]) words += 1 << order;
+    return words;
+  endfunction
+
   // Take run blocks of one order with adds until one is refused
   task automatic fill_runs(input int level, input int order, output int blocks);
     bit ok;
@@ -823,6 +849,7 @@ module gr_alloc_tb;
     int order;
     int blocks;
     int words;
+    int delete_orders[] = '{3, 3, 7, 7, 4, 0, 0, 1, 8, 2, 2, 6, 5, 8};
     level = 13;
     begin_test("run_exhaust", errors_start);
     do_reset();
@@ -848,19 +875,31 @@ module gr_alloc_tb;
     end
     check_reserve("full pool", level, RUN_RESERVE);
 
-    // Deletes get exactly one block of each reserved order
+    // Take head and tail pairs, some of equal order, then drain the reserve by words
+    reserve_model_fill();
     cmd_start(1'b0);
-    for (order = 0; order <= MAX_ORDER; order++) begin
-      alloc_run(level, order, ok, result);
-      if (ok != (order >= RESERVE_ORDER)) begin
-        fail($sformatf("delete of order %0d on a full pool: ok %0d", order, ok));
-      end
-      if (ok) begin
-        alloc_run(level, order, ok, result);
-        if (ok) fail($sformatf("delete took a second reserve block of order %0d", order));
+    foreach (delete_orders[step]) begin
+      bit expected;
+      expected = reserve_model_take(delete_orders[step]);
+      alloc_run(level, delete_orders[step], ok, result);
+      if (ok != expected) begin
+        fail($sformatf("delete %0d of order %0d on a full pool: ok %0d, expected %0d", step,
+                       delete_orders[step], ok, expected));
       end
     end
     publish();
+    check_reserve("pairs taken", level, reserve_model_words());
+    $display("run_exhaust: %0d reserve words left after the pairs", reserve_model_words());
+    words = 0;
+    cmd_start(1'b0);
+    do begin
+      alloc_run(level, 0, ok, result);
+      if (ok) words++;
+    end while (ok && words <= RUN_RESERVE);
+    publish();
+    if (words != reserve_model_words()) begin
+      fail($sformatf("deletes drained %0d words, expected %0d", words, reserve_model_words()));
+    end
     if (int'(csr_if.run_used[level]) != RUN_DEPTH[level]) fail("run_used not full");
     check_reserve("reserve taken", level, 0);
     release_all();
@@ -877,7 +916,7 @@ module gr_alloc_tb;
            RUN_DEPTH[level] - RUN_RESERVE
            ));
     end
-    if (blocks < RUN_DEPTH[level] / LARGEST - (MAX_ORDER + 2 - RESERVE_ORDER)) begin
+    if (blocks < RUN_DEPTH[level] / LARGEST - (MAX_ORDER + 2)) begin
       fail($sformatf("only %0d largest blocks after freeing", blocks));
     end
     cmd_start(1'b1);
@@ -904,23 +943,32 @@ module gr_alloc_tb;
     pipe_enable = 1'b1;
     admit_percent = 40;
     lane_delay[1] = 0;
-    fill_runs(level, RESERVE_ORDER, blocks);
-    if (free_words(level) != RUN_RESERVE) fail("order fill left more than the reserve free");
+
+    // Fill half the chunks with largest blocks and the rest with single words
+    cmd_start(1'b1);
+    for (int count = 0; count < RUN_DEPTH[level] / LARGEST / 2; count++) begin
+      alloc_run(level, MAX_ORDER, ok, result);
+      if (!ok) fail("add of a largest block refused on an empty pool");
+    end
+    publish();
+    fill_runs(level, 0, blocks);
+    if (free_words(level) != RUN_RESERVE) fail("fill left more than the reserve free");
     check_reserve("filled", level, RUN_RESERVE);
 
     // A delete takes the reserve block and a second one is refused
     cmd_start(1'b0);
-    alloc_run(level, RESERVE_ORDER, ok, result);
+    alloc_run(level, MAX_ORDER, ok, result);
     if (!ok) fail("delete refused with the reserve full");
-    alloc_run(level, RESERVE_ORDER, ok, result);
+    alloc_run(level, MAX_ORDER, ok, result);
     if (ok) fail("second delete took a block that is not in the reserve");
     publish();
-    check_reserve("one block taken", level, RUN_RESERVE - (1 << RESERVE_ORDER));
+    check_reserve("one block taken", level, RUN_RESERVE - LARGEST);
 
     // The first block that comes back goes to the reserve
     cmd_start(1'b0);
     for (int entry = 0; entry < live_list.size(); entry++) begin
-      if (live_list[entry].run && live_list[entry].level == level) begin
+      if (live_list[entry].run && live_list[entry].level == level &&
+          live_list[entry].order == MAX_ORDER) begin
         block = live_list[entry];
         live_list.delete(entry);
         retire(block);
@@ -932,11 +980,11 @@ module gr_alloc_tb;
     quiesce_check("refill");
     check_reserve("refilled", level, RUN_RESERVE);
     cmd_start(1'b1);
-    alloc_run(level, RESERVE_ORDER, ok, result);
+    alloc_run(level, MAX_ORDER, ok, result);
     if (ok) fail("add took a reclaimed block ahead of the reserve");
     abort_command();
     cmd_start(1'b0);
-    alloc_run(level, RESERVE_ORDER, ok, result);
+    alloc_run(level, MAX_ORDER, ok, result);
     if (!ok) fail("delete refused after the refill");
     publish();
 
@@ -945,7 +993,7 @@ module gr_alloc_tb;
     for (int count = 0; count < 2; count++) begin
       for (int entry = 0; entry < live_list.size(); entry++) begin
         if (live_list[entry].run && live_list[entry].level == level &&
-            live_list[entry].order == RESERVE_ORDER) begin
+            live_list[entry].order == MAX_ORDER) begin
           block = live_list[entry];
           live_list.delete(entry);
           retire(block);
@@ -957,9 +1005,9 @@ module gr_alloc_tb;
     quiesce_check("two returned");
     check_reserve("two returned", level, RUN_RESERVE);
     cmd_start(1'b1);
-    alloc_run(level, RESERVE_ORDER, ok, result);
+    alloc_run(level, MAX_ORDER, ok, result);
     if (!ok) fail("add refused with a block free beyond the reserve");
-    alloc_run(level, RESERVE_ORDER, ok, result);
+    alloc_run(level, MAX_ORDER, ok, result);
     if (ok) fail("add took a reserve block");
     publish();
 
@@ -972,14 +1020,17 @@ module gr_alloc_tb;
     chunk = -1;
     for (int candidate = 0; candidate < RUN_DEPTH[level] / LARGEST && chunk < 0; candidate++) begin
       int words;
-      words = 0;
+      int pieces;
+      words  = 0;
+      pieces = 0;
       foreach (live_list[entry]) begin
         if (live_list[entry].run && live_list[entry].level == level &&
             live_list[entry].addr / LARGEST == candidate) begin
           words += 1 << live_list[entry].order;
+          pieces++;
         end
       end
-      if (words == LARGEST) chunk = candidate;
+      if (words == LARGEST && pieces > 1) chunk = candidate;
     end
     blocks = 0;
     cmd_start(1'b0);
