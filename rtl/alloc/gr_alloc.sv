@@ -45,6 +45,7 @@ module gr_alloc
   logic         [LEVEL_W-1:0]              req_level_q;
   logic         [ORDER_W-1:0]              req_order_q;
   logic                                    req_ok_q;
+  logic                                    req_split_q;
   logic         [ RUN_AW-1:0]              req_result_q;
   logic                                    grant_q;
 
@@ -224,6 +225,7 @@ module gr_alloc
         .alloc_ready  (run_alloc_ready[level]),
         .alloc_order  (req_order_q),
         .alloc_reserve(reserve_allowed),
+        .alloc_split  (limbo_drained),
         .done         (run_done[level]),
         .done_ok      (run_done_ok[level]),
         .done_base    (run_done_base[level]),
@@ -270,6 +272,7 @@ module gr_alloc
       req_level_q <= '0;
       req_order_q <= '0;
       req_ok_q <= 1'b0;
+      req_split_q <= 1'b0;
       req_result_q <= '0;
     end else begin
       case (req_state_q)
@@ -286,6 +289,7 @@ module gr_alloc
         end
         REQ_ISSUE: begin
           if (engine_ready) begin
+            req_split_q <= limbo_drained;
             req_state_q <= REQ_WAIT;
           end
         end
@@ -370,7 +374,12 @@ module gr_alloc
   assign alloc.publish_grant = grant_q;
   assign retire_hold = alloc.publish_req || alloc.abort || (abort_state_q != ABORT_IDLE);
   assign alloc.retire_full = retire_list_full || pending_full;
-  assign alloc.limbo_empty = limbo_drained && !engines_busy;
+
+  // Hold limbo_empty low while refusing a run block that a reserve split
+  // could have served. The rebuilder then waits for limbo and retries,
+  // and the retry may split.
+  assign alloc.limbo_empty = limbo_drained && !engines_busy &&
+      !((req_state_q == REQ_ACK) && req_run_q && !req_ok_q && !req_split_q);
   assign csr.alloc_init_done = init_done;
 
 endmodule

@@ -13,6 +13,7 @@ module gr_alloc_buddy #(
     output logic               alloc_ready,
     input  logic [ORDER_W-1:0] alloc_order,
     input  logic               alloc_reserve,
+    input  logic               alloc_split,
     output logic               done,
     output logic               done_ok,
     output logic [ ADDR_W-1:0] done_base,
@@ -88,6 +89,7 @@ module gr_alloc_buddy #(
   logic                                               refill_q;
   logic                                               refilled_q;
   logic                                               reserve_q;
+  logic                                               split_q;
   logic   [             ORDER_W-1:0]                  order_q;
   logic   [             ORDER_W-1:0]                  found_q;
   logic   [            AVAIL_AW-1:0]                  word_q;
@@ -212,7 +214,8 @@ module gr_alloc_buddy #(
     source_found = 1'b0;
     source_order = '0;
     for (int order = MAX_ORDER; order >= 0; order--) begin
-      if ((32'(order) >= 32'(order_q)) && reserve_valid_q[order]) begin
+      if ((32'(order) >= 32'(order_q)) && (split_q || (32'(order) == 32'(order_q))) &&
+          reserve_valid_q[order]) begin
         source_found = 1'b1;
         source_order = ORDER_W'(order);
       end
@@ -454,6 +457,7 @@ module gr_alloc_buddy #(
             refill_q <= 1'b1;
             refilled_q <= 1'b1;
             reserve_q <= 1'b0;
+            split_q <= 1'b0;
             order_q <= refill_order;
             state_q <= ST_PICK;
           end else if (take_alloc) begin
@@ -462,6 +466,7 @@ module gr_alloc_buddy #(
             refilled_q <= 1'b0;
             order_q <= alloc_order;
             reserve_q <= alloc_reserve;
+            split_q <= alloc_split;
             state_q <= ST_PICK;
           end else if (take_free && stash_free) begin
             reserve_valid_q[head_order] <= 1'b1;
@@ -498,6 +503,8 @@ module gr_alloc_buddy #(
         // Hand a delete the low end of the smallest reserve block that holds
         // it. A larger block is split and its upper buddies fill the empty
         // orders below it, because a tail block can have the order of its head.
+        // Splitting waits until limbo is empty, so that a reclaimed block of
+        // the exact order refills the reserve first.
         ST_RESERVE: begin
           done <= 1'b1;
           done_ok <= source_found_q;
