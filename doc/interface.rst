@@ -676,7 +676,9 @@ Address        Name              Access  Contents
 0x104 + 8 L    RUN_USED[L]       RO      Run words in use at level L, in
                                          whole buddy blocks
 0x180 + 4 L    RESERVE[L]        RO      Delete reserve held at level L:
-                                         [15:0] nodes, [31:16] run words
+                                         [15:0] nodes, [31:16] run words.
+                                         Full at 1 node (0 at level 0)
+                                         and 511 words
 0x200 + 4 t    ACL_TUPLE[t]      RO      Tuple of ACL table t (0 to 31):
                                          [7:0] source length, [15:8]
                                          destination length, [16] family,

@@ -123,25 +123,38 @@ A delete copies one node on every level of its path, and the copy can hold
 two more runs than the node it replaces. For example, when 10.1/16, 10.2/16
 and 10.3/16 share one run of the level-1 node, deleting 10.2/16 splits that
 run into three, and a sparse node of eight runs becomes a dense node of ten.
-A node of up to eight runs is sparse and needs no run block. A dense node
-needs the smallest power-of-two block that holds its runs, so the copy needs
-one block of an order from 4 (9 to 16 runs) to 8 (129 to 256 runs). The
-order is not known in advance, so the reserve holds one block of each of
-these orders.
+A node of up to eight runs is sparse and needs no run block. A dense node of
+R runs (9 to 256) keeps its runs in a head block of the largest power of two
+not above R and, when R is not a power of two, a tail block of the smallest
+power of two that holds the rest. The copy therefore needs a head of order 3
+to 8 and a tail of order 0 up to the head order. The tail can have the order
+of the head (13 runs take 8 and 8 words). The reserve holds one block of
+every order.
 
 =====================  ===========================================
 Reserve of one level   Size
 =====================  ===========================================
 Nodes                  1 (none at level 0, which has no node pool)
-Run blocks             One each of 16, 32, 64, 128 and 256 words
-Run words              496
+Run blocks             One each of 1, 2, 4, 8, 16, 32, 64, 128 and
+                       256 words
+Run words              511
 =====================  ===========================================
 
 Reserve blocks are taken out of the buddy allocator's free structure, so
 adds cannot fragment them. The node reserve is a count, because all nodes of
 a level have one size. A request of a delete is served from the free
-structure first, and takes the reserve block of its order only when the free
-structure has no block of that order or larger.
+structure first. When the free structure has no block of that order or
+larger, the delete gets the reserve block of its order. If the head has
+already taken that block, the allocator splits the smallest larger reserve
+block, hands out its low end and keeps the upper buddies at the orders
+below it, so a full reserve serves any head and tail pair. One block of 256
+words alone would be enough for that, but a reserve of every order can be
+refilled by the blocks that deletes replace, which have similar sizes.
+
+A split is made only while limbo is empty. Otherwise the delete is refused
+with limbo_empty held low, waits for limbo to empty and retries, as rule 5
+describes. This lets a replaced block of the same order refill the reserve
+before a larger block is broken up.
 
 Blocks come back to the reserve before anyone else can have them. A block
 that returns from limbo or from an aborted command goes straight into the
@@ -154,21 +167,22 @@ six cycles.
 
 After an add has failed with Pool full on a level, deletes on that level
 keep succeeding while the reserve can serve them, and each one's replaced
-blocks refill the reserve through limbo. A delete whose reserve block is
-still in limbo waits for limbo to empty and retries, as rule 5 describes. A
-delete completes with Pool full only when earlier deletes have drained the
-reserve of its order and nothing in limbo refills it, for example after two
-run-splitting deletes in a row that find no free block of 16 words.
+blocks refill the reserve through limbo. A delete completes with Pool full
+only when earlier deletes have drained the reserve, so that no held block
+is as large as the head or the tail it needs, and nothing in limbo refills
+it. Deletes that turn sparse nodes dense replace no run block, so each of
+them drains the reserve by its head and tail.
 
 You can read what each level holds in RESERVE[L] (0x180 + 4 L). Bits 15:0
 give the reserve nodes held and bits 31:16 the reserve run words held. A
-full reserve reads 496 run words and 1 node, or 0 nodes at level 0.
+full reserve reads 511 run words and 1 node, or 0 nodes at level 0.
 
-The allocator's unit testbench checks the sizes and the refill order
-(run_exhaust and reserve_refill). The top-level pool tests fill levels 1 and
-2 through route commands on a build with small pools, selected by the
+The allocator's unit testbench checks the sizes, the splits and the refill
+order (run_exhaust and reserve_refill). The top-level pool tests fill levels
+1 and 2 through route commands on a build with small pools, selected by the
 define GR_SMALL_POOLS of the testbench build (make test-top_pool_exhaust,
-test-top_pool_limbo, test-top_pool_churn and test-top_pool_refill).
+test-top_pool_limbo, test-top_pool_churn, test-top_pool_refill and
+test-top_pool_drain).
 
 Models
 ------
