@@ -1,10 +1,9 @@
 // Pool exhaustion tests of the small-pool parameter set
 
-// Delete reserve of every level, as the update protocol sizes it
+// Delete reserve of every level: one node and one run block of every order
 localparam int unsigned POOL_LEVELS = gr_pkg::LEVELS;
 localparam int unsigned POOL_NODE_RESERVE = 1;
-localparam int unsigned POOL_RESERVE_ORDER = $clog2(gr_pkg::SPARSE_RUNS + 1);
-localparam int unsigned POOL_RUN_RESERVE = 2 * (1 << gr_pkg::MAX_ORDER) - (1 << POOL_RESERVE_ORDER);
+localparam int unsigned POOL_RUN_RESERVE = 2 * (1 << gr_pkg::MAX_ORDER) - 1;
 localparam int unsigned POOL_LEVEL1_NODES = gr_pkg::NODE_DEPTH[1];
 localparam int unsigned POOL_LEVEL2_NODES = gr_pkg::NODE_DEPTH[2];
 localparam logic [11:0] REG_RESERVE = 12'h180;
@@ -125,6 +124,47 @@ function automatic void compare_occupancy(occupancy_t earlier, occupancy_t later
                 later.run_used[level]
                 ));
   end
+endfunction
+
+// Reference model of one level's run reserve
+// A delete takes the smallest held block of its order or above. The upper
+// buddies of a split block are held again at the orders below it.
+bit reserve_model[gr_pkg::MAX_ORDER+1];
+
+function automatic void reserve_model_fill();
+  foreach (reserve_model[order]) reserve_model[order] = 1;
+endfunction
+
+function automatic bit reserve_model_take(int unsigned order);
+  for (int unsigned source = order; source <= gr_pkg::MAX_ORDER; source++) begin
+    if (reserve_model[source]) begin
+      reserve_model[source] = 0;
+      for (int unsigned split = order; split < source; split++) reserve_model[split] = 1;
+      return 1;
+    end
+  end
+  return 0;
+endfunction
+
+function automatic int unsigned reserve_model_words();
+  int unsigned words = 0;
+  foreach (reserve_model[order]) if (reserve_model[order]) words += 1 << order;
+  return words;
+endfunction
+
+// Head and tail block orders of a dense run array, tail -1 when there is none
+function automatic void run_array_orders(int unsigned count, output int head, output int tail);
+  head = $clog2(count + 1) - 1;
+  tail = (count == (1 << head)) ? -1 : $clog2(count - (1 << head));
+endfunction
+
+// Take the head and then the tail of a run array from the reserve model
+function automatic bit reserve_model_take_array(int unsigned count);
+  int head;
+  int tail;
+  run_array_orders(count, head, tail);
+  if (!reserve_model_take(head)) return 0;
+  return (tail < 0) || reserve_model_take(tail);
 endfunction
 
 // Compare the reserve register of a level
@@ -432,35 +472,14 @@ task automatic test_pool_churn();
     expect_code(tag, CODE_NONE, 0, $sformatf("delete %0d.%0d/16", shrink[i], 2 * count - 1));
   end
 
-  step("the run-splitting delete 10.2.0.0/16 turns eight runs into ten");
-  feeder_focus = '{'{1, FAMILY_IPV4, 8, ipv4(10, 0, 0, 0)}};
-  feeder_focus_percent = 80;
-  delete_and_wait(10, 2, 0, 16, tag);
-  expect_code(tag, CODE_NONE, 0, "delete 10.2.0.0/16");
-
-  // Expect 16 reserve words fewer, because the replaced node was sparse and frees no block
-  wait_limbo();
-  check_reserve_register(1, POOL_NODE_RESERVE, POOL_RUN_RESERVE - 16);
-
-  step("a second run-splitting delete finds the reserve drained");
-  feeder_focus = '{'{1, FAMILY_IPV4, 8, ipv4(20, 0, 0, 0)}};
-  delete_and_wait(20, 2, 0, 16, tag);
-  expect_code(tag, CODE_POOL_FULL, 1, "delete 20.2.0.0/16 with the reserve drained");
-  wait_limbo();
-  check_reserve_register(1, POOL_NODE_RESERVE, POOL_RUN_RESERVE - 16);
-  probe_routes();
-
-  step("a delete that leaves a node sparse refills the reserve");
-  delete_and_wait(60, 7, 0, 16, tag);
-  expect_code(tag, CODE_NONE, 0, "delete 60.7.0.0/16");
-  wait_limbo();
-  check_reserve_register(1, POOL_NODE_RESERVE, POOL_RUN_RESERVE);
-  delete_and_wait(20, 2, 0, 16, tag);
-  expect_code(tag, CODE_NONE, 0, "delete 20.2.0.0/16 after the refill");
-  delete_and_wait(30, 2, 0, 16, tag);
-  expect_code(tag, CODE_POOL_FULL, 1, "delete 30.2.0.0/16 with the reserve drained again");
-  wait_limbo();
-  check_reserve_register(1, POOL_NODE_RESERVE, POOL_RUN_RESERVE - 16);
+  step("run-splitting deletes under 10, 20 and 30 turn eight runs into ten");
+  for (int first = 10; first <= 30; first += 10) begin
+    feeder_focus = '{'{1, FAMILY_IPV4, 8, ipv4(first, 0, 0, 0)}};
+    feeder_focus_percent = 80;
+    delete_and_wait(first, 2, 0, 16, tag);
+    expect_code(tag, CODE_NONE, 0, $sformatf("delete %0d.2.0.0/16", first));
+    wait_limbo();
+  end
   feeder_focus.delete();
   feeder_focus_percent = 70;
   stop_feeder();
@@ -521,8 +540,109 @@ task automatic test_pool_refill();
   pool_watch_on = 0;
 endtask
 
+// Deletes that turn sparse nodes dense at pool-full, until the reserve is drained
+task automatic test_pool_drain();
+  localparam int unsigned SPLIT_NODES = 40;
+  logic [15:0] tag;
+  occupancy_t earlier;
+  occupancy_t later;
+  logic [31:0] held_before;
+  logic [31:0] held_after;
+  logic [1:0] resp;
+  int unsigned one_block;
+  int unsigned two_blocks;
+  int unsigned least;
+  int unsigned converted;
+  int unsigned next;
+  int nodes;
+  bit full;
+  bit drained;
+  pool_setup();
+  start_feeder();
+
+  // Count the ten-run arrays a full reserve holds, as one block or as head and tail
+  reserve_model_fill();
+  one_block = 0;
+  while (reserve_model_take($clog2(10))) one_block++;
+  reserve_model_fill();
+  two_blocks = 0;
+  while (reserve_model_take_array(10)) two_blocks++;
+  least = (one_block < two_blocks) ? one_block : two_blocks;
+  step($sformatf("a full reserve holds %0d ten-run arrays as one block and %0d as head and tail",
+                 one_block, two_blocks));
+
+  step($sformatf("sparse nodes of eight runs under 100 to %0d", 100 + SPLIT_NODES - 1));
+  for (int first = 100; first < 100 + SPLIT_NODES; first++) add_split_node(first);
+
+  step("fill the level-1 run pool with nodes of 64 runs");
+  full = 0;
+  for (int first = 160; first < 176 && !full; first++) begin
+    for (int route = 0; route < 32 && !full; route++) begin
+      int unsigned second;
+      second = (route < 31) ? 2 * route + 1 : 255;
+      add_and_wait(first, second, 0, 16, (first + route) % 64, tag);
+      if (pool_full(tag)) begin
+        full = 1;
+        expect_code(tag, CODE_POOL_FULL, 1, $sformatf("fill: add %0d.%0d/16", first, second));
+      end else begin
+        expect_code(tag, CODE_NONE, 0, $sformatf("fill: add %0d.%0d/16", first, second));
+      end
+    end
+  end
+  model.check(full, "fill: no add of the 64-run nodes was refused");
+  fill_level1_runs(180, next, nodes);
+  wait_limbo();
+  check_reserve_register(1, POOL_NODE_RESERVE, POOL_RUN_RESERVE);
+
+  step("run-splitting deletes take a head and a tail from the reserve until it is drained");
+  converted = 0;
+  drained = 0;
+  for (int first = 100; first < 100 + SPLIT_NODES && !drained; first++) begin
+    read_occupancy(earlier);
+    registers.read(REG_RESERVE + 12'(4), held_before, resp);
+    feeder_focus = '{'{1, FAMILY_IPV4, 8, ipv4(first, 0, 0, 0)}};
+    feeder_focus_percent = 80;
+    delete_and_wait(first, 2, 0, 16, tag);
+    wait_limbo();
+    if (pool_full(tag)) begin
+      drained = 1;
+      expect_code(tag, CODE_POOL_FULL, 1, $sformatf("delete %0d.2.0.0/16", first));
+      read_occupancy(later);
+      compare_occupancy(earlier, later, $sformatf("after the refused delete %0d.2.0.0/16", first));
+      registers.read(REG_RESERVE + 12'(4), held_after, resp);
+      step($sformatf("delete %0d.2.0.0/16 refused with %0d reserve words, RESERVE[1] then %0d",
+                     first, held_before[31:16], held_after[31:16]));
+      model.check(held_after == held_before, $sformatf(
+                  "RESERVE[1] changed from %08h to %08h by the refused delete", held_before, held_after));
+      model.check(int'(held_before[31:16]) < 16, $sformatf(
+                  "delete refused with %0d reserve words, which hold any ten-run array",
+                  held_before[31:16]));
+    end else begin
+      expect_code(tag, CODE_NONE, 0, $sformatf("delete %0d.2.0.0/16", first));
+      converted++;
+      if (converted == 1) begin
+        registers.read(REG_RESERVE + 12'(4), held_after, resp);
+        step($sformatf("RESERVE[1] reads %0d words after the first conversion", held_after[31:16]));
+        model.check(held_after[31:16] < 16'(POOL_RUN_RESERVE),
+                    "the first conversion at pool-full did not take from the reserve");
+      end
+    end
+  end
+  step($sformatf("%0d conversions completed before the reserve was drained", converted));
+  model.check(drained, $sformatf("reserve not drained by %0d conversions", SPLIT_NODES));
+  model.check(converted >= least, $sformatf(
+              "only %0d conversions completed, a full reserve holds %0d", converted, least));
+  feeder_focus.delete();
+  feeder_focus_percent = 70;
+  stop_feeder();
+  probe_routes();
+  model.allow_capacity_errors = 0;
+  pool_watch_on = 0;
+endtask
+
 // Small-pool tests
 `GR_TEST("pool_exhaust", test_pool_exhaust())
 `GR_TEST("pool_limbo", test_pool_limbo())
 `GR_TEST("pool_churn", test_pool_churn())
 `GR_TEST("pool_refill", test_pool_refill())
+`GR_TEST("pool_drain", test_pool_drain())
