@@ -542,7 +542,7 @@ endtask
 
 // Deletes that turn sparse nodes dense at pool-full, until the reserve is drained
 task automatic test_pool_drain();
-  localparam int unsigned SPLIT_NODES = 40;
+  localparam int unsigned SPLIT_NODES = 54;
   logic [15:0] tag;
   occupancy_t earlier;
   occupancy_t later;
@@ -553,8 +553,7 @@ task automatic test_pool_drain();
   int unsigned two_blocks;
   int unsigned least;
   int unsigned converted;
-  int unsigned next;
-  int nodes;
+  int unsigned grown;
   bit full;
   bit drained;
   pool_setup();
@@ -574,23 +573,29 @@ task automatic test_pool_drain();
   step($sformatf("sparse nodes of eight runs under 100 to %0d", 100 + SPLIT_NODES - 1));
   for (int first = 100; first < 100 + SPLIT_NODES; first++) add_split_node(first);
 
-  step("fill the level-1 run pool with nodes of 64 runs");
+  // Grow each node by odd /16s until an add is refused, and stop at a node
+  // that cannot turn dense. Few nodes fill the pool, because each one takes
+  // about half of what the previous one left.
+  step("fill the level-1 run pool with nodes of up to 256 runs");
   full = 0;
+  grown = 0;
   for (int first = 160; first < 176 && !full; first++) begin
-    for (int route = 0; route < 32 && !full; route++) begin
-      int unsigned second;
-      second = (route < 31) ? 2 * route + 1 : 255;
-      add_and_wait(first, second, 0, 16, (first + route) % 64, tag);
+    bit refused;
+    refused = 0;
+    for (int route = 0; route < 128 && !refused; route++) begin
+      add_and_wait(first, 2 * route + 1, 0, 16, (first + route) % 64, tag);
       if (pool_full(tag)) begin
-        full = 1;
-        expect_code(tag, CODE_POOL_FULL, 1, $sformatf("fill: add %0d.%0d/16", first, second));
+        refused = 1;
+        full = (route <= 4);
+        expect_code(tag, CODE_POOL_FULL, 1, $sformatf("fill: add %0d.%0d/16", first, 2 * route + 1));
+        step($sformatf("node %0d.0.0.0/8 stopped at %0d runs", first, 2 * route + 1));
       end else begin
-        expect_code(tag, CODE_NONE, 0, $sformatf("fill: add %0d.%0d/16", first, second));
+        expect_code(tag, CODE_NONE, 0, $sformatf("fill: add %0d.%0d/16", first, 2 * route + 1));
       end
     end
+    grown++;
   end
-  model.check(full, "fill: no add of the 64-run nodes was refused");
-  fill_level1_runs(180, next, nodes);
+  model.check(full, $sformatf("fill: %0d nodes grew without filling the pool", grown));
   wait_limbo();
   check_reserve_register(1, POOL_NODE_RESERVE, POOL_RUN_RESERVE);
 
