@@ -213,10 +213,10 @@ module gr_alloc
     end
 
     gr_alloc_buddy #(
-        .DEPTH        (RUN_DEPTH[level]),
-        .MAX_ORDER    (MAX_ORDER),
-        .ADDR_W       (RUN_AW),
-        .ORDER_W      (ORDER_W)
+        .DEPTH    (RUN_DEPTH[level]),
+        .MAX_ORDER(MAX_ORDER),
+        .ADDR_W   (RUN_AW),
+        .ORDER_W  (ORDER_W)
     ) u_buddy (
         .clk          (clk),
         .rst          (rst),

@@ -1,10 +1,10 @@
 // Run block buddy allocator
 
 module gr_alloc_buddy #(
-    parameter int unsigned DEPTH         = 32768,
-    parameter int unsigned MAX_ORDER     = 8,
-    parameter int unsigned ADDR_W        = 21,
-    parameter int unsigned ORDER_W       = 4
+    parameter int unsigned DEPTH     = 32768,
+    parameter int unsigned MAX_ORDER = 8,
+    parameter int unsigned ADDR_W    = 21,
+    parameter int unsigned ORDER_W   = 4
 ) (
     input  logic               clk,
     input  logic               rst,
@@ -487,7 +487,7 @@ module gr_alloc_buddy #(
         // Allocate from the free structure, or hand a delete its reserve block
         ST_PICK: begin
           found_q <= pick_order;
-          word_q  <= pick_word;
+          word_q <= pick_word;
           source_found_q <= reserve_q && source_found;
           source_q <= source_order;
           if (pick_ok) begin
