@@ -17,11 +17,12 @@ module gr_alloc
   localparam int unsigned INFLIGHT_W = 8;
 
   // Delete reserve of every level
-  // It covers the shadow path of one delete that adds two runs to every path
-  // node: one node, and one run block of each order that a dense node can
-  // need, from the order of SPARSE_RUNS + 1 runs up to the largest.
+  // A delete copies one node per level, with up to two more runs. A dense
+  // copy takes a head block of order 3 to 8 and a tail block of order 0 up
+  // to the head order. One block of every order from 0 up holds any such
+  // pair, because the buddy splits a larger reserve block when the head
+  // has already taken the tail's order.
   localparam int unsigned NODE_RESERVE = 1;
-  localparam int unsigned RESERVE_ORDER = $clog2(SPARSE_RUNS + 1);
 
   typedef enum logic [1:0] {
     REQ_IDLE,
@@ -44,6 +45,7 @@ module gr_alloc
   logic         [LEVEL_W-1:0]              req_level_q;
   logic         [ORDER_W-1:0]              req_order_q;
   logic                                    req_ok_q;
+  logic                                    req_split_q;
   logic         [ RUN_AW-1:0]              req_result_q;
   logic                                    grant_q;
 
@@ -211,11 +213,10 @@ module gr_alloc
     end
 
     gr_alloc_buddy #(
-        .DEPTH        (RUN_DEPTH[level]),
-        .MAX_ORDER    (MAX_ORDER),
-        .RESERVE_ORDER(RESERVE_ORDER),
-        .ADDR_W       (RUN_AW),
-        .ORDER_W      (ORDER_W)
+        .DEPTH    (RUN_DEPTH[level]),
+        .MAX_ORDER(MAX_ORDER),
+        .ADDR_W   (RUN_AW),
+        .ORDER_W  (ORDER_W)
     ) u_buddy (
         .clk          (clk),
         .rst          (rst),
@@ -224,6 +225,7 @@ module gr_alloc
         .alloc_ready  (run_alloc_ready[level]),
         .alloc_order  (req_order_q),
         .alloc_reserve(reserve_allowed),
+        .alloc_split  (limbo_drained),
         .done         (run_done[level]),
         .done_ok      (run_done_ok[level]),
         .done_base    (run_done_base[level]),
@@ -270,6 +272,7 @@ module gr_alloc
       req_level_q <= '0;
       req_order_q <= '0;
       req_ok_q <= 1'b0;
+      req_split_q <= 1'b0;
       req_result_q <= '0;
     end else begin
       case (req_state_q)
@@ -286,6 +289,7 @@ module gr_alloc
         end
         REQ_ISSUE: begin
           if (engine_ready) begin
+            req_split_q <= limbo_drained;
             req_state_q <= REQ_WAIT;
           end
         end
@@ -370,7 +374,12 @@ module gr_alloc
   assign alloc.publish_grant = grant_q;
   assign retire_hold = alloc.publish_req || alloc.abort || (abort_state_q != ABORT_IDLE);
   assign alloc.retire_full = retire_list_full || pending_full;
-  assign alloc.limbo_empty = limbo_drained && !engines_busy;
+
+  // Hold limbo_empty low while refusing a run block that a reserve split
+  // could have served. The rebuilder then waits for limbo and retries,
+  // and the retry may split.
+  assign alloc.limbo_empty = limbo_drained && !engines_busy &&
+      !((req_state_q == REQ_ACK) && req_run_q && !req_ok_q && !req_split_q);
   assign csr.alloc_init_done = init_done;
 
 endmodule
