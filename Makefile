@@ -225,22 +225,16 @@ perf:
 test-perf: $(TOP_TB) $(TABLES)/done
 	$(call run_test,perf,top,$(RUN_TOP) +test=perf +seed=1 +table=$(TABLES)/small.routes +churn_file=$(TABLES)/small_churn.cmds)
 
-# Command time on the largest generated table that the pools hold
-# The full-size table needs more level 2 run words than the pool has, so
-# the IPv4 count is cut to seven eighths and the IPv6 count stays whole.
-# The encoder exits with 2 when the table misses its run memory budget,
-# which this table does by design, so that status is accepted.
+# Command time on the generated full-size table, the one make encoding reports
 LOADED := $(TOP_DIR)/loaded
-LOADED_IPV4 ?= 917504
-LOADED_IPV6 ?= 262144
+LOADED_SEED ?= full_table_a
 LOADED_CHURN ?= 2000
 
 $(LOADED)/done:
 	@mkdir -p $(LOADED)
-	python3 dv/gen/table.py --seed loaded_table_a --ipv4 $(LOADED_IPV4) --ipv6 $(LOADED_IPV6) \
-	  --vrfs 1024 --out $(LOADED)/table.routes
+	python3 dv/gen/table.py --seed $(LOADED_SEED) --out $(LOADED)/table.routes
 	python3 dv/gen/encode.py --routes $(LOADED)/table.routes --image $(LOADED)/table.image \
-	  --alloc $(LOADED)/table.alloc --data-seed loaded_table_a || [ $$? -eq 2 ]
+	  --alloc $(LOADED)/table.alloc --data-seed loaded_table_a
 	python3 dv/gen/churn.py --routes $(LOADED)/table.routes --seed loaded_churn_a \
 	  --count $(LOADED_CHURN) --out $(LOADED)/churn.cmds
 	@touch $@
@@ -413,6 +407,7 @@ model:
 	run short_default_hold $(BUILD)/model/short_default_hold.m error
 
 # Run-memory budget of the generated full-size table, outside CI
+# The encoder exits with 2 on a MISS, which fails the target.
 encoding:
 	@mkdir -p $(BUILD)/gen
 	python3 dv/gen/table.py --seed full_table_a --out $(BUILD)/gen/full_table_a.routes

@@ -6,12 +6,52 @@ import os
 import sys
 import time
 
-from encode import CHILD, Image, LEVELS, SPARSE_RUNS, encode_table, write_image
+from encode import (CHILD, DENSE_HEAD_LSB, DENSE_ORDER_LSB, DENSE_TAIL_LSB, Image, LEVELS, NODE_FORMAT_BIT,
+                    ORDER_BITS, RUN_BASE_BITS, SPARSE_LAST_LSB, SPARSE_RUNS, SPARSE_START_LSB, encode_table,
+                    write_image)
 from routes import ADDRESS_BITS, VRF_COUNT, Reference, read_routes, rng_from_name, say, split_hex
 
 BUILD = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "build", "gen")
 NODE_INDEX_MASK = (1 << 18) - 1
 RUN_MASK = (1 << 26) - 1
+BASE_MASK = (1 << RUN_BASE_BITS) - 1
+BITMAP_MASK = (1 << 256) - 1
+
+
+def is_sparse(word):
+    return word >> NODE_FORMAT_BIT & 1
+
+
+# Block sizes of a run array, worked out apart from the encoder
+def head_words(runs):
+    size = 1
+    while size * 2 <= runs:
+        size *= 2
+    return size
+
+
+def tail_words(runs):
+    rest = runs - head_words(runs)
+    size = 1
+    while size < rest:
+        size *= 2
+    return size if rest else 0
+
+
+def run_address(word, index):
+    order = word >> DENSE_ORDER_LSB & ((1 << ORDER_BITS) - 1)
+    if index < 1 << order:
+        return (word >> DENSE_HEAD_LSB & BASE_MASK) + index
+    return (word >> DENSE_TAIL_LSB & BASE_MASK) + index - (1 << order)
+
+
+def dense_blocks(level, word):
+    # Head and tail blocks of a dense node word, as (level, base, words)
+    runs = bin(word & BITMAP_MASK).count("1")
+    blocks = [(level, word >> DENSE_HEAD_LSB & BASE_MASK, head_words(runs))]
+    if tail_words(runs):
+        blocks.append((level, word >> DENSE_TAIL_LSB & BASE_MASK, tail_words(runs)))
+    return blocks
 
 
 class ImageFile:
@@ -42,38 +82,42 @@ class ImageFile:
         words = [(0, key, word) for key, (word, extension) in self.roots.items() if extension >> 18 & 1]
         words += [(level, index, word) for (level, index), word in self.nodes.items()]
         for level, index, word in words:
-            if word >> 277 & 1:
-                if word >> 267 & 0x3FF:
-                    faults.append(f"level {level} node {index}: sparse bits 276:267 set")
-                last = word >> 264 & 7
-                starts = [0] + [word >> (208 + 8 * (slot - 1)) & 0xFF for slot in range(1, last + 1)]
+            if is_sparse(word):
+                if word >> (SPARSE_LAST_LSB + 3) & ((1 << (NODE_FORMAT_BIT - SPARSE_LAST_LSB - 3)) - 1):
+                    faults.append(f"level {level} node {index}: sparse bits {NODE_FORMAT_BIT - 1}:"
+                                  f"{SPARSE_LAST_LSB + 3} set")
+                last = word >> SPARSE_LAST_LSB & 7
+                starts = [0] + [word >> (SPARSE_START_LSB + 8 * (slot - 1)) & 0xFF for slot in range(1, last + 1)]
                 if starts != sorted(set(starts)):
                     faults.append(f"level {level} node {index}: sparse starts not increasing")
                 continue
-            bitmap = word & ((1 << 256) - 1)
+            bitmap = word & BITMAP_MASK
             runs = bin(bitmap).count("1")
-            base = word >> 256 & ((1 << 21) - 1)
-            size = 1 << (runs - 1).bit_length()
+            order = word >> DENSE_ORDER_LSB & ((1 << ORDER_BITS) - 1)
             if not bitmap & 1:
                 faults.append(f"level {level} node {index}: bitmap bit 0 clear")
             if runs <= SPARSE_RUNS:
                 faults.append(f"level {level} node {index}: dense node of {runs} runs")
-            if base % size:
-                faults.append(f"level {level} node {index}: run block {base:x} not aligned to {size}")
+                continue
+            if 1 << order != head_words(runs):
+                faults.append(f"level {level} node {index}: head order {order} for {runs} runs")
+            if not tail_words(runs) and word >> DENSE_TAIL_LSB & BASE_MASK:
+                faults.append(f"level {level} node {index}: tail base set without a tail block")
+            for _, base, size in dense_blocks(level, word):
+                if base % size:
+                    faults.append(f"level {level} node {index}: run block {base:x} not aligned to {size}")
         return faults
 
     def select(self, level, word, key_byte):
-        if word >> 277 & 1:
-            last = word >> 264 & 7
+        if is_sparse(word):
+            last = word >> SPARSE_LAST_LSB & 7
             chosen = 0
             for slot in range(1, last + 1):
-                if word >> (208 + 8 * (slot - 1)) & 0xFF <= key_byte:
+                if word >> (SPARSE_START_LSB + 8 * (slot - 1)) & 0xFF <= key_byte:
                     chosen = slot
             return word >> (26 * chosen) & RUN_MASK
-        bitmap = word & ((1 << 256) - 1)
-        base = word >> 256 & ((1 << 21) - 1)
-        offset = bin(bitmap & ((2 << key_byte) - 1)).count("1") - 1
-        return self.runs[(level, base + offset)]
+        index = bin(word & BITMAP_MASK & ((2 << key_byte) - 1)).count("1") - 1
+        return self.runs[(level, run_address(word, index))]
 
     def lookup(self, family, vrf, address):
         node_word, extension = self.roots.get((family, vrf), (0, 0))
@@ -125,10 +169,8 @@ def alloc_faults(image, alloc_path):
     words += [(level, word) for (level, _), word in image.nodes.items()]
     dense = set()
     for level, word in words:
-        if word >> 277 & 1:
-            continue
-        runs = bin(word & ((1 << 256) - 1)).count("1")
-        dense.add((level, word >> 256 & ((1 << 21) - 1), 1 << (runs - 1).bit_length()))
+        if not is_sparse(word):
+            dense.update(dense_blocks(level, word))
     if dense != blocks:
         faults.append(f"{len(blocks - dense)} run blocks without a dense node, "
                       f"{len(dense - blocks)} dense nodes without a run block")
@@ -158,7 +200,7 @@ def structure_faults(image, expected):
         else:
             words = [word for (node_level, _), word in image.nodes.items() if node_level == level]
         if kind == "dense":
-            words = [word for word in words if not word >> 277 & 1]
+            words = [word for word in words if not is_sparse(word)]
         if len(words) != count:
             faults.append(f"level {level}: {len(words)} {kind} nodes, expected {count}")
     return faults

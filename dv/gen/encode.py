@@ -15,20 +15,32 @@ ENTRIES = 256
 LEVELS = {0: 4, 1: 16}
 POOL_LEVELS = 16
 RUN_WORD_BITS = 26
-NODE_WORD_BITS = 278
+NODE_WORD_BITS = 303
 ROOT_EXTENSION_BITS = 19
 ROOT_ENTRIES = 2 * VRF_COUNT
 SPARSE_RUNS = 8
 CHILD = 1 << 25
 NODE_INDEX_BITS = 18
 RUN_BASE_BITS = 21
+ORDER_BITS = 4
+DENSE_HEAD_LSB = 256
+DENSE_ORDER_LSB = DENSE_HEAD_LSB + RUN_BASE_BITS
+DENSE_TAIL_LSB = DENSE_ORDER_LSB + ORDER_BITS
+NODE_FORMAT_BIT = NODE_WORD_BITS - 1
+SPARSE_LAST_LSB = 264
+SPARSE_START_LSB = 208
+NODE_DIGITS = (NODE_WORD_BITS + 3) // 4
 
 RUN_MEMORY_BITS = 56 * 2 ** 20
 RUN_MEMORY_LIMIT = 0.85
 HEADROOM = 1.25
-MIN_NODE_DEPTH = 256
-MIN_RUN_DEPTH = 1024
+MIN_NODE_DEPTH = 4096
+MIN_RUN_DEPTH = 4096
+NODE_GRANULE = 4096
+CHUNK_WORDS = 256
+RUN_GRANULE = 64 * CHUNK_WORDS
 CHUNK_NODES = 16384
+PACKAGE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "rtl", "pkg", "gr_pkg.sv")
 
 
 def parse_args():
@@ -45,8 +57,41 @@ def leaf_words(routes):
     return ((routes["length"] << 17) | (routes["ecmp"] << 16) | routes["target"]).astype(np.uint32)
 
 
-def block_words(runs):
+def head_words(count):
+    return 1 << (count.bit_length() - 1)
+
+
+def tail_words(count):
+    rest = count - head_words(count)
+    return 1 << (rest - 1).bit_length() if rest else 0
+
+
+def run_blocks(count):
+    return [size for size in (head_words(count), tail_words(count)) if size]
+
+
+def pair_words(runs):
+    dense = runs > SPARSE_RUNS
+    safe = np.maximum(runs, 1)
+    head = 1 << np.floor(np.log2(safe)).astype(np.int64)
+    rest = safe - head
+    tail = np.where(rest > 0, 1 << np.ceil(np.log2(np.maximum(rest, 1))).astype(np.int64), 0)
+    return np.where(dense, head + tail, 0)
+
+
+def single_words(runs):
     return np.where(runs > SPARSE_RUNS, 1 << np.ceil(np.log2(np.maximum(runs, 1))).astype(np.int64), 0)
+
+
+def dense_word(bitmap, head, order, tail):
+    return tail << DENSE_TAIL_LSB | order << DENSE_ORDER_LSB | head << DENSE_HEAD_LSB | bitmap
+
+
+def run_address(word, index):
+    head = word >> DENSE_HEAD_LSB & ((1 << RUN_BASE_BITS) - 1)
+    order = word >> DENSE_ORDER_LSB & ((1 << ORDER_BITS) - 1)
+    tail = word >> DENSE_TAIL_LSB & ((1 << RUN_BASE_BITS) - 1)
+    return head + index if index < 1 << order else tail + index - (1 << order)
 
 
 class Image:
@@ -63,7 +108,7 @@ class Image:
         if level == 0:
             self.roots[name] = word
         else:
-            self.lines.append(f"N {level:x} {name:x} {word:070x}\n")
+            self.lines.append(f"N {level:x} {name:x} {word:0{NODE_DIGITS}x}\n")
 
     def add_nodes(self, level, names, entries, starts, runs):
         for row, name in enumerate(names):
@@ -72,27 +117,37 @@ class Image:
             count = int(runs[row])
             if count > SPARSE_RUNS:
                 bitmap = int.from_bytes(np.packbits(starts[row], bitorder="little").tobytes(), "little")
-                self.pending.append((level, 1 << (count - 1).bit_length(), name, bitmap, values))
+                self.pending.append((level, name, bitmap, values))
                 continue
-            word = 1 << 277 | (count - 1) << 264
+            word = 1 << NODE_FORMAT_BIT | (count - 1) << SPARSE_LAST_LSB
             for slot, value in enumerate(values):
-                word |= value << (26 * slot)
+                word |= value << (RUN_WORD_BITS * slot)
             for slot, start in enumerate(where.tolist()[1:], 1):
-                word |= start << (208 + 8 * (slot - 1))
+                word |= start << (SPARSE_START_LSB + STRIDE * (slot - 1))
             self.place(level, name, word)
 
     def finish(self):
         # Place the largest blocks first, so that every block is aligned without gaps
-        self.pending.sort(key=lambda node: (node[0], -node[1]))
+        wanted = []
+        for number, (level, _, _, values) in enumerate(self.pending):
+            for part, size in enumerate(run_blocks(len(values))):
+                wanted.append((level, -size, number, part))
+        wanted.sort()
+        bases = [[0, 0] for _ in self.pending]
         next_run = [0] * POOL_LEVELS
-        for level, size, name, bitmap, values in self.pending:
+        for level, negative, number, part in wanted:
             base = next_run[level]
-            next_run[level] += size
+            next_run[level] += -negative
             if next_run[level] > 1 << RUN_BASE_BITS:
                 raise ValueError(f"level {level}: run pool address out of range")
-            self.place(level, name, base << 256 | bitmap)
-            self.blocks.append((level, base, size))
-            self.lines += [f"U {level:x} {base + i:x} {value:07x}\n" for i, value in enumerate(values)]
+            bases[number][part] = base
+            self.blocks.append((level, base, -negative))
+
+        for (level, name, bitmap, values), (head, tail) in zip(self.pending, bases):
+            word = dense_word(bitmap, head, len(values).bit_length() - 1, tail)
+            self.place(level, name, word)
+            self.lines += [f"U {level:x} {run_address(word, index):x} {value:07x}\n"
+                           for index, value in enumerate(values)]
         self.pending = []
 
 
@@ -170,12 +225,14 @@ def encode_family(family, routes, stats, index_base, image):
                 image.add_nodes(level, names, entries, starts, runs)
 
         runs = np.concatenate(level_runs)
-        blocks = block_words(runs)
+        blocks = pair_words(runs)
         stats[level]["nodes"] += node_count
         stats[level]["dense"] += int(np.sum(runs > SPARSE_RUNS))
         stats[level]["sparse"] += int(np.sum(runs <= SPARSE_RUNS))
         stats[level]["runs"] += int(runs[runs > SPARSE_RUNS].sum())
         stats[level]["run_words"] += int(blocks.sum())
+        stats[level]["single_words"] += int(single_words(runs).sum())
+        stats[level]["tails"] += int(np.sum((runs > SPARSE_RUNS) & (runs & (runs - 1) != 0)))
         stats[level]["max_runs"] = max(stats[level]["max_runs"], int(runs.max()))
         stats[level]["family_run_words"][family] += int(blocks.sum())
 
@@ -188,58 +245,96 @@ def encode_family(family, routes, stats, index_base, image):
     return counts
 
 
-def power_of_two(count, minimum):
-    wanted = max(minimum, int(np.ceil(count * HEADROOM)))
-    return 1 << (wanted - 1).bit_length()
+def round_up(count, granule):
+    return -(-count // granule) * granule
 
 
-def report(stats):
+def model_depths(stats):
+    # Give every level a quarter more than the table needs, then cut the largest run pool to the budget
+    node_depths = [ROOT_ENTRIES]
+    run_depths = []
+    for level in range(POOL_LEVELS):
+        if level > 0:
+            wanted = int(np.ceil(stats[level]["nodes"] * HEADROOM))
+            node_depths.append(max(MIN_NODE_DEPTH, round_up(wanted, NODE_GRANULE)))
+        wanted = max(MIN_RUN_DEPTH, int(np.ceil(stats[level]["run_words"] * HEADROOM)))
+        run_depths.append(round_up(wanted, RUN_GRANULE if wanted > RUN_GRANULE else CHUNK_WORDS))
+    largest = run_depths.index(max(run_depths))
+    spare = RUN_MEMORY_BITS // RUN_WORD_BITS - (sum(run_depths) - run_depths[largest])
+    run_depths[largest] = min(run_depths[largest], spare // RUN_GRANULE * RUN_GRANULE)
+    return node_depths, run_depths
+
+
+def package_depths(path):
+    # Read the full-size pool depths, the set after GR_SMALL_POOLS
+    with open(path) as source:
+        text = source.read()
+    text = text[text.index("`ifdef GR_SMALL_POOLS"):]
+    text = text[text.index("`else"):text.index("`endif")]
+    depths = {}
+    for name in ("NODE_DEPTH", "RUN_DEPTH"):
+        body = text[text.index(name):]
+        body = body[body.index("{") + 1:body.index("}")]
+        depths[name] = [int(value) for value in body.replace(",", " ").split()]
+    return depths
+
+
+def report(stats, package):
     say("")
-    say("level     nodes    dense   sparse   max runs  dense runs   run words   node words   NODE_DEPTH   RUN_DEPTH")
-    total = {"nodes": 0, "dense": 0, "sparse": 0, "runs": 0, "run_words": 0}
-    node_depth_sum = 0
-    run_depth_sum = 0
-    notes = []
+    say("level     nodes    dense   tails   max runs  dense runs   run words  one block"
+        "   NODE_DEPTH   RUN_DEPTH   model nodes   model runs")
+    total = {"nodes": 0, "dense": 0, "tails": 0, "runs": 0, "run_words": 0, "single_words": 0}
+    model_nodes, model_runs = model_depths(stats)
+    misses = []
     for level in range(POOL_LEVELS):
         entry = stats[level]
-        node_depth = ROOT_ENTRIES if level == 0 else power_of_two(entry["nodes"], MIN_NODE_DEPTH)
-        run_depth = power_of_two(entry["run_words"], MIN_RUN_DEPTH)
-        node_words = ROOT_ENTRIES if level == 0 else entry["nodes"]
-        if level > 0:
-            node_depth_sum += node_depth
-        run_depth_sum += run_depth
         for name in total:
             total[name] += entry[name]
-        if run_depth > 1 << RUN_BASE_BITS:
-            notes.append(f"note: level {level} RUN_DEPTH exceeds the {RUN_BASE_BITS}-bit run base of a dense node")
-        if node_depth > 1 << NODE_INDEX_BITS:
-            notes.append(f"note: level {level} NODE_DEPTH exceeds the {NODE_INDEX_BITS}-bit node index of a child")
-        say(f"{level:5d} {entry['nodes']:9d} {entry['dense']:8d} {entry['sparse']:8d} "
-            f"{entry['max_runs']:10d} {entry['runs']:11d} {entry['run_words']:11d} {node_words:12d} "
-            f"{node_depth:12d} {run_depth:11d}")
-    say(f"total {total['nodes']:9d} {total['dense']:8d} {total['sparse']:8d} "
-        f"{'':10s} {total['runs']:11d} {total['run_words']:11d}")
-    for note in notes:
-        say(note)
+        nodes = ROOT_ENTRIES if level == 0 else package["NODE_DEPTH"][level]
+        runs = package["RUN_DEPTH"][level]
+        if level > 0 and entry["nodes"] > nodes:
+            misses.append(f"level {level}: {entry['nodes']} nodes exceed NODE_DEPTH {nodes}")
+        if entry["run_words"] > runs:
+            misses.append(f"level {level}: {entry['run_words']} run words exceed RUN_DEPTH {runs}")
+        say(f"{level:5d} {entry['nodes']:9d} {entry['dense']:8d} {entry['tails']:7d} "
+            f"{entry['max_runs']:10d} {entry['runs']:11d} {entry['run_words']:11d} {entry['single_words']:10d} "
+            f"{nodes:12d} {runs:11d} {model_nodes[level]:13d} {model_runs[level]:12d}")
+    say(f"total {total['nodes']:9d} {total['dense']:8d} {total['tails']:7d} "
+        f"{'':10s} {total['runs']:11d} {total['run_words']:11d} {total['single_words']:10d} "
+        f"{sum(package['NODE_DEPTH'][1:]):12d} {sum(package['RUN_DEPTH']):11d} "
+        f"{sum(model_nodes[1:]):13d} {sum(model_runs):12d}")
 
     run_bits = total["run_words"] * RUN_WORD_BITS
-    limit = RUN_MEMORY_LIMIT * RUN_MEMORY_BITS
+    single_bits = total["single_words"] * RUN_WORD_BITS
+    limit = int(RUN_MEMORY_LIMIT * RUN_MEMORY_BITS)
     root_bits = ROOT_ENTRIES * (NODE_WORD_BITS + ROOT_EXTENSION_BITS)
     node_bits = root_bits + (total["nodes"] - stats[0]["nodes"]) * NODE_WORD_BITS
+    pool_run_bits = sum(package["RUN_DEPTH"]) * RUN_WORD_BITS
+    pool_node_bits = root_bits + sum(package["NODE_DEPTH"][1:]) * NODE_WORD_BITS
     family_words = [sum(stats[level]["family_run_words"][family] for level in range(POOL_LEVELS))
                     for family in (0, 1)]
     say("")
     say(f"run words by family: IPv4 {family_words[0]}, IPv6 {family_words[1]}")
-    say(f"run memory per lane copy:  {run_bits:12d} bits "
-        f"({100.0 * run_bits / RUN_MEMORY_BITS:.1f}% of {RUN_MEMORY_BITS} bits)")
-    say(f"node memory per lane copy: {node_bits:12d} bits (root table {root_bits} bits)")
+    say(f"run memory per lane copy:   {run_bits:11d} bits "
+        f"({100.0 * run_bits / RUN_MEMORY_BITS:.1f}% of {RUN_MEMORY_BITS} bits), "
+        f"one block per node {single_bits} bits ({100.0 * single_bits / RUN_MEMORY_BITS:.1f}%)")
+    say(f"node memory per lane copy:  {node_bits:11d} bits (root table {root_bits} bits)")
     say(f"total memory per lane copy: {run_bits + node_bits:11d} bits")
-    say(f"suggested depths: node pools {root_bits + node_depth_sum * NODE_WORD_BITS} bits, "
-        f"run pools {run_depth_sum * RUN_WORD_BITS} bits per lane copy")
+    say(f"package pools per lane copy: run {pool_run_bits} bits "
+        f"({100.0 * pool_run_bits / RUN_MEMORY_BITS:.1f}% of {RUN_MEMORY_BITS}), node {pool_node_bits} bits")
+    if package["NODE_DEPTH"][1:] == model_nodes[1:] and package["RUN_DEPTH"] == model_runs:
+        say("package depths match the model")
+    else:
+        say("note: package depths differ from the model")
+    for miss in misses:
+        say(f"MISS {miss}")
+    if pool_run_bits > RUN_MEMORY_BITS:
+        misses.append("run pools")
+        say(f"MISS package run pools exceed {RUN_MEMORY_BITS} bits")
     verdict = "PASS" if run_bits <= limit else "MISS"
     say(f"{verdict}: run memory {run_bits} bits against the target of at most "
-        f"{int(limit)} bits (85% of {RUN_MEMORY_BITS})")
-    return verdict == "PASS"
+        f"{limit} bits (85% of {RUN_MEMORY_BITS})")
+    return verdict == "PASS" and not misses
 
 
 def next_hop_data(name, index):
@@ -267,7 +362,7 @@ def write_image(path, table, image, routes_path, data_seed):
             if vrf in defaults:
                 ecmp, target = defaults[vrf]
                 extension |= 1 << 17 | ecmp << 16 | target
-            root_lines.append(f"R {family:x} {vrf:x} {node_word:070x} {extension:05x}\n")
+            root_lines.append(f"R {family:x} {vrf:x} {node_word:0{NODE_DIGITS}x} {extension:05x}\n")
     if os.path.exists(group_file):
         with open(group_file) as source:
             for line in source:
@@ -291,8 +386,8 @@ def write_alloc(path, image, image_path):
 
 
 def encode_table(table, image, started):
-    stats = [{"nodes": 0, "dense": 0, "sparse": 0, "runs": 0, "run_words": 0, "max_runs": 0,
-              "family_run_words": [0, 0]} for _ in range(POOL_LEVELS)]
+    stats = [{"nodes": 0, "dense": 0, "sparse": 0, "runs": 0, "run_words": 0, "single_words": 0,
+              "tails": 0, "max_runs": 0, "family_run_words": [0, 0]} for _ in range(POOL_LEVELS)]
     index_base = [0] * POOL_LEVELS
     for family in (0, 1):
         say(f"encoding {FAMILY_NAME[family]} ({time.time() - started:.1f} s)")
@@ -325,7 +420,7 @@ def main():
         print(f"error: {error}", file=sys.stderr)
         return 1
 
-    passed = report(stats)
+    passed = report(stats, package_depths(PACKAGE))
     if image is not None:
         write_image(args.image, table, image, args.routes, args.data_seed)
         say(f"wrote {args.image}")

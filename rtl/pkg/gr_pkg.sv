@@ -53,11 +53,13 @@ package gr_pkg;
   localparam int unsigned KEY_RSVD_W = 68;
   localparam int unsigned RES_RSVD_W = 4;
   // Pool depths per level
-  // Level 0 has no node pool: its nodes are the root entries. The depths
-  // follow the encoding model of the generated full-size table. The run
-  // pools add up to 56 Mbit per copy, and level 2 gets what the others
-  // leave, which is less than the full-size table needs. Run depths are
-  // whole multiples of 64 blocks of 256 words, or below 16,384 words.
+  // Level 0 has no node pool: its nodes are the root entries. The full-size
+  // depths come from the encoding model of the generated full-size table
+  // (make encoding). Each level gets a quarter more nodes and run words than
+  // that table uses, rounded up to 4,096 nodes and to whole buddy chunk
+  // words, and level 2 is then cut to what keeps the run pools within
+  // 56 Mbit per copy (2,258,483 words). Run depths are whole multiples of
+  // 64 blocks of 256 words, or below 16,384 words.
   // GR_SMALL_POOLS selects pools that a testbench can fill with a few
   // hundred routes. It is never set in the shipped build.
 `ifdef GR_SMALL_POOLS
@@ -71,11 +73,11 @@ package gr_pkg;
   };
 `else
   localparam int unsigned NODE_DEPTH[LEVELS] = '{
-      2048, 16384, 65536, 131072, 32768, 131072, 32768, 16384,
+      2048, 12288, 69632, 135168, 36864, 86016, 32768, 20480,
       8192, 8192, 8192, 8192, 8192, 8192, 8192, 8192
   };
   localparam int unsigned RUN_DEPTH[LEVELS] = '{
-      32768, 163840, 1638400, 16384, 180224, 180224, 4096, 4096,
+      32768, 147456, 1687552, 9984, 163840, 163840, 4096, 4096,
       4096, 4096, 4096, 4096, 4096, 4096, 4096, 4096
   };
 `endif
