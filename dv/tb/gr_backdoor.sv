@@ -89,8 +89,9 @@ module gr_backdoor;
   int unsigned alloc_faults;
 
   // Chunk geometry of the buddy allocators
-  // These functions repeat the localparams of gr_alloc_buddy, and
-  // load_allocator compares the result with the buddy's own registers.
+  // Generate loops cannot take their bounds from another module, so these
+  // functions repeat the localparams of gr_alloc_buddy. load_allocator
+  // compares them with the buddy's own parameters, memories and registers.
   localparam int unsigned CHUNK = 1 << MAX_ORDER;
   localparam int unsigned ORDERS = MAX_ORDER + 1;
   localparam int unsigned MAP_W = 2 * CHUNK - 1;
@@ -125,7 +126,16 @@ module gr_backdoor;
     localparam int unsigned CHUNKS = RUN_DEPTH[LEVEL] / CHUNK;
     localparam int unsigned BANK_DEPTH = (map_banks(LEVEL) > 1) ? BANK_LIMIT : CHUNKS;
 
+    localparam int unsigned ROWS = (BANK == map_banks(LEVEL) - 1) ? CHUNKS - BANK * BANK_DEPTH :
+        BANK_DEPTH;
+
     function automatic void store(input int unsigned chunk, input logic [MAP_W-1:0] map);
+      if ($size(dut.u_alloc.g_level[LEVEL].u_buddy.g_bank[BANK].u_map.g_flops.mem) != ROWS ||
+          $bits(dut.u_alloc.g_level[LEVEL].u_buddy.g_bank[BANK].u_map.g_flops.mem[0]) != MAP_W) begin
+        $error("gr_backdoor: chunk map bank %0d of level %0d is of another size", BANK, LEVEL);
+        alloc_faults++;
+        return;
+      end
       dut.u_alloc.g_level[LEVEL].u_buddy.g_bank[BANK].u_map.g_flops.mem[chunk%BANK_DEPTH] = map;
     endfunction
 
@@ -231,6 +241,9 @@ module gr_backdoor;
 
       // Refuse a buddy that is working or built to another geometry
       if (dut.u_alloc.g_level[level].u_buddy.busy ||
+          dut.u_alloc.g_level[level].u_buddy.CHUNK != CHUNK ||
+          dut.u_alloc.g_level[level].u_buddy.BANK_LIMIT != BANK_LIMIT ||
+          dut.u_alloc.g_level[level].u_buddy.MAP_BANKS != map_banks(level) ||
           $bits(dut.u_alloc.g_level[level].u_buddy.summary_q) != $bits(summary) ||
           $bits(dut.u_alloc.g_level[level].u_buddy.avail_q) != $bits(avail)) begin
         $error("gr_backdoor: allocator of level %0d is busy or of another size", level);
