@@ -319,98 +319,108 @@ a node without such a route is one leaf of length 8 l or less. At every
 level the model expands the nodes to 256 entries, paints the routes that end
 at the level, shortest first, over the leaf pushed down from the parent
 entry, then records the leaf under each child entry as the child's pushed
-leaf and replaces it with the child pointer. A node of up to 8 runs is sparse, and
-a node of more runs is dense and takes a run block of ``2 ** ceil(log2(runs))``
-words. IPv4 and IPv6 nodes share the pools of each level.
+leaf and replaces it with the child pointer. A node of up to 8 runs is
+sparse. A node of more runs is dense and takes the head and tail blocks of
+the Trie format specification (section Node words), in whole buddy blocks.
+IPv4 and IPv6 nodes share the pools of each level.
 
-The report lists per level the nodes, dense and sparse nodes, the largest run
-count, the runs of dense nodes, the run words in whole buddy blocks, the node
-words (the 2,048-entry root table at level 0), and the suggested NODE_DEPTH
-and RUN_DEPTH. A suggested depth is the smallest power of two that holds
-1.25 times the count, at least 256 nodes and 1,024 run words. The totals are
-per lane copy, with run words of 26 bits, node words of 278 bits and root
-entries of 297 bits. The last line is PASS when the run memory is at most 85%
-of 56 Mbit (49,912,217 bits) and MISS otherwise. The script exits with 0 on
-PASS, 2 on MISS and 1 on an error.
+The report lists per level the nodes, the dense nodes and those of them
+with a tail block, the largest run count, the runs of dense nodes, the run
+words in head and tail blocks, and the run words that one block of
+``2 ** ceil(log2(runs))`` per node would take. Beside them are the package
+depths (NODE_DEPTH and RUN_DEPTH, read from ``rtl/pkg/gr_pkg.sv``) and the
+depths that the model proposes for this table by the rule of the Trie
+format specification (section Pool sizes). The totals are per lane copy,
+with run words of 26 bits, node words of 303 bits and root entries of
+322 bits. A line names every level whose nodes or run words exceed the
+package depths, and the run pools of the package are checked against
+56 Mbit. The last line is PASS when the run memory is at most 85% of
+56 Mbit (49,912,217 bits) and MISS otherwise. The script exits with 0 when
+the run memory passes and the table fits the package pools, 2 otherwise,
+and 1 on an error.
 
 Results
 ~~~~~~~
 
-``make encoding`` gives these counts for ``full_table_a``.
+``make encoding`` gives these counts for ``full_table_a``. The last two
+columns are the run words with head and tail blocks and with one block per
+node.
 
-=====  =======  ======  =======  ====  ==========  =========  ==========  ==========  =========
-Level  Nodes    Dense   Sparse   Max   Dense runs  Run words  Node words  NODE_DEPTH  RUN_DEPTH
-                                 runs
-=====  =======  ======  =======  ====  ==========  =========  ==========  ==========  =========
-0      1,846    1,035   811      225   14,893      20,880     2,048       2,048       32,768
-1      9,374    3,062   6,312    166   104,163     158,288    9,374       16,384      262,144
-2      55,688   36,274  19,414   245   1,254,673   1,788,208  55,688      131,072     4,194,304
-3      106,510  798     105,712  17    7,697       12,784     106,510     262,144     16,384
-4      27,473   7,718   19,755   68    117,276     170,048    27,473      65,536      262,144
-5      66,052   10,604  55,448   30    115,754     173,600    66,052      131,072     262,144
-6      23,938   0       23,938   6     0           0          23,938      32,768      1,024
-7      15,856   0       15,856   6     0           0          15,856      32,768      1,024
-8      4,941    0       4,941    2     0           0          4,941       8,192       1,024
-9      4,941    0       4,941    2     0           0          4,941       8,192       1,024
-10     4,941    0       4,941    2     0           0          4,941       8,192       1,024
-11     4,941    0       4,941    4     0           0          4,941       8,192       1,024
-12     4,397    0       4,397    2     0           0          4,397       8,192       1,024
-13     4,397    0       4,397    3     0           0          4,397       8,192       1,024
-14     3,894    0       3,894    4     0           0          3,894       8,192       1,024
-15     3,343    0       3,343    4     0           0          3,343       8,192       1,024
-Total  342,532  59,491  283,041        1,614,456   2,323,808
-=====  =======  ======  =======  ====  ==========  =========  ==========  ==========  =========
+=====  =======  ======  ======  ====  ==========  =========  =========
+Level  Nodes    Dense   Tails   Max   Dense runs  Run words  One block
+                                runs
+=====  =======  ======  ======  ====  ==========  =========  =========
+0      1,846    1,035   1,030   225   14,893      16,504     20,880
+1      9,374    3,062   2,961   166   104,163     111,859    158,288
+2      55,688   36,274  34,508  245   1,254,673   1,361,948  1,788,208
+3      106,510  798     797     17    7,697       7,906      12,784
+4      27,473   7,718   7,398   68    117,276     125,384    170,048
+5      66,052   10,604  10,432  30    115,754     121,539    173,600
+6      23,938   0       0       6     0           0          0
+7      15,856   0       0       6     0           0          0
+8      4,941    0       0       2     0           0          0
+9      4,941    0       0       2     0           0          0
+10     4,941    0       0       2     0           0          0
+11     4,941    0       0       4     0           0          0
+12     4,397    0       0       2     0           0          0
+13     4,397    0       0       3     0           0          0
+14     3,894    0       0       4     0           0          0
+15     3,343    0       0       4     0           0          0
+Total  342,532  59,491  57,126        1,614,456   1,745,140  2,323,808
+=====  =======  ======  ======  ====  ==========  =========  =========
 
 ================================================  ===============  ===================
 Per lane copy                                     Bits             Share of 56 Mbit
 ================================================  ===============  ===================
-Run memory used (whole buddy blocks)              60,419,008       102.9%
+Run memory used (head and tail blocks)            45,373,640       77.3%
 Run memory target (85% of 56 Mbit)                49,912,217       85.0%
+Run memory with one block per node                60,419,008       102.9%
 Run memory without buddy rounding                 41,975,856       71.5%
-Node memory used (root table 608,256)             95,318,964
-Total memory used                                 155,737,972
-Node pools at the suggested depths                205,572,096
-Run pools at the suggested depths                 131,043,328
+Node memory used (root table 659,456)             103,887,314
+Total memory used                                 149,260,954
+Run pools at the package depths                   58,406,400       99.5%
+Node pools at the package depths                  139,661,312
 ================================================  ===============  ===================
 
-The run-memory target is missed. IPv4 takes 1,862,032 run words and IPv6
-461,776. Level 2, which holds mostly IPv4 /16 nodes, takes 77% of the run
-words, and buddy rounding adds 44% to the runs of the dense nodes. Node
-memory is larger than run memory, because most nodes are sparse. The largest
-groups are the IPv4 /24 nodes of level 3 and the IPv6 /40 nodes of level 5,
-which hold one or a few longer routes each.
+The run-memory target is met. IPv4 takes 1,406,871 run words and IPv6
+338,269. Level 2, which holds mostly IPv4 /16 nodes, takes 78% of the run
+words. Head and tail blocks add 8% to the runs of the dense nodes, where
+one block per node added 44%. Node memory is larger than run memory,
+because most nodes are sparse. The largest groups are the IPv4 /24 nodes
+of level 3 and the IPv6 /40 nodes of level 5, which hold one or a few
+longer routes each.
 
-The suggested depths are powers of two per level, so their sums exceed what
-the tables use by far, and the run pools at those depths do not fit in
-56 Mbit. The run base of a dense node has 21 bits, so a level can address at
-most 2,097,152 run words. Level 2 needs 1,788,208, which leaves 17% headroom,
-and its suggested depth of 4,194,304 is beyond the field. The report prints a
-note for such a level.
+The table fits the package depths at every level. The package depths
+match what the model proposes for ``full_table_a``, and level 2 holds
+1.24 times the run words of the table.
 
-The second seed ``full_table_b`` gives 2,322,528 run words, 60,385,728 bits
-(102.8%), also a miss.
+The second seed ``full_table_b`` gives 1,747,009 run words, 45,422,234 bits
+(77.4%), also a pass. With one block per node it gives 2,322,528 words
+(102.8%).
 
 Sensitivity
 ~~~~~~~~~~~
 
 The fit depends on the placement model, for which no public figure exists.
 The runs below change one option of the generator on seed ``full_table_a``
-and encode the result as above.
+and encode the result as above (``make encoding`` with the option added to
+the ``table.py`` command).
 
-==========================  =========  ===============  ================  ======
-Generator option            Run words  Run memory bits  Share of 56 Mbit  Result
-==========================  =========  ===============  ================  ======
-None (model above)          2,323,808  60,419,008       102.9%            MISS
-``--window-spread 3``       2,019,072  52,495,872       89.4%             MISS
-``--window-spread 12``      2,592,240  67,398,240       114.8%            MISS
-``--block-sigma 2.0``       2,060,704  53,578,304       91.2%             MISS
-``--home-share 0.95``       2,255,072  58,631,872       99.8%             MISS
-``--home-share 0.7``        2,407,968  62,607,168       106.6%            MISS
-==========================  =========  ===============  ================  ======
+==========================  ===============  ================  =========  ======
+Generator option            Run memory bits  Share of 56 Mbit  One block  Result
+==========================  ===============  ================  =========  ======
+None (model above)          45,373,640       77.3%             102.9%     PASS
+``--window-spread 3``       39,524,264       67.3%             89.4%      PASS
+``--window-spread 12``      50,662,638       86.3%             114.8%     MISS
+``--block-sigma 2.0``       39,977,132       68.1%             91.2%      PASS
+``--home-share 0.95``       44,182,138       75.2%             99.8%      PASS
+``--home-share 0.7``        46,970,690       80.0%             106.6%     PASS
+==========================  ===============  ================  =========  ======
 
 With ``--block-sigma 2.0`` the top 10% of blocks hold 58.0% of the IPv4
 routes and 64.1% of the IPv6 routes, closer to the figure reported for
-allocations. No variation of one option reaches the target.
+allocations. Only the widest placement window misses the target. Every
+variant fits the package depths.
 
 Table images
 ------------
@@ -423,16 +433,44 @@ Table images
 With ``--image`` the encoder also writes the table in the image format of
 the Trie format specification. Nodes get indices from 0 upward per level,
 IPv4 nodes first, and the level-0 node of {family, VRF} is its root entry.
-Dense nodes get run blocks from a simple allocator that places the blocks of
-each level largest first, one after another, so that every block is aligned
-to its size without gaps. The image holds an ``R`` record for every one of
-the 2,048 root entries, an ``N`` record per node of levels 1 to 15, a ``U``
-record per run word in use, and an ``H`` record per next hop that a route, a
-default or a group member uses. The next-hop data are a hash of
-the index and the seed name ``next_hop_data_a`` (``--data-seed``). The image
-holds no ECMP buckets, so a test that loads it adds the members of the group
-list with ECMP commands. Writing an image is meant for small and medium
-tables. A full-size image also works and takes under half a minute.
+Dense nodes get their head and tail blocks from a simple allocator that
+places all blocks of a level largest first, one after another, so that
+every block is aligned to its size without gaps. The image holds an ``R``
+record for every one of the 2,048 root entries, an ``N`` record per node
+of levels 1 to 15, a ``U`` record per run word in use, and an ``H`` record
+per next hop that a route, a default or a group member uses. The next-hop
+data are a hash of the index and the seed name ``next_hop_data_a``
+(``--data-seed``). The image holds no ECMP buckets, so a test that loads it
+adds the members of the group list with ECMP commands. With ``--alloc``
+the encoder also writes the allocation file of the image, a ``C`` record
+per level and a ``B`` record per head and per tail block. A full-size
+image and its allocation file take about 35 s.
+
+Loaded table
+~~~~~~~~~~~~
+
+``make perf_loaded`` generates ``full_table_a`` with its churn trace
+(2,000 commands on seed ``loaded_churn_a``), loads the image and its
+allocation file by backdoor and runs the churn with keys at two per clock.
+
+===========================================  ======================================
+Step                                         Result
+===========================================  ======================================
+Load                                         1,311,329 routes, 1,972,855 image
+                                             records, 340,686 nodes and 1,745,140
+                                             run words in the allocator
+Allocator use counts read back               Match the allocation file at every
+                                             level
+Sample lookups before the churn              20,000, all as the model expects
+Churn                                        Stopped at cycle 843,355 by the
+                                             allocator checker
+===========================================  ======================================
+
+The churn fails because the route rebuilder still retires an old dense node
+as one block of ``2 ** ceil(log2(runs))`` words at its head base and reads
+its runs from the head alone. Such a retire frees the block of another node
+as well. The test is listed as a known failure until the rebuilder handles
+head and tail blocks.
 
 Self-check
 ----------
@@ -450,11 +488,15 @@ result with plain longest-prefix match over the route list for 20,000
 destinations per table (``--count``), 60% of them inside a route (including
 its first and last address), 20% random in a VRF with routes and 20% random
 in any VRF. It also checks that every dense node has more than 8 runs, a set
-bitmap bit 0 and an aligned run block, that sparse starts increase and the
+bitmap bit 0, the head order of its run count, aligned head and tail blocks
+and a zero tail base when it has no tail, that sparse starts increase and the
 unused bits are zero, that every next hop has an ``H`` record, and the node
 counts stated in a route list as ``# expect nodes <level> <count>`` or
-``# expect dense <level> <count>``. It ends with ``N passed, M failed`` and
-exits with 1 when anything failed.
+``# expect dense <level> <count>``. With ``--alloc`` it checks that the
+allocation file names exactly the head and tail blocks of the image, without
+overlap, and node indexes from 0 up. The block sizes and run addresses are
+worked out in the self-check itself, not taken from the encoder. It ends
+with ``N passed, M failed`` and exits with 1 when anything failed.
 
 The committed cases cover the corners of the format.
 

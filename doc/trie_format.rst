@@ -47,23 +47,44 @@ on this to rewrite them in place.
 Node words
 ----------
 
-Runs are maximal ranges of equal entries. A node word is 278 bits, and bit
-277 selects the format.
+Runs are maximal ranges of equal entries. A node word is 303 bits, and bit
+302 selects the format.
 
-Dense node (bit 277 = 0)
-   Bits 255:0 are the run bitmap. Bit e is set where a run starts at entry
-   e, and bit 0 is always set. Bits 276:256 are the base address of the
-   node's run block in the same level's run pool. The run word of entry e
-   is at ``base + popcount(bitmap[e:0]) - 1``. The run block holds
-   ``2 ** ceil(log2(runs))`` words and is aligned to its size.
+A dense node (bit 302 = 0) holds the following fields:
 
-Sparse node (bit 277 = 1), for up to 8 runs
-   Run word i is in bits ``[26 i + 25 : 26 i]`` for i = 0 to 7. The start
-   entry of run i, for i = 1 to 7, is in bits ``[208 + 8 (i - 1) + 7 :
-   208 + 8 (i - 1)]``, and run 0 starts at entry 0. Bits 266:264 hold the
-   index of the last run. Entry e uses the run with the largest index i,
-   up to the last run, whose start is at most e. Bits 276:267 are zero. A
-   sparse node uses no run pool.
+=======  ==========  =======================================================
+Bits     Field       Notes
+=======  ==========  =======================================================
+255:0    Bitmap      Bit e is set where a run starts at entry e. Bit 0 is
+                     always set
+276:256  Head base   Run pool address of the head block
+280:277  Head order  The head block holds ``2 ** order`` words
+301:281  Tail base   Run pool address of the tail block, zero when the node
+                     has no tail
+=======  ==========  =======================================================
+
+Entry e uses run index ``i = popcount(bitmap[e:0]) - 1``. The run array of
+R runs is split over at most two blocks of the same level's run pool. The
+head block holds ``2 ** k`` words, where ``2 ** k`` is the largest power of
+two not above R. When R is not a power of two, the tail block holds the
+other ``R - 2 ** k`` runs and is the smallest power of two that holds them.
+Run index i is at ``head + i`` when ``i < 2 ** k`` and at
+``tail + i - 2 ** k`` otherwise. Every block is aligned to its size.
+
+A dense node has more than 8 runs, so the head block holds at least 8
+words. The eight runs of a run group (indexes 8 g to 8 g + 7) therefore lie
+in one block and in one pool row. Only a tail of 1, 2 or 4 words is
+smaller than a row. For example, a node of 245 runs has a 128-word head
+and a 128-word tail, and a node of 130 runs has a 128-word head and a
+2-word tail. Both blocks of a node are allocated, written, retired and
+rolled back together.
+
+A sparse node (bit 302 = 1) holds up to 8 runs inline. Run word i is in
+bits ``[26 i + 25 : 26 i]`` for i = 0 to 7. The start entry of run i, for
+i = 1 to 7, is in bits ``[208 + 8 (i - 1) + 7 : 208 + 8 (i - 1)]``, and
+run 0 starts at entry 0. Bits 266:264 hold the index of the last run. Entry
+e uses the run with the largest index i, up to the last run, whose start is
+at most e. Bits 301:267 are zero. A sparse node uses no run pool.
 
 A node of up to 8 runs should be sparse and a node of more runs must be
 dense.
@@ -88,9 +109,39 @@ Pool sizes
 ----------
 
 The pool depths per level are set in the package (NODE_DEPTH and
-RUN_DEPTH) from the encoding model of the full-size table. Run pools are
-stored in eight interleaved banks, with word address a in bank ``a mod 8``
-at row ``a / 8``. The run memory adds up to 56 Mbit per lane copy.
+RUN_DEPTH). Run pools are stored in eight interleaved banks, with word
+address a in bank ``a mod 8`` at row ``a / 8``. A run depth must be a whole
+multiple of 16,384 words (64 buddy chunks of 256 words) or a multiple of
+256 below 16,384, because the buddy allocator keeps one availability bit
+per chunk in words of up to 64 bits.
+
+The full-size depths come from the encoding model of the generated
+full-size table (``make encoding``). Every level gets 1.25 times the nodes
+and run words that this table uses, rounded up to a multiple of 4,096 nodes
+and to the run depth rule above, with at least 4,096 of each. Level 2, the
+largest run pool, is then cut to what keeps the run pools within 56 Mbit
+(2,258,483 words) per lane copy.
+
+=====  ==========  =========  ===============  ==================
+Level  NODE_DEPTH  RUN_DEPTH  Nodes in table   Run words in table
+=====  ==========  =========  ===============  ==================
+0      2,048       32,768     1,846            16,504
+1      12,288      147,456    9,374            111,859
+2      69,632      1,687,552  55,688           1,361,948
+3      135,168     9,984      106,510          7,906
+4      36,864      163,840    27,473           125,384
+5      86,016      163,840    66,052           121,539
+6      32,768      4,096      23,938           0
+7      20,480      4,096      15,856           0
+8-11   8,192       4,096      4,941 each       0
+12-13  8,192       4,096      4,397 each       0
+14     8,192       4,096      3,894            0
+15     8,192       4,096      3,343            0
+=====  ==========  =========  ===============  ==================
+
+The run pools add up to 2,246,400 words (58,406,400 bits, 99.5% of
+56 Mbit) per lane copy, which leaves level 2 with 1.24 times the words of
+the table. The level-0 node pool is the 2,048-entry root table.
 
 Image files
 -----------
@@ -109,6 +160,21 @@ Record                                     Meaning
 ``H <index> <data>``                       Next-hop data
 =========================================  ===================================
 
-Lines that start with ``#`` are comments. A table loaded this way is not
-known to the allocator, so a test that loads an image must not send route
-commands afterwards.
+Lines that start with ``#`` are comments. Node words are written as 76 hex
+digits.
+
+A test that sends route commands after the load also needs the allocator
+state of the image. The encoder writes it as an allocation file with
+decimal fields:
+
+=============================  ==============================================
+Record                         Meaning
+=============================  ==============================================
+``C <level> <count>``          Level 1 to 15 uses node indexes 0 to count - 1
+``B <level> <base> <words>``   A run block in use, one record for the head
+                               and one for the tail of every dense node
+=============================  ==============================================
+
+The backdoor marks these nodes and blocks as taken, writes the buddy chunk
+maps and availability words to match, and clears the delete reserves so
+that they refill from the loaded maps.
