@@ -131,17 +131,17 @@ class Image:
         wanted = []
         for number, (level, _, _, values) in enumerate(self.pending):
             for part, size in enumerate(run_blocks(len(values))):
-                wanted.append((level, -size, number, part))
-        wanted.sort()
+                wanted.append((level, size, number, part))
+        wanted.sort(key=lambda block: (block[0], -block[1], block[2], block[3]))
         bases = [[0, 0] for _ in self.pending]
         next_run = [0] * POOL_LEVELS
-        for level, negative, number, part in wanted:
+        for level, size, number, part in wanted:
             base = next_run[level]
-            next_run[level] += -negative
+            next_run[level] += size
             if next_run[level] > 1 << RUN_BASE_BITS:
                 raise ValueError(f"level {level}: run pool address out of range")
             bases[number][part] = base
-            self.blocks.append((level, base, -negative))
+            self.blocks.append((level, base, size))
 
         for (level, name, bitmap, values), (head, tail) in zip(self.pending, bases):
             word = dense_word(bitmap, head, len(values).bit_length() - 1, tail)
