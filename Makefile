@@ -10,7 +10,8 @@ RUMUR_CFLAGS := -O2 -mcx16
 
 RESULTS := $(BUILD)/results
 UNIT_TESTS := cmd nhop_upd lookup walk alloc build build_model ram cnt aclupd_smoke acl aclupd
-TOP_TESTS := registers smoke lookup route errors ecmp barrier reset random1 random2 random3 fill fanout dense
+TOP_TESTS := registers smoke lookup route errors ecmp barrier reset random1 random2 random3 fill fanout dense \
+	blocks_v4 blocks_v6 blocks_cover
 ACL_TOP_TESTS := smoke lookup random1 reset registers actions priority ranges tuple stash commit \
 	discard generation stage counters reset_traffic
 ALL_TESTS := $(UNIT_TESTS) $(addprefix top_,$(TOP_TESTS)) perf
@@ -206,6 +207,9 @@ TOP_ARGS_random3 := +test=random +seed=3
 TOP_ARGS_fill := +test=fill +seed=1
 TOP_ARGS_fanout := +test=fanout +seed=1
 TOP_ARGS_dense := +test=dense +seed=1
+TOP_ARGS_blocks_v4 := +test=blocks_v4 +seed=1 +run_blocks=1
+TOP_ARGS_blocks_v6 := +test=blocks_v6 +seed=1 +run_blocks=1
+TOP_ARGS_blocks_cover := +test=blocks_cover +seed=1 +run_blocks=1
 $(foreach name,$(COVER_TOP_TESTS),$(eval TOP_ARGS_$(name) := +test=$(name) +seed=1))
 
 # Route-ACL top-level tests and their summary

@@ -290,6 +290,7 @@ module gr_fib_tb;
 `else
   `include "gr_fib_load_tests.svh"
   `include "gr_fib_cover_tests.svh"
+  `include "gr_fib_block_tests.svh"
 `endif
 
   initial begin
