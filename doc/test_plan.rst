@@ -216,6 +216,52 @@ Time of one route change into a node of     960 cycles     ``make test``: ``dens
                                                            each printed with the average
 ==========================================  =============  ==================================
 
+Head and tail block tests
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests grow and shrink dense nodes one route command at a time and
+aim at the run groups that straddle the head and the tail block of a node.
+Random keys run on both lanes during every command, focused on the node
+under change. After each completion the test looks up every entry of that
+node from both lanes. It then waits until the EPOCH register shows limbo
+empty and compares every NODE_USED, RUN_USED and RESERVE register with its
+value at the start of the test plus what the installed routes need.
+
+The expected occupancy is computed in the test from its own route list. A
+node of R runs is sparse (no run words) for R up to 8. Above that it holds
+either one block of the next power of two, or a head block of the largest
+power of two not above R and a tail block of the smallest power of two
+that holds the other runs. You select the layout with ``+run_blocks=1`` or
+``+run_blocks=2`` (default 2). The Makefile passes 1 while the rebuilder
+writes one block per node. A node exists while a route longer than its own
+prefix lies below it. At the end every route is deleted and the registers
+must read their start values again, which shows that no block leaked.
+
+================  ===================================================  ================================
+Test              What it checks                                       Stimulus
+================  ===================================================  ================================
+``blocks_v4``     The level-2 node of 10.1.0.0/16 in VRF 21 from one   A /16, one route each of /17 to
+                  run to 256 and back. The run count passes 8, 9, 15,  /24 at entries 128, 64, ... 1,
+                  16, 17, 18, 20, 24, 31, 32, 33, 36, 40, 48, 63, 64,  then a /24 at the first entry of
+                  65, 127, 128, 129, 255 and 256 on the way up and on  each remaining run from entry 0
+                  the way down, which the test checks                  up, each with its own next hop.
+                                                                       Deletes in reverse order
+``blocks_v6``     The level-5 node of 2001:db8:aa00::/40 in VRF 22     /41 to /48 routes from entry 0
+                  grown to 256 runs through the same counts. The       up, then /48s from entry 253
+                  inherited /40 leaf stays the last run, and at 9,     down and entry 255 last. Deletes
+                  10, 12, 17, 18, 20, 33, 34, 36, 65, 66, 68, 129,     in a random order
+                  130 and 132 runs the /40 is changed and restored,
+                  so it is rewritten in tails of 1, 2 and 4 words
+``blocks_cover``  Short prefixes over twelve level-2 nodes in VRF 23   /24s under 10.1 to 10.12 with
+                  of 9, 10, 12, 17, 18, 20, 33, 34, 36, 65, 66 and 68  two gaps of the empty leaf, one
+                  runs, whose empty leaves lie in the last run and     of them the last run. Then a /8
+                  three runs before it. Every entry of every node is   added and changed, a /12 and a
+                  looked up after each short prefix. A reset inside    /16 added and all three deleted.
+                  the second half of a /8 add leaves empty tables and  The /8 added again and reset at
+                  every register at its start value, and the reload    a random cycle in the second
+                  behaves as the first load                            half of its measured time
+================  ===================================================  ================================
+
 Small-pool tests
 ~~~~~~~~~~~~~~~~
 
