@@ -111,10 +111,11 @@ function automatic int unsigned blocks_words(int unsigned runs);
   return head + (runs == head ? 0 : blocks_ceiling(runs - head));
 endfunction
 
-// Head and tail sizes for the progress line
+// Block sizes for the progress line
 function automatic string blocks_shape(int unsigned runs);
   int unsigned head;
   if (runs <= BLOCKS_SPARSE_RUNS) return "sparse";
+  if (blocks_layout == 1) return $sformatf("block %0d", blocks_ceiling(runs));
   head = 1;
   while (head * 2 <= runs) head = head * 2;
   return $sformatf("head %0d tail %0d", head, runs == head ? 0 : blocks_ceiling(runs - head));
@@ -270,11 +271,16 @@ task automatic blocks_apply(bit add, block_route_t route, int unsigned probe_ind
   blocks_seen[runs] = 1;
   blocks_check_pools($sformatf("%s /%0d %032h", add ? "add" : "delete", route.length,
                                route.prefix));
-  step($sformatf("%s /%0d entry %0d hop %0d: %0d runs (%s), %0d cycles, %0d new failures",
-                 add ? "add" : "delete", route.length,
-                 (route.prefix >> ((route.family ? 128 : 32) - node.length - 8)) & 255,
-                 route.hop, runs, blocks_shape(runs), blocks_command_time,
-                 model.failed - failed_before));
+  if (probe_index < blocks_nodes.size())
+    step($sformatf("%s /%0d entry %0d hop %0d: %0d runs (%s), %0d cycles, %0d new failures",
+                   add ? "add" : "delete", route.length,
+                   (route.prefix >> ((route.family ? 128 : 32) - node.length - 8)) & 255,
+                   route.hop, runs, blocks_shape(runs), blocks_command_time,
+                   model.failed - failed_before));
+  else
+    step($sformatf("%s /%0d hop %0d: %0d nodes probed, %0d cycles, %0d new failures",
+                   add ? "add" : "delete", route.length, route.hop, blocks_nodes.size() - 1,
+                   blocks_command_time, model.failed - failed_before));
 endtask
 
 // Require every listed run count to have been reached
