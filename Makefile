@@ -207,9 +207,9 @@ TOP_ARGS_random3 := +test=random +seed=3
 TOP_ARGS_fill := +test=fill +seed=1
 TOP_ARGS_fanout := +test=fanout +seed=1
 TOP_ARGS_dense := +test=dense +seed=1
-TOP_ARGS_blocks_v4 := +test=blocks_v4 +seed=1 +run_blocks=1
-TOP_ARGS_blocks_v6 := +test=blocks_v6 +seed=1 +run_blocks=1
-TOP_ARGS_blocks_cover := +test=blocks_cover +seed=1 +run_blocks=1
+TOP_ARGS_blocks_v4 := +test=blocks_v4 +seed=1 +run_blocks=2
+TOP_ARGS_blocks_v6 := +test=blocks_v6 +seed=1 +run_blocks=2
+TOP_ARGS_blocks_cover := +test=blocks_cover +seed=1 +run_blocks=2
 $(foreach name,$(COVER_TOP_TESTS),$(eval TOP_ARGS_$(name) := +test=$(name) +seed=1))
 
 # Route-ACL top-level tests and their summary

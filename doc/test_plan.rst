@@ -232,8 +232,9 @@ node of R runs is sparse (no run words) for R up to 8. Above that it holds
 either one block of the next power of two, or a head block of the largest
 power of two not above R and a tail block of the smallest power of two
 that holds the other runs. You select the layout with ``+run_blocks=1`` or
-``+run_blocks=2`` (default 2). The Makefile passes 1 while the rebuilder
-writes one block per node. A node exists while a route longer than its own
+``+run_blocks=2`` (default 2). The Makefile passes 2, which is the layout
+that the rebuilder writes. Layout 1 matches the older rebuilder that wrote
+one block per node. A node exists while a route longer than its own
 prefix lies below it. At the end every route is deleted and the registers
 must read their start values again, which shows that no block leaked.
 
