@@ -466,3 +466,46 @@ coverage: $(COV_TB) $(TABLES)/done
 # Coverage as one step of make ci
 ci-coverage:
 	$(call run_step,coverage,$(MAKE) --no-print-directory coverage)
+
+# Code coverage of the route-ACL build
+# The totals count rtl/acl, rtl/cnt and every other RTL file of this build,
+# after the exclusions in dv/coverage_acl_exclusions.txt. The route cover
+# properties are left out, because make coverage counts them.
+ACL_COV_DIR := $(BUILD)/cov_acl
+ACL_COV_TB := $(ACL_COV_DIR)/obj/Vgr_fib_tb
+ACL_COV_TESTS ?= $(ACL_TOP_ALL)
+$(foreach name,$(ACL_TOP_TESTS),$(eval ACL_COV_ARGS_top_acl_$(name) := $(ACL_TOP_ARGS_$(name))))
+ACL_COV_ARGS_perf_acl := +test=perf_acl +seed=1 +table=$(TABLES)/small.routes +churn_file=$(TABLES)/small_churn.cmds
+
+.PHONY: coverage_acl coverage_acl-runs
+
+$(ACL_COV_TB):
+	@mkdir -p $(ACL_COV_DIR)
+	@echo "coverage_acl: building the route-ACL testbench with coverage"
+	@start=$$(date +%s); \
+	  VERILATOR_OPT_FAST=-O1 $(VERILATOR) --binary --timing --timescale 1ns/1ps --assert \
+	  --x-assign unique --x-initial unique --coverage-line --coverage-user -j $(JOBS) --output-groups 0 \
+	  -MAKEFLAGS "OPT_SLOW=-O0" -Wno-fatal -DGR_TB_ACL rtl/lint.vlt +incdir+dv/tests \
+	  --top-module gr_fib_tb --Mdir $(ACL_COV_DIR)/obj $(ACL_TOP_SOURCES) \
+	  > $(ACL_COV_DIR)/build.log 2>&1 || { tail -n 40 $(ACL_COV_DIR)/build.log; exit 1; }; \
+	  echo "coverage_acl: testbench built in $$(( $$(date +%s) - start )) s"
+
+# Run one test, keeping its log, status, time and data file
+$(ACL_COV_DIR)/run/%.status: $(ACL_COV_TB) $(TABLES)/done
+	@mkdir -p $(ACL_COV_DIR)/run
+	@rm -f $(ACL_COV_DIR)/run/$*.dat
+	@echo "coverage_acl $*: started"
+	@start=$$(date +%s); \
+	  timeout -k 30 $(TEST_TIMEOUT) $(ACL_COV_TB) +verilator+rand+reset+2 +finish \
+	    +verilator+coverage+file+$(ACL_COV_DIR)/run/$*.dat $(ACL_COV_ARGS_$*) > $(ACL_COV_DIR)/run/$*.log 2>&1; \
+	  status=$$?; echo $$(( $$(date +%s) - start )) > $(ACL_COV_DIR)/run/$*.time; echo $$status > $@; \
+	  echo "coverage_acl $*: $$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(ACL_COV_DIR)/run/$*.log | tail -n 1), exit $$status, $$(cat $(ACL_COV_DIR)/run/$*.time) s"
+
+coverage_acl-runs: $(foreach name,$(ACL_COV_TESTS),$(ACL_COV_DIR)/run/$(name).status)
+
+coverage_acl: $(ACL_COV_TB) $(TABLES)/done
+	@rm -rf $(ACL_COV_DIR)/run
+	@start=$$(date +%s); $(MAKE) --no-print-directory coverage_acl-runs; \
+	  echo "coverage_acl: tests ended after $$(( $$(date +%s) - start )) s"
+	python3 dv/coverage.py --dir $(ACL_COV_DIR) --exclusions dv/coverage_acl_exclusions.txt \
+	  --points acl --min $(COV_MIN) $(ACL_COV_TESTS)

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Code and cover-point coverage of the route top-level tests"""
+"""Code and cover-point coverage of the top-level tests"""
 
 import argparse
 import collections
@@ -38,8 +38,29 @@ PLAN_POINTS = [
     ("Reset inside a multi-beat command", ["reset_in_frame"]),
 ]
 
+# Cover points of the route-ACL build, all taken from the model's cover: lines
+ACL_POINTS = [
+    ("Code 7 (Not found)", ["log:code_7"]),
+    ("Code 8 (Table full)", ["log:code_8"]),
+    ("Code 9 (Stage full)", ["log:code_9"]),
+    ("Code 13 (Rule exists)", ["log:code_13"]),
+    ("Code 14 (Table busy)", ["log:code_14"]),
+    ("Result with a rule hit", ["log:rule_hits"]),
+    ("Result with a commit in flight", ["log:commit_in_flight"]),
+    ("Commit in flight, old view", ["log:old_views"]),
+    ("Commit in flight, new view", ["log:new_views"]),
+    ("Insert with Table full optional", ["log:table_full_optional"]),
+]
+
+POINT_SETS = {"route": PLAN_POINTS, "acl": ACL_POINTS}
+
 LOG_COVER = re.compile(
     r"cover: (\d+) results with a change in flight, (\d+) old and (\d+) new answers")
+LOG_CODES = re.compile(r"^cover: completions by code:(.*)$", re.M)
+LOG_CODE = re.compile(r"code (\d+): (\d+)")
+LOG_ACL = re.compile(
+    r"cover: (\d+) results with a rule hit, (\d+) with a commit in flight, "
+    r"(\d+) old and (\d+) new views where they differ, (\d+) optional table full")
 RESULT_LINE = re.compile(r"^(\d+) passed, (\d+) failed", re.M)
 
 
@@ -50,6 +71,10 @@ def parse_arguments():
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("--root", default="rtl/", help="source folder that counts")
     parser.add_argument("--holes", type=int, default=15, help="largest holes to list")
+    parser.add_argument("--points", choices=sorted(POINT_SETS), default="route",
+                        help="cover points of the build")
+    parser.add_argument("--groups", nargs="*", default=["rtl/acl/", "rtl/cnt/"],
+                        help="folders with their own subtotal")
     parser.add_argument("tests", nargs="+")
     return parser.parse_args()
 
@@ -131,6 +156,14 @@ def main():
         for match in LOG_COVER.finditer(log):
             log_counts["log:old_answers"] += int(match.group(2))
             log_counts["log:new_answers"] += int(match.group(3))
+        for match in LOG_CODES.finditer(log):
+            for code, count in LOG_CODE.findall(match.group(1)):
+                log_counts[f"log:code_{code}"] += int(count)
+        for match in LOG_ACL.finditer(log):
+            names = ["rule_hits", "commit_in_flight", "old_views", "new_views",
+                     "table_full_optional"]
+            for name, count in zip(names, match.groups()):
+                log_counts[f"log:{name}"] += int(count)
     if not data_files:
         print("coverage: FAILED, no data file")
         return 1
@@ -175,6 +208,7 @@ def main():
 
     # Report per file
     totals = [0, 0, 0, 0]
+    group_totals = {group: [0, 0, 0, 0] for group in arguments.groups}
     holes = []
     print(f"{'file':44} {'lines':>13} {'branches':>13}")
     for name in sorted(set(line_hits) | set(branch_hits)):
@@ -186,6 +220,10 @@ def main():
         totals[1] += len(lines)
         totals[2] += branch_hit
         totals[3] += len(branches)
+        for group, counts in group_totals.items():
+            if name.startswith(group):
+                for index, value in enumerate((line_hit, len(lines), branch_hit, len(branches))):
+                    counts[index] += value
         print(f"{name:44} {line_hit:6}/{len(lines):<6} {branch_hit:6}/{len(branches):<6}")
 
         # Group missed lines into ranges
@@ -202,6 +240,13 @@ def main():
     def percent(hit, total):
         return 100.0 * hit / total if total else 100.0
 
+    # Subtotals of the listed folders
+    for group, counts in group_totals.items():
+        if counts[1] or counts[3]:
+            print(f"coverage: {group:12} lines {counts[0]}/{counts[1]} "
+                  f"({percent(counts[0], counts[1]):.1f}%), branches {counts[2]}/{counts[3]} "
+                  f"({percent(counts[2], counts[3]):.1f}%)")
+
     line_percent = percent(totals[0], totals[1])
     branch_percent = percent(totals[2], totals[3])
     print(f"coverage: lines {totals[0]}/{totals[1]} ({line_percent:.1f}%), "
@@ -217,7 +262,8 @@ def main():
     counts = dict(user_counts)
     counts.update(log_counts)
     missed_points = 0
-    for label, sources in PLAN_POINTS:
+    plan_points = POINT_SETS[arguments.points]
+    for label, sources in plan_points:
         count = sum(counts.get(source, 0) for source in sources)
         known = all(source in user_counts or source.startswith("log:") for source in sources)
         if not known:
@@ -234,7 +280,7 @@ def main():
         print(f"coverage: FAILED, below {arguments.min:.0f}%")
         failed = True
     if missed_points:
-        print(f"coverage: FAILED, {missed_points} of {len(PLAN_POINTS)} cover points missed")
+        print(f"coverage: FAILED, {missed_points} of {len(plan_points)} cover points missed")
         failed = True
     if not failed:
         print("coverage: passed")
