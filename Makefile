@@ -12,7 +12,7 @@ RESULTS := $(BUILD)/results
 UNIT_TESTS := cmd nhop_upd lookup walk alloc build build_model ram cnt aclupd_smoke acl aclupd
 TOP_TESTS := registers smoke lookup route errors ecmp barrier reset random1 random2 random3 fill fanout dense
 ACL_TOP_TESTS := smoke lookup random1 reset registers actions priority ranges tuple stash commit \
-	discard generation stage counters reset_traffic
+	discard generation stage counters reset_traffic fill edges
 ALL_TESTS := $(UNIT_TESTS) $(addprefix top_,$(TOP_TESTS)) perf
 ACL_TOP_ALL := $(addprefix top_acl_,$(ACL_TOP_TESTS)) perf_acl
 ALL_TESTS += $(ACL_TOP_ALL)
@@ -295,6 +295,8 @@ ACL_TOP_ARGS_generation := +test=acl_generation +seed=1
 ACL_TOP_ARGS_stage := +test=acl_stage +seed=1
 ACL_TOP_ARGS_counters := +test=acl_counters +seed=1
 ACL_TOP_ARGS_reset_traffic := +test=acl_reset +seed=1
+ACL_TOP_ARGS_fill := +test=acl_fill +seed=1
+ACL_TOP_ARGS_edges := +test=acl_edges +seed=1
 
 test-perf_acl: $(ACL_TOP_TB) $(TABLES)/done
 	$(call run_test,perf_acl,top_acl,$(RUN_ACL_TOP) +test=perf_acl +seed=1 +table=$(TABLES)/small.routes +churn_file=$(TABLES)/small_churn.cmds)

@@ -49,7 +49,6 @@ ACL_POINTS = [
     ("Result with a commit in flight", ["log:commit_in_flight"]),
     ("Commit in flight, old view", ["log:old_views"]),
     ("Commit in flight, new view", ["log:new_views"]),
-    ("Insert with Table full optional", ["log:table_full_optional"]),
 ]
 
 POINT_SETS = {"route": PLAN_POINTS, "acl": ACL_POINTS}

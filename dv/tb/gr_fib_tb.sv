@@ -285,6 +285,7 @@ module gr_fib_tb;
   `include "gr_fib_tests.svh"
 `ifdef GR_TB_ACL
   `include "gr_fib_acl_tests.svh"
+  `include "gr_fib_aclcov_tests.svh"
 `elsif GR_SMALL_POOLS
   `include "gr_fib_pool_tests.svh"
 `else
