@@ -475,7 +475,8 @@ ci-coverage:
 # properties are left out, because make coverage counts them.
 ACL_COV_DIR := $(BUILD)/cov_acl
 ACL_COV_TB := $(ACL_COV_DIR)/obj/Vgr_fib_tb
-ACL_COV_TESTS ?= $(ACL_TOP_ALL)
+# perf_acl runs for about 20 minutes with coverage, so it is started first.
+ACL_COV_TESTS ?= perf_acl $(addprefix top_acl_,$(ACL_TOP_TESTS))
 $(foreach name,$(ACL_TOP_TESTS),$(eval ACL_COV_ARGS_top_acl_$(name) := $(ACL_TOP_ARGS_$(name))))
 ACL_COV_ARGS_perf_acl := +test=perf_acl +seed=1 +table=$(TABLES)/small.routes +churn_file=$(TABLES)/small_churn.cmds
 

@@ -410,6 +410,93 @@ Code                                               Test that would reach it
                                                    family's last level)
 =================================================  ==============================================
 
+Coverage of the route-ACL build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make coverage_acl`` does the same for the route-ACL build. It builds the
+route-ACL testbench (``-DGR_TB_ACL``, with the ACL and counter checkers) with
+line and user coverage into ``$(BUILD)/cov_acl`` and runs every test of
+``ACL_COV_TESTS`` with ``+finish``. By default these are the ``top_acl_*``
+tests and ``perf_acl``, with the arguments that ``make test`` gives them.
+Every file under ``rtl/`` that the build contains is counted, after the
+exclusions in ``dv/coverage_acl_exclusions.txt``. The script prints the
+figures per file, a subtotal for ``rtl/acl`` and one for ``rtl/cnt``, and the
+total of the build, which must reach 90% (``COV_MIN``) for lines and for
+branches. The cover properties of ``dv/cover`` are not built in, because
+``make coverage`` counts them on the route build. ``make coverage`` itself
+is unchanged.
+
+The cover points of this build are taken from the model's ``cover:`` lines:
+
+* each ACL error code 7, 8, 9, 13 and 14,
+* a result with a rule hit,
+* a result with a commit in flight, with the old view and with the new view
+  where the two differ.
+
+The exclusion list has the same rules as that of the route build. It names
+elaboration-time functions, package functions that no unit of the build
+calls, the arms that only ``ACL_EN = 0`` takes, checks of the rule engine
+and the next-hop engine that the decoder always makes first, parameter
+branches that the shipped parameters never take, and default arms of state
+registers. Note that the route build's exclusions of ACL code do not apply
+here.
+
+Two tests were added for holes of the rule engine, the decoder and the
+counter engine. They are written from the interface specification, run in
+the route-ACL testbench like the other ACL tests, and are part of
+``ACL_TOP_TESTS``.
+
+================  ====================================================  ==============================
+Test              What it checks                                        Stimulus
+================  ====================================================  ==============================
+``acl_fill``      One table filled to 1,052 rules (90% of its 1,168     Random /24 rules under 10/8 in
+                  slots) with no refused insert, so that displacement   batches of 60 with a commit
+                  paths end in free slots. Every rule is then probed    each, keys on both lanes during
+                  and deleted, and ACL_STATE must show none left        the batches
+``acl_edges``     Rule inserts of one and two beats (Bad frame). A      Directed
+                  commit and a discard whose staged list begins with
+                  an insert withdrawn by its delete. Counter reads
+                  queued while the completion port is held, which must
+                  all complete and add up to the keys sent
+================  ====================================================  ==============================
+
+``make -j4 coverage_acl`` gave the figures below on the 19 tests of
+``ACL_COV_TESTS``. ``top_acl_lookup`` failed in that run, because the
+generated table image still gave dense nodes the layout from before the
+head and tail run blocks, so its data file is missing and the target failed.
+The figures are those of the other 18 tests, counted by the same script.
+
+==========================  ====================================================
+Item                        Result
+==========================  ====================================================
+``rtl/acl``                 Lines 318 of 318 and branches 150 of 150 (100%)
+                            after exclusions, lines 318 of 325 (97.8%)
+                            without them
+``rtl/cnt``                 Lines 66 of 66 and branches 40 of 40 (100%) after
+                            exclusions, lines 66 of 67 (98.5%) without them
+Whole build                 Lines 1,610 of 1,671 (96.3%) and branches 781 of
+                            831 (94.0%) after 21 exclusions, lines 1,610 of
+                            1,725 (93.3%) and branches 782 of 838 (93.3%)
+                            without them
+Cover points                9 of 9 hit
+Testbench build             1,197 s and 1,338 s in two builds with ``-j 2`` on a
+                            shared machine
+Test runs                   1,515 s with ``-j4``, from 26 s to 1,027 s per test.
+                            ``perf_acl`` is the longest and was started last
+                            in that run, so ``ACL_COV_TESTS`` now starts it
+                            first
+==========================  ====================================================
+
+The unhit code outside ``rtl/acl`` and ``rtl/cnt`` is almost all on the route
+side (register writes and reads in ``gr_csr.sv``, the frame and field checks
+of ECMP and barrier commands in ``gr_cmd_decode.sv``, and the pool-full and
+limbo paths of the rebuilder and the allocator). The route tests that reach
+it in ``make coverage`` do not run on this build. The four case arms of
+``acl_slot_visible()`` in ``gr_pkg.sv`` are shown unhit, although
+``acl_compare()`` calls that function for every slot of every lookup and
+rule hits need its SLOT_LIVE arm. The cause was not found, so the lines stay
+counted.
+
 Route-ACL build
 ---------------
 

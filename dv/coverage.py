@@ -138,6 +138,7 @@ def main():
     # Check every run
     print(f"coverage: {len(arguments.tests)} tests")
     data_files = []
+    missing = 0
     log_counts = collections.Counter()
     for test in arguments.tests:
         status_path = os.path.join(run_dir, f"{test}.status")
@@ -149,6 +150,7 @@ def main():
         summary = f"{results[-1][0]} passed, {results[-1][1]} failed" if results else "no result"
         if status != "0" or not os.path.exists(data_path):
             print(f"coverage: {test} FAILED ({summary}, exit {status}), its data is missing")
+            missing += 1
             failed = True
             continue
         data_files.append(data_path)
@@ -281,6 +283,8 @@ def main():
     if missed_points:
         print(f"coverage: FAILED, {missed_points} of {len(plan_points)} cover points missed")
         failed = True
+    if missing:
+        print(f"coverage: FAILED, {missing} of {len(arguments.tests)} tests left no data file")
     if not failed:
         print("coverage: passed")
     return 1 if failed else 0
