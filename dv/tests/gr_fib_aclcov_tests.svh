@@ -128,7 +128,7 @@ task automatic test_acl_edges();
   expect_rule(acl_key(second), 701, STATUS_HIT, "second insert", 1);
   expect_rule(acl_key(third), 702, STATUS_DENY, "third insert");
 
-  // The same for a discard, with a staged delete behind the withdrawn insert
+  // Repeat for a discard, with a staged delete behind the withdrawn insert
   step("discard with a withdrawn insert first in the staged list");
   void'(acl_insert(first));
   void'(acl_delete(700));
@@ -140,7 +140,7 @@ task automatic test_acl_edges();
   expect_rule(acl_key(first), -1, STATUS_HIT, "insert withdrawn before the discard", 1);
   expect_rule(acl_key(second), 701, STATUS_HIT, "delete discarded");
 
-  // Counter reads while the completion port is held
+  // Hold the completion port during counter reads
   step("counter reads with the completion port held");
   read_counters('{701, 702}, packets, bytes);
   for (int count = 0; count < 400; count++)
