@@ -235,7 +235,7 @@ Test           What it checks                                        Stimulus
 =============  ====================================================  ================================
 ``exhaust``    Level 1 refuses the add that would take its reserve   One /16 under each /8 until an
                node, with NODE_USED[1] at 63 and RESERVE[1] at 1     add is refused, then a /24 and
-               node and 496 words. A /24 and a /32 add that take     a /32 below an existing /16, two
+               node and 511 words. A /24 and a /32 add that take     a /32 below an existing /16, two
                nodes at levels 2 and 3 before level 1 refuses them   deletes, an add, a delete that
                leave every occupancy register and lookup as before.  frees a level-1 node and the add
                Deletes still copy level-1 nodes through the          again
@@ -246,18 +246,30 @@ Test           What it checks                                        Stimulus
                succeeds while lane 0 is stalled with results         delete and an add queued
                queued. NODE_USED[2] reads 31 at pool-full            together with lane 0 paused
 ``churn``      The level-1 run pool filled after churn has           Sparse nodes under 10, 20 and 30,
-               fragmented it. Deletes that keep a dense node's       dense nodes under 40 to 55, every
-               order succeed through the reserve. The delete of      third node emptied and some
-               10.2/16, which splits the run shared with 10.1/16     regrown, then nodes of nine runs
-               and 10.3/16, turns a sparse node of eight runs into   under 60 and up until an add is
-               a dense node of ten and leaves RESERVE[1] at 480      refused
-               words. A second such delete fails with Pool full
-               until a delete that makes a node sparse refills the
-               reserve, and a third fails again
-``refill``     A delete whose 16-word reserve block is still in      Dense nodes of 13 runs under 40
-               limbo after the previous delete waits for limbo and   to 51 and a full level-1 run
-               succeeds. RESERVE[1] reads 496 words again after      pool, then two deletes back to
-               each group of deletes                                 back and three queued together
+               fragmented it, with RESERVE[1] at 1 node and 511      dense nodes under 40 to 55, every
+               words. Deletes that keep a dense node's order         third node emptied and some
+               succeed through the reserve. The deletes of           regrown, then nodes of nine runs
+               10.2/16, 20.2/16 and 30.2/16 each split the run       under 60 and up until an add is
+               shared with the /16 on either side and turn a         refused
+               sparse node of eight runs into a dense node of
+               ten. All three succeed
+``refill``     A delete whose 16-word reserve block is still in      Dense nodes of 16 runs (x.1/16
+               limbo after the previous delete waits for limbo and   to x.14/16) under 40 to 51 and a
+               succeeds. A node of 16 runs is one head block of      full level-1 run pool, then two
+               16 words, and the delete of its middle /16 keeps      deletes of x.7/16 back to back
+               16 runs, so each delete takes one block and gives     and three queued together
+               one back. RESERVE[1] reads 511 words again after
+               each group of deletes
+``drain``      Deletes that turn a sparse node of eight runs into    Sparse nodes of eight runs
+               a dense node of ten take a head and a tail from the   under 100 to 153, nodes under
+               reserve at pool-full, and the first one lowers        160 and up grown by odd /16s
+               RESERVE[1] below 511 words. They succeed at least as  until one cannot turn dense,
+               often as a full reserve holds ten-run arrays, as one  then the delete of x.2/16 under
+               block or as head and tail, whichever is fewer. The    each sparse node in turn until
+               delete that finds the reserve drained completes with  one is refused
+               Pool full at level 1 with fewer than 16 words held,
+               and leaves every occupancy register and RESERVE[1]
+               as they were
 =============  ====================================================  ================================
 
 Cover points

@@ -235,6 +235,15 @@ task automatic add_odd_routes(int unsigned first, int unsigned count, string wha
   end
 endtask
 
+// Routes x.1 to x.count of a /8, each with its own next hop, for a node of count + 2 runs
+task automatic add_adjacent_routes(int unsigned first, int unsigned count, string what);
+  logic [15:0] tag;
+  for (int route = 1; route <= count; route++) begin
+    add_and_wait(first, route, 0, 16, (first + route) % 64, tag);
+    expect_code(tag, CODE_NONE, 0, $sformatf("%s: add %0d.%0d/16", what, first, route));
+  end
+endtask
+
 // A sparse level-1 node of eight runs whose middle /16 shares a run with its neighbours
 task automatic add_split_node(int unsigned first);
   logic [15:0] tag;
@@ -489,17 +498,28 @@ task automatic test_pool_churn();
 endtask
 
 // A delete waits for limbo to refill the reserve that the previous delete took
+// The nodes hold 16 runs, so each one is a single head block of order 4. The
+// delete of a middle /16 leaves a miss between two other next hops and keeps
+// 16 runs, so every delete needs one 16-word block and gives one back.
 task automatic test_pool_refill();
+  localparam int unsigned NODE_RUNS = 16;
   logic [15:0] tags[$];
   logic [15:0] first_tag;
   logic [15:0] second_tag;
   int unsigned next;
   int nodes;
+  int head;
+  int tail;
   pool_setup();
   start_feeder();
 
-  step("dense nodes of 13 runs under 40 to 51");
-  for (int first = 40; first < 52; first++) add_odd_routes(first, 6, "setup");
+  // Report the blocks of one node
+  run_array_orders(NODE_RUNS, head, tail);
+  step($sformatf("a node of %0d runs is a head of order %0d and %s", NODE_RUNS, head,
+                 (tail < 0) ? "no tail" : $sformatf("a tail of order %0d", tail)));
+
+  step($sformatf("dense nodes of %0d runs under 40 to 51", NODE_RUNS));
+  for (int first = 40; first < 52; first++) add_adjacent_routes(first, NODE_RUNS - 2, "setup");
 
   step("fill the level-1 run pool");
   fill_level1_runs(60, next, nodes);
@@ -507,11 +527,11 @@ task automatic test_pool_refill();
 
   step("two deletes back to back, each needing a block of 16 words");
   clear_counters();
-  first_tag  = delete_route(1, FAMILY_IPV4, 16, ipv4(40, 11, 0, 0));
-  second_tag = delete_route(1, FAMILY_IPV4, 16, ipv4(41, 11, 0, 0));
+  first_tag  = delete_route(1, FAMILY_IPV4, 16, ipv4(40, 7, 0, 0));
+  second_tag = delete_route(1, FAMILY_IPV4, 16, ipv4(41, 7, 0, 0));
   wait_commands();
-  expect_code(first_tag, CODE_NONE, 0, "delete 40.11.0.0/16");
-  expect_code(second_tag, CODE_NONE, 0, "delete 41.11.0.0/16 after the refill");
+  expect_code(first_tag, CODE_NONE, 0, "delete 40.7.0.0/16");
+  expect_code(second_tag, CODE_NONE, 0, "delete 41.7.0.0/16 after the refill");
   step($sformatf(
        "%0d refused delete requests for level-1 run blocks waited for limbo", refused_delete_runs[1]
        ));
@@ -523,10 +543,10 @@ task automatic test_pool_refill();
   step("three more deletes queued together, each waiting in turn");
   clear_counters();
   for (int first = 42; first < 45; first++) begin
-    tags.push_back(delete_route(1, FAMILY_IPV4, 16, ipv4(first, 11, 0, 0)));
+    tags.push_back(delete_route(1, FAMILY_IPV4, 16, ipv4(first, 7, 0, 0)));
   end
   wait_commands();
-  foreach (tags[i]) expect_code(tags[i], CODE_NONE, 0, $sformatf("delete %0d.11.0.0/16", 42 + i));
+  foreach (tags[i]) expect_code(tags[i], CODE_NONE, 0, $sformatf("delete %0d.7.0.0/16", 42 + i));
   step($sformatf(
        "%0d refused delete requests for level-1 run blocks waited for limbo", refused_delete_runs[1]
        ));
