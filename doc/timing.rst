@@ -100,12 +100,12 @@ Slack is in picoseconds, and depth counts the cells on the worst path. Every row
      - Hold slack (BC)
      - Worst setup path
    * - gr_walk
-     - 7,378
+     - 7,914
      - 0
-     - 740
-     - +1,403
-     - +26.9
-     - ``c3_partial`` to ``run_addr``, 23 cells
+     - 765
+     - +1,010.8
+     - +33.3
+     - ``c3_partial`` to ``run_addr``, 29 cells. Register to register +1,345.6, ``c2_node`` to ``c3_tail``
    * - gr_crc32
      - 2,915
      - 0
@@ -203,10 +203,12 @@ The control copies use single-port tiles, which have no write mask, and stay as 
      - 8,192
      - 2,048
    * - Route build in total
-     - 87,512
-     - 63,768
+     - 87,544
+     - 63,800
 
-The counts are worked out from the wrapper geometry. For ``gr_nhop`` they agree with the tile count that Yosys reports after elaboration (9,220 tiles unpacked and 3,076 packed, including the next-hop and result queue tiles). The route build keeps its 3,346 fakeram7_2048x39 tiles.
+The counts are worked out from the wrapper geometry. For ``gr_nhop`` they agree with the tile count that Yosys reports after elaboration (9,220 tiles unpacked and 3,076 packed, including the next-hop and result queue tiles). The route build has 3,347 fakeram7_2048x39 tiles.
+
+The node word is 303 bits since dense nodes hold a head and a tail block. A node entry of levels 1 to 15 still takes five tile columns in a lane copy and eight in the control copy. A root entry (node word and root extension, 322 bits) takes six columns in each of the two lane copies and nine in the control copy, one more than the 297-bit entry of the single-block word. This adds 32 fakeregfile_128x64 tiles and one fakeram7_2048x39 tile to level 0. Yosys reports the same counts for ``gr_pool`` after elaboration, at level 0 (448 and 25 tiles, against 416 and 24 before) and at level 1 (2,560 and 144, unchanged).
 
 ``make test-ram`` checks ``gr_ram_1r1w``, ``gr_ram_sp`` and ``gr_ram_1r1w_pack`` in the macro mapping against a model of the arrays, with behavioural tile models in ``dv/unit/ram/``. The shapes span several tile rows and a partly used last row and column, and the packed wrapper is tested with three 26-bit banks and with four 16-bit banks.
 
@@ -228,7 +230,7 @@ The deepest pool is the level-2 run pool, with 1,638,400 words in eight banks of
      - +66.7 ps
      - 4
 
-The read path meets setup and leaves 30% of the cycle to the walk. The write side cannot be judged from the synthesized netlist. Each bank's write enable drives the write mask of every tile of its column, so one net reaches 41,602 pins, and the repair without placement leaves it unbuffered. The negative slack only shows that net unbuffered. The read address reaches the 1,600 tiles in the same way. A buffer tree of fan-out 16 over 41,600 pins is four levels deep, about 100 ps at the slow corner before wire delay, so both trees are expected to fit after placement, but this has not been shown. The walk drives ``run_addr`` 1,151 ps into the cycle (slack +1,403 ps against the tile setup), which leaves about 1.35 ns for the address tree and the tile setup.
+The read path meets setup and leaves 30% of the cycle to the walk. The write side cannot be judged from the synthesized netlist. Each bank's write enable drives the write mask of every tile of its column, so one net reaches 41,602 pins, and the repair without placement leaves it unbuffered. The negative slack only shows that net unbuffered. The read address reaches the 1,600 tiles in the same way. A buffer tree of fan-out 16 over 41,600 pins is four levels deep, about 100 ps at the slow corner before wire delay, so both trees are expected to fit after placement, but this has not been shown. The walk drives ``run_addr`` 1,543 ps into the cycle (slack +1,011 ps against the tile setup), which leaves about 1.0 ns for the address tree and the tile setup. The choice between the head and the tail block of a dense node is made on this path, and it took 392 ps of the slack that the walk had with one run block per node (+1,403 ps, 23 cells).
 
 No cycle has been added to the lookup. If the placed address tree misses, the walk can register a copy of ``run_addr`` for each group of tile rows in the stage that computes it, so that the latency stays the same.
 
@@ -256,6 +258,6 @@ A unit with several deep trees (``gr_pool`` at level 2, or the whole block) spen
 Whole block
 -----------
 
-The whole block has no timing figure, and it is a listed miss. Two full-size runs of the route build (``make synth UNIT=gr_fib``) were made, both on sources from before the packing of the pools, which held 87,512 fakeregfile_128x64 and 3,346 fakeram7_2048x39 instances. Almost all of the logic of that design was the tile selection and read multiplexers of these RAMs. The first, flat, was ended by signal 9 after 1 h 27 min in the SHARE pass of coarse synthesis, at a peak of 11.5 GB, while parallel testbench builds took up the machine's 23 GB. The second, with ``SYNTH_HIERARCHICAL=1``, was stopped after 2 h 24 min in the check pass that follows coarse synthesis (pass 6.6 of step 1_2), at 1.3 GB, to free the machine for the test runs. The packed route build has 63,768 fakeregfile_128x64 tiles, and its check passes are far shorter (see above), but it has not been run as a whole. A full-size run will need a machine of its own for several hours.
+The whole block has no timing figure, and it is a listed miss. Two full-size runs of the route build (``make synth UNIT=gr_fib``) were made, both on sources from before the packing of the pools, which held 87,512 fakeregfile_128x64 and 3,346 fakeram7_2048x39 instances. Almost all of the logic of that design was the tile selection and read multiplexers of these RAMs. The first, flat, was ended by signal 9 after 1 h 27 min in the SHARE pass of coarse synthesis, at a peak of 11.5 GB, while parallel testbench builds took up the machine's 23 GB. The second, with ``SYNTH_HIERARCHICAL=1``, was stopped after 2 h 24 min in the check pass that follows coarse synthesis (pass 6.6 of step 1_2), at 1.3 GB, to free the machine for the test runs. The packed route build has 63,800 fakeregfile_128x64 tiles, and its check passes are far shorter (see above), but it has not been run as a whole. A full-size run will need a machine of its own for several hours.
 
 A flat run of the route build with the small pools of the pool tests (``make synth UNIT=gr_fib_small``), on the same unpacked sources, passed coarse synthesis and reached ABC technology mapping after 2 h 35 min, at a peak of about 9.8 GB, and was still in ABC after 3 h 30 min, when it was stopped. The route-ACL build (``make synth UNIT=gr_fib_acl``) was not started, because it contains the whole route build. Timing of the block is therefore given unit by unit, and the full-size RAM tile trees are timed on their own.

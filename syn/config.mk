@@ -67,7 +67,7 @@ else ifeq ($(UNIT),gr_alloc_buddy)
   export DESIGN_NAME = gr_alloc_buddy_syn
 else ifeq ($(UNIT),gr_build)
   export DESIGN_NAME = gr_build_syn
-  # Raise the memory guard for the per-level node array (16 x 278 bits).
+  # Raise the memory guard for the per-level node array (16 x 303 bits).
   # It is read and written as registers and maps to flops.
   export SYNTH_MEMORY_MAX_BITS = 8192
   export RAM_INPUTS = ctl_node_rdata* ctl_root_rdata* ctl_run_rdata*
