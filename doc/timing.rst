@@ -7,7 +7,7 @@ To synthesize and time one unit, run::
 
    make synth UNIT=gr_walk
 
-To place the unit as well and time it after placement, run ``make place-unit UNIT=gr_walk``. The flow needs ``FLOW_HOME`` to point at the OpenROAD flow scripts and writes into ``build/syn/`` (``BUILD=<folder>`` moves it). The summary and the worst paths are in ``build/syn/reports/asap7/<unit>/base/1_synth_timing.rpt``, or ``3_place_timing.rpt`` after placement.
+To place the unit as well and time it after placement, run ``make place-unit UNIT=gr_walk``. The flow needs ``FLOW_HOME`` to point at the OpenROAD flow scripts and writes into ``build/syn/`` (``BUILD=<folder>`` moves it). The summary and the worst paths are in ``build/syn/reports/asap7/<unit>/base/1_synth_timing.rpt``, or ``3_place_timing.rpt`` after placement. For a unit that contains RAM tiles, the summary also gives the worst setup slack into each kind of tile pin (lines that begin with ``tile``).
 
 Before the synthesized netlist is timed, a buffer is placed on every port, and ``repair_design`` resizes the drivers that break the slew, capacitance or fan-out limit (24), with no wire load. The buffers column of the results counts the port buffers. Without placement the repair builds no buffer tree, so a net that reaches thousands of pins keeps its full load and shows a slack that placement would change. Wire delay is not included either, so the figures are optimistic for long nets.
 
@@ -171,8 +171,8 @@ Every unit above meets setup and hold, and their worst setup paths pass from an 
      - Stopped at the deadline after 20 minutes in ABC technology mapping
    * - gr_alloc
      - Stopped by its 45-minute limit in the optimization after the generic technology mapping of step 1_2 (pass 4.5), before ABC, at about 3 GB. The SHARE pass of coarse synthesis took about 25 of the 45 minutes
-   * - gr_pool
-     - Not started, for lack of time. At level 2 its lane copies hold 12,800 run tiles in eight trees the size of ``gr_run_pair``, whose synthesis alone took 40 minutes, so the run is not expected to end within a 45-minute limit
+   * - gr_pool (LEVEL = 2)
+     - Stopped by its 45-minute limit after 18 minutes in ABC technology mapping, at a sampled peak of 5.9 GB for Yosys and ABC together. The two check passes around the flattening took about 10 and 9 minutes, and coarse synthesis ended after 27 minutes. The level holds 17,920 fakeregfile_128x64 and 1,056 fakeram7_2048x39 tiles. ``gr_pool`` at level 8 has a figure (see "Node and run pools" below)
 
 The earlier run of ``gr_alloc_buddy`` failed setup by 11,062 ps on the address pins of its 400-tile chunk map, with the nets unbuffered. The chunk map is now split into banks of 256 chunks, each with its own registered address, so no register drives more than 16 tiles. ``make synth UNIT=gr_alloc_buddy`` then gave 81,114 cells and 409 macros, +727.5 ps setup at WC (``alloc_valid`` to ``alloc_ready``, 5 cells) and +14.7 ps hold at BC, with +1,273.8 ps on its register-to-register paths. That run started before the buffering step of ``syn/timing.tcl`` was added, so its buffer count is not recorded. ``gr_build`` did not finish technology mapping in 20 minutes in an earlier run. With the eight-entry stream it keeps one rebuilt run buffer instead of one per level, and its synthesis ends in 34 minutes.
 
@@ -234,6 +234,56 @@ The read path meets setup and leaves 30% of the cycle to the walk. The write sid
 
 No cycle has been added to the lookup. If the placed address tree misses, the walk can register a copy of ``run_addr`` for each group of tile rows in the stage that computes it, so that the latency stays the same.
 
+Node and run pools
+------------------
+
+The first figure of ``gr_pool`` is for level 8, the smallest level below the root (``make synth UNIT=gr_pool POOL_LEVEL=8``). Every RAM of the level is built from tiles as in the deeper levels: two node lane copies of 64 tile rows and five columns, a node control copy of four fakeram7_2048x39 rows and eight columns, four run bank pairs per lane of four tile rows each, and eight run control banks of one tile each. This gives 672 fakeregfile_128x64 and 40 fakeram7_2048x39 tiles. Levels 8 to 15 have the same geometry. Synthesis took 4 min 31 s at a peak of 0.8 GB, and the run at level 2 did not end (see above).
+
+.. list-table::
+   :header-rows: 1
+
+   * - gr_pool, LEVEL = 8
+     - Figure
+   * - Cells, macros and port buffers
+     - 83,780, 712 and 1,761
+   * - Setup slack (WC), worst
+     - -9,009.5 ps, ``ctl.node_addr`` to the write address of a node tile, 1 cell
+   * - Setup slack (WC), read row register to ``rd1.node_rdata``
+     - +1,251.9 ps, 12 cells
+   * - Setup slack (WC), register to register
+     - +2,167.3 ps, 7 cells
+   * - Hold slack (BC), worst
+     - +32.4 ps, ``rd1.run_addr`` to the read enable of a run tile
+
+The read side meets setup. The failing paths all start at a port that drives one pin of every tile of a copy, and the synthesized netlist keeps each such net on one BUFx2. For every kind of tile pin ``syn/timing.tcl`` reports the worst setup slack at WC, as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tile pins
+     - Worst setup slack (WC)
+     - Start and load of the worst net
+   * - Write address (``waddr_in``, ``addr_in``)
+     - -9,009.5 ps
+     - ``ctl.node_addr``, 672 pins (both node lane copies and the control copy)
+   * - Read address (``raddr_in``)
+     - -3,374.9 ps
+     - ``rd0.node_addr``, 320 pins (one node lane copy)
+   * - Write enable (``wen_in``)
+     - -897.4 ps
+     - ``ctl.run_we``
+   * - Write data (``wdata_in``, ``wd_in``)
+     - -365.4 ps
+     - ``ctl.node_wdata``
+   * - Write mask (``wmask_in``)
+     - -208.7 ps
+     - ``ctl.run_we``
+   * - Read enable, chip enable and write enable of the control tiles
+     - +1,332.3 ps or more
+     - Row decoders
+
+This is a failing figure, and it is not yet fixed in the RTL. A buffer tree of fan-out 16 over 672 pins is three levels deep, and the paths are expected to fit after placement, but this has not been shown. If they do not, the write side can be fixed in ``gr_pool`` by registering the write address, enable and data once per group of tile rows, as was done in ``gr_cnt`` and ``gr_alloc_buddy``. A control write then reaches the lane copies one cycle later, and the epoch and drain logic must allow for that cycle. The read address is formed by the walk and needs a copy per group of tile rows there, as for ``run_addr``.
+
 Read multiplexers in the check pass
 -----------------------------------
 
@@ -253,7 +303,7 @@ The earlier ``gr_nhop`` run stopped in this pass. Its bucket lane copies had 4,0
    * - Packed buckets with every ``$bmux`` cell removed
      - 4 s
 
-A unit with several deep trees (``gr_pool`` at level 2, or the whole block) spends correspondingly longer in this pass before technology mapping starts.
+A unit with several deep trees (``gr_pool`` at level 2, or the whole block) spends correspondingly longer in this pass before technology mapping starts. At level 2, the first two check passes of ``gr_pool`` took about 10 and 9 minutes.
 
 Whole block
 -----------

@@ -85,6 +85,33 @@ note $report "cells $cells macros $macros buffers $buffers"
 report_worst $report max WC
 report_worst $report min BC
 
+# Report setup per kind of RAM tile pin
+proc report_tile_pins { report } {
+  foreach {kind pattern} {
+    raddr "*/raddr_in*" ren "*/ren_in" waddr "*/waddr_in*" wen "*/wen_in"
+    wmask "*/wmask_in*" wdata "*/wdata_in*" addr "*/addr_in*" ce "*/ce_in"
+    we "*/we_in" wd "*/wd_in*"
+  } {
+    set pins [get_pins -quiet -hierarchical $pattern]
+    if { [llength $pins] == 0 } {
+      continue
+    }
+    set ends [find_timing_paths -path_delay max -corner WC -to $pins -group_path_count 1]
+    if { [llength $ends] == 0 } {
+      continue
+    }
+    set path_end [lindex $ends 0]
+    note $report [format "tile %-5s %6d pins slack %8.1f ps from %s to %s" $kind \
+      [llength $pins] [get_property $path_end slack] \
+      [get_full_name [get_property $path_end startpoint]] \
+      [get_full_name [get_property $path_end endpoint]]]
+  }
+}
+
+if { $macros > 0 } {
+  report_tile_pins $report
+}
+
 close $report
 
 report_checks -path_delay max -corner WC -group_path_count 2 -fields {fanout cap slew} \
