@@ -142,12 +142,12 @@ Slack is in picoseconds, and depth counts the cells on the worst path. Every row
      - +49.2
      - ``rst`` to ``cmd_tready``, 6 cells
    * - gr_build
-     - 154,027
+     - 163,847
      - 0
-     - not recorded
-     - +268.9
+     - 17,770
+     - +218.1
      - +36.7
-     - A run buffer register to ``alloc_retire_blk``. Register to register +837.7, into the run buffer
+     - A register that ABC renamed, through a chain of 23 buffers, to ``alloc_retire_blk``, 30 cells. Register to register +787.2, into the run buffer
    * - gr_cnt
      - 231,431
      - 2,096
@@ -174,7 +174,7 @@ Every unit above meets setup and hold, and their worst setup paths pass from an 
    * - gr_pool (LEVEL = 2)
      - Stopped by its 45-minute limit after 18 minutes in ABC technology mapping, at a sampled peak of 5.9 GB for Yosys and ABC together. The two check passes around the flattening took about 10 and 9 minutes, and coarse synthesis ended after 27 minutes. The level holds 17,920 fakeregfile_128x64 and 1,056 fakeram7_2048x39 tiles. ``gr_pool`` at level 8 has a figure (see "Node and run pools" below)
 
-The earlier run of ``gr_alloc_buddy`` failed setup by 11,062 ps on the address pins of its 400-tile chunk map, with the nets unbuffered. The chunk map is now split into banks of 256 chunks, each with its own registered address, so no register drives more than 16 tiles. ``make synth UNIT=gr_alloc_buddy`` then gave 81,114 cells and 409 macros, +727.5 ps setup at WC (``alloc_valid`` to ``alloc_ready``, 5 cells) and +14.7 ps hold at BC, with +1,273.8 ps on its register-to-register paths. That run started before the buffering step of ``syn/timing.tcl`` was added, so its buffer count is not recorded. ``gr_build`` did not finish technology mapping in 20 minutes in an earlier run. With the eight-entry stream it keeps one rebuilt run buffer instead of one per level, and its synthesis ends in 34 minutes.
+The earlier run of ``gr_alloc_buddy`` failed setup by 11,062 ps on the address pins of its 400-tile chunk map, with the nets unbuffered. The chunk map is now split into banks of 256 chunks, each with its own registered address, so no register drives more than 16 tiles. ``make synth UNIT=gr_alloc_buddy`` then gave 81,114 cells and 409 macros, +727.5 ps setup at WC (``alloc_valid`` to ``alloc_ready``, 5 cells) and +14.7 ps hold at BC, with +1,273.8 ps on its register-to-register paths. That run started before the buffering step of ``syn/timing.tcl`` was added, so its buffer count is not recorded. ``gr_build`` did not finish technology mapping in 20 minutes in an earlier run. With the eight-entry stream it keeps one rebuilt run buffer instead of one per level, and its synthesis ended in 34 minutes. The figure in the table is for the rebuilder that writes a head and a tail block per dense node. Its synthesis took 17 minutes (25 minutes with the timing step, at a peak of 1.1 GB), and it has 9,820 more cells and 50.8 ps less setup slack than the rebuilder that wrote one block.
 
 RAM tile trees
 --------------
