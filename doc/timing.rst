@@ -172,7 +172,7 @@ Every unit above meets setup and hold, and their worst setup paths pass from an 
    * - gr_alloc
      - Stopped by its 45-minute limit in the optimization after the generic technology mapping of step 1_2 (pass 4.5), before ABC, at about 3 GB. The SHARE pass of coarse synthesis took about 25 of the 45 minutes
    * - gr_pool (LEVEL = 2)
-     - Stopped by its 45-minute limit after 18 minutes in ABC technology mapping, at a sampled peak of 5.9 GB for Yosys and ABC together. The two check passes around the flattening took about 10 and 9 minutes, and coarse synthesis ended after 27 minutes. The level holds 17,920 fakeregfile_128x64 and 1,056 fakeram7_2048x39 tiles. ``gr_pool`` at level 8 has a figure (see "Node and run pools" below)
+     - Stopped by its 45-minute limit after 18 minutes in ABC technology mapping, at a sampled peak of 5.9 GB for Yosys and ABC together. The two check passes around the flattening took about 10 and 9 minutes, and coarse synthesis ended after 27 minutes. The level holds 17,920 fakeregfile_128x64 and 1,056 fakeram7_2048x39 tiles. ``gr_pool`` at levels 8 and 1 has a figure (see "Node and run pools" below)
 
 The earlier run of ``gr_alloc_buddy`` failed setup by 11,062 ps on the address pins of its 400-tile chunk map, with the nets unbuffered. The chunk map is now split into banks of 256 chunks, each with its own registered address, so no register drives more than 16 tiles. ``make synth UNIT=gr_alloc_buddy`` then gave 81,114 cells and 409 macros, +727.5 ps setup at WC (``alloc_valid`` to ``alloc_ready``, 5 cells) and +14.7 ps hold at BC, with +1,273.8 ps on its register-to-register paths. That run started before the buffering step of ``syn/timing.tcl`` was added, so its buffer count is not recorded. ``gr_build`` did not finish technology mapping in 20 minutes in an earlier run. With the eight-entry stream it keeps one rebuilt run buffer instead of one per level, and its synthesis ended in 34 minutes. The figure in the table is for the rebuilder that writes a head and a tail block per dense node. Its synthesis took 17 minutes (25 minutes with the timing step, at a peak of 1.1 GB), and it has 9,820 more cells and 50.8 ps less setup slack than the rebuilder that wrote one block.
 
@@ -282,7 +282,9 @@ The read side meets setup. The failing paths all start at a port that drives one
      - +1,332.3 ps or more
      - Row decoders
 
-This is a failing figure, and it is not yet fixed in the RTL. A buffer tree of fan-out 16 over 672 pins is three levels deep, and the paths are expected to fit after placement, but this has not been shown. If they do not, the write side can be fixed in ``gr_pool`` by registering the write address, enable and data once per group of tile rows, as was done in ``gr_cnt`` and ``gr_alloc_buddy``. A control write then reaches the lane copies one cycle later, and the epoch and drain logic must allow for that cycle. The read address is formed by the walk and needs a copy per group of tile rows there, as for ``run_addr``.
+Level 1 (``POOL_LEVEL=1``) has deeper trees: node lane copies of 128 tile rows and run bank pairs of 160 rows, 2,560 fakeregfile_128x64 and 144 fakeram7_2048x39 tiles in all. Its synthesis took 13 min 21 s. It gave 328,834 cells, 2,704 macros and 1,777 port buffers. The read side meets setup (+1,078.4 ps from a run tile to ``rd1.run_rdata``, 12 cells), register to register has +2,080.5 ps and hold has +63.0 ps at BC. The worst setup slack is -88,040.6 ps, from ``ctl.run_we`` to the write enable of a run tile (8 cells), with -66,859.2 ps into the write masks, -20,022.7 ps into the write addresses (``ctl.run_row``), -8,497.3 ps into the read addresses (``rd0.node_addr``) and -3,535.0 ps into the write data.
+
+This is a failing figure at both levels, and it is not yet fixed in the RTL. A buffer tree of fan-out 16 over 672 pins is three levels deep, and the paths are expected to fit after placement, but this has not been shown. If they do not, the write side can be fixed in ``gr_pool`` by registering the write address, enable and data once per group of tile rows, as was done in ``gr_cnt`` and ``gr_alloc_buddy``. A control write then reaches the lane copies one cycle later, and the epoch and drain logic must allow for that cycle. The read address is formed by the walk and needs a copy per group of tile rows there, as for ``run_addr``.
 
 Read multiplexers in the check pass
 -----------------------------------
