@@ -7,7 +7,7 @@ To synthesize and time one unit, run::
 
    make synth UNIT=gr_walk
 
-To place the unit as well and time it after placement, run ``make place-unit UNIT=gr_walk``. The flow needs ``FLOW_HOME`` to point at the OpenROAD flow scripts and writes into ``build/syn/`` (``BUILD=<folder>`` moves it). The summary and the worst paths are in ``build/syn/reports/asap7/<unit>/base/1_synth_timing.rpt``, or ``3_place_timing.rpt`` after placement.
+To place the unit as well and time it after placement, run ``make place-unit UNIT=gr_walk``. The flow needs ``FLOW_HOME`` to point at the OpenROAD flow scripts and writes into ``build/syn/`` (``BUILD=<folder>`` moves it). The summary and the worst paths are in ``build/syn/reports/asap7/<unit>/base/1_synth_timing.rpt``, or ``3_place_timing.rpt`` after placement. For a unit that contains RAM tiles, the summary also gives the worst setup slack into each kind of tile pin (lines that begin with ``tile``).
 
 Before the synthesized netlist is timed, a buffer is placed on every port, and ``repair_design`` resizes the drivers that break the slew, capacitance or fan-out limit (24), with no wire load. The buffers column of the results counts the port buffers. Without placement the repair builds no buffer tree, so a net that reaches thousands of pins keeps its full load and shows a slack that placement would change. Wire delay is not included either, so the figures are optimistic for long nets.
 
@@ -100,12 +100,12 @@ Slack is in picoseconds, and depth counts the cells on the worst path. Every row
      - Hold slack (BC)
      - Worst setup path
    * - gr_walk
-     - 7,378
+     - 7,914
      - 0
-     - 740
-     - +1,403
-     - +26.9
-     - ``c3_partial`` to ``run_addr``, 23 cells
+     - 765
+     - +1,010.8
+     - +33.3
+     - ``c3_partial`` to ``run_addr``, 29 cells. Register to register +1,345.6, ``c2_node`` to ``c3_tail``
    * - gr_crc32
      - 2,915
      - 0
@@ -142,12 +142,12 @@ Slack is in picoseconds, and depth counts the cells on the worst path. Every row
      - +49.2
      - ``rst`` to ``cmd_tready``, 6 cells
    * - gr_build
-     - 154,027
+     - 163,847
      - 0
-     - not recorded
-     - +268.9
+     - 17,770
+     - +218.1
      - +36.7
-     - A run buffer register to ``alloc_retire_blk``. Register to register +837.7, into the run buffer
+     - A register that ABC renamed, through a chain of 23 buffers, to ``alloc_retire_blk``, 30 cells. Register to register +787.2, into the run buffer
    * - gr_cnt
      - 231,431
      - 2,096
@@ -171,10 +171,10 @@ Every unit above meets setup and hold, and their worst setup paths pass from an 
      - Stopped at the deadline after 20 minutes in ABC technology mapping
    * - gr_alloc
      - Stopped by its 45-minute limit in the optimization after the generic technology mapping of step 1_2 (pass 4.5), before ABC, at about 3 GB. The SHARE pass of coarse synthesis took about 25 of the 45 minutes
-   * - gr_pool
-     - Not started, for lack of time. At level 2 its lane copies hold 12,800 run tiles in eight trees the size of ``gr_run_pair``, whose synthesis alone took 40 minutes, so the run is not expected to end within a 45-minute limit
+   * - gr_pool (LEVEL = 2)
+     - Stopped by its 45-minute limit after 18 minutes in ABC technology mapping, at a sampled peak of 5.9 GB for Yosys and ABC together. The two check passes around the flattening took about 10 and 9 minutes, and coarse synthesis ended after 27 minutes. The level holds 17,920 fakeregfile_128x64 and 1,056 fakeram7_2048x39 tiles. ``gr_pool`` at levels 8 and 1 has a figure (see "Node and run pools" below)
 
-The earlier run of ``gr_alloc_buddy`` failed setup by 11,062 ps on the address pins of its 400-tile chunk map, with the nets unbuffered. The chunk map is now split into banks of 256 chunks, each with its own registered address, so no register drives more than 16 tiles. ``make synth UNIT=gr_alloc_buddy`` then gave 81,114 cells and 409 macros, +727.5 ps setup at WC (``alloc_valid`` to ``alloc_ready``, 5 cells) and +14.7 ps hold at BC, with +1,273.8 ps on its register-to-register paths. That run started before the buffering step of ``syn/timing.tcl`` was added, so its buffer count is not recorded. ``gr_build`` did not finish technology mapping in 20 minutes in an earlier run. With the eight-entry stream it keeps one rebuilt run buffer instead of one per level, and its synthesis ends in 34 minutes.
+The earlier run of ``gr_alloc_buddy`` failed setup by 11,062 ps on the address pins of its 400-tile chunk map, with the nets unbuffered. The chunk map is now split into banks of 256 chunks, each with its own registered address, so no register drives more than 16 tiles. ``make synth UNIT=gr_alloc_buddy`` then gave 81,114 cells and 409 macros, +727.5 ps setup at WC (``alloc_valid`` to ``alloc_ready``, 5 cells) and +14.7 ps hold at BC, with +1,273.8 ps on its register-to-register paths. That run started before the buffering step of ``syn/timing.tcl`` was added, so its buffer count is not recorded. ``gr_build`` did not finish technology mapping in 20 minutes in an earlier run. With the eight-entry stream it keeps one rebuilt run buffer instead of one per level, and its synthesis ended in 34 minutes. The figure in the table is for the rebuilder that writes a head and a tail block per dense node. Its synthesis took 17 minutes (25 minutes with the timing step, at a peak of 1.1 GB), and it has 9,820 more cells and 50.8 ps less setup slack than the rebuilder that wrote one block.
 
 RAM tile trees
 --------------
@@ -203,10 +203,12 @@ The control copies use single-port tiles, which have no write mask, and stay as 
      - 8,192
      - 2,048
    * - Route build in total
-     - 87,512
-     - 63,768
+     - 87,544
+     - 63,800
 
-The counts are worked out from the wrapper geometry. For ``gr_nhop`` they agree with the tile count that Yosys reports after elaboration (9,220 tiles unpacked and 3,076 packed, including the next-hop and result queue tiles). The route build keeps its 3,346 fakeram7_2048x39 tiles.
+The counts are worked out from the wrapper geometry. For ``gr_nhop`` they agree with the tile count that Yosys reports after elaboration (9,220 tiles unpacked and 3,076 packed, including the next-hop and result queue tiles). The route build has 3,347 fakeram7_2048x39 tiles.
+
+The node word is 303 bits since dense nodes hold a head and a tail block. A node entry of levels 1 to 15 still takes five tile columns in a lane copy and eight in the control copy. A root entry (node word and root extension, 322 bits) takes six columns in each of the two lane copies and nine in the control copy, one more than the 297-bit entry of the single-block word. This adds 32 fakeregfile_128x64 tiles and one fakeram7_2048x39 tile to level 0. Yosys reports the same counts for ``gr_pool`` after elaboration, at level 0 (448 and 25 tiles, against 416 and 24 before) and at level 1 (2,560 and 144, unchanged).
 
 ``make test-ram`` checks ``gr_ram_1r1w``, ``gr_ram_sp`` and ``gr_ram_1r1w_pack`` in the macro mapping against a model of the arrays, with behavioural tile models in ``dv/unit/ram/``. The shapes span several tile rows and a partly used last row and column, and the packed wrapper is tested with three 26-bit banks and with four 16-bit banks.
 
@@ -228,9 +230,61 @@ The deepest pool is the level-2 run pool, with 1,638,400 words in eight banks of
      - +66.7 ps
      - 4
 
-The read path meets setup and leaves 30% of the cycle to the walk. The write side cannot be judged from the synthesized netlist. Each bank's write enable drives the write mask of every tile of its column, so one net reaches 41,602 pins, and the repair without placement leaves it unbuffered. The negative slack only shows that net unbuffered. The read address reaches the 1,600 tiles in the same way. A buffer tree of fan-out 16 over 41,600 pins is four levels deep, about 100 ps at the slow corner before wire delay, so both trees are expected to fit after placement, but this has not been shown. The walk drives ``run_addr`` 1,151 ps into the cycle (slack +1,403 ps against the tile setup), which leaves about 1.35 ns for the address tree and the tile setup.
+The read path meets setup and leaves 30% of the cycle to the walk. The write side cannot be judged from the synthesized netlist. Each bank's write enable drives the write mask of every tile of its column, so one net reaches 41,602 pins, and the repair without placement leaves it unbuffered. The negative slack only shows that net unbuffered. The read address reaches the 1,600 tiles in the same way. A buffer tree of fan-out 16 over 41,600 pins is four levels deep, about 100 ps at the slow corner before wire delay, so both trees are expected to fit after placement, but this has not been shown. The walk drives ``run_addr`` 1,543 ps into the cycle (slack +1,011 ps against the tile setup), which leaves about 1.0 ns for the address tree and the tile setup. The choice between the head and the tail block of a dense node is made on this path, and it took 392 ps of the slack that the walk had with one run block per node (+1,403 ps, 23 cells).
 
 No cycle has been added to the lookup. If the placed address tree misses, the walk can register a copy of ``run_addr`` for each group of tile rows in the stage that computes it, so that the latency stays the same.
+
+Node and run pools
+------------------
+
+The first figure of ``gr_pool`` is for level 8, the smallest level below the root (``make synth UNIT=gr_pool POOL_LEVEL=8``). Every RAM of the level is built from tiles as in the deeper levels: two node lane copies of 64 tile rows and five columns, a node control copy of four fakeram7_2048x39 rows and eight columns, four run bank pairs per lane of four tile rows each, and eight run control banks of one tile each. This gives 672 fakeregfile_128x64 and 40 fakeram7_2048x39 tiles. Levels 8 to 15 have the same geometry. Synthesis took 4 min 31 s at a peak of 0.8 GB, and the run at level 2 did not end (see above).
+
+.. list-table::
+   :header-rows: 1
+
+   * - gr_pool, LEVEL = 8
+     - Figure
+   * - Cells, macros and port buffers
+     - 83,780, 712 and 1,761
+   * - Setup slack (WC), worst
+     - -9,009.5 ps, ``ctl.node_addr`` to the write address of a node tile, 1 cell
+   * - Setup slack (WC), read row register to ``rd1.node_rdata``
+     - +1,251.9 ps, 12 cells
+   * - Setup slack (WC), register to register
+     - +2,167.3 ps, 7 cells
+   * - Hold slack (BC), worst
+     - +32.4 ps, ``rd1.run_addr`` to the read enable of a run tile
+
+The read side meets setup. The failing paths all start at a port that drives one pin of every tile of a copy, and the synthesized netlist keeps each such net on one BUFx2. For every kind of tile pin ``syn/timing.tcl`` reports the worst setup slack at WC, as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tile pins
+     - Worst setup slack (WC)
+     - Start and load of the worst net
+   * - Write address (``waddr_in``, ``addr_in``)
+     - -9,009.5 ps
+     - ``ctl.node_addr``, 672 pins (both node lane copies and the control copy)
+   * - Read address (``raddr_in``)
+     - -3,374.9 ps
+     - ``rd0.node_addr``, 320 pins (one node lane copy)
+   * - Write enable (``wen_in``)
+     - -897.4 ps
+     - ``ctl.run_we``
+   * - Write data (``wdata_in``, ``wd_in``)
+     - -365.4 ps
+     - ``ctl.node_wdata``
+   * - Write mask (``wmask_in``)
+     - -208.7 ps
+     - ``ctl.run_we``
+   * - Read enable, chip enable and write enable of the control tiles
+     - +1,332.3 ps or more
+     - Row decoders
+
+Level 1 (``POOL_LEVEL=1``) has deeper trees: node lane copies of 128 tile rows and run bank pairs of 160 rows, 2,560 fakeregfile_128x64 and 144 fakeram7_2048x39 tiles in all. Its synthesis took 13 min 21 s. It gave 328,834 cells, 2,704 macros and 1,777 port buffers. The read side meets setup (+1,078.4 ps from a run tile to ``rd1.run_rdata``, 12 cells), register to register has +2,080.5 ps and hold has +63.0 ps at BC. The worst setup slack is -88,040.6 ps, from ``ctl.run_we`` to the write enable of a run tile (8 cells), with -66,859.2 ps into the write masks, -20,022.7 ps into the write addresses (``ctl.run_row``), -8,497.3 ps into the read addresses (``rd0.node_addr``) and -3,535.0 ps into the write data.
+
+This is a failing figure at both levels, and it is not yet fixed in the RTL. A buffer tree of fan-out 16 over 672 pins is three levels deep, and the paths are expected to fit after placement, but this has not been shown. If they do not, the write side can be fixed in ``gr_pool`` by registering the write address, enable and data once per group of tile rows, as was done in ``gr_cnt`` and ``gr_alloc_buddy``. A control write then reaches the lane copies one cycle later, and the epoch and drain logic must allow for that cycle. The read address is formed by the walk and needs a copy per group of tile rows there, as for ``run_addr``.
 
 Read multiplexers in the check pass
 -----------------------------------
@@ -251,11 +305,11 @@ The earlier ``gr_nhop`` run stopped in this pass. Its bucket lane copies had 4,0
    * - Packed buckets with every ``$bmux`` cell removed
      - 4 s
 
-A unit with several deep trees (``gr_pool`` at level 2, or the whole block) spends correspondingly longer in this pass before technology mapping starts.
+A unit with several deep trees (``gr_pool`` at level 2, or the whole block) spends correspondingly longer in this pass before technology mapping starts. At level 2, the first two check passes of ``gr_pool`` took about 10 and 9 minutes.
 
 Whole block
 -----------
 
-The whole block has no timing figure, and it is a listed miss. Two full-size runs of the route build (``make synth UNIT=gr_fib``) were made, both on sources from before the packing of the pools, which held 87,512 fakeregfile_128x64 and 3,346 fakeram7_2048x39 instances. Almost all of the logic of that design was the tile selection and read multiplexers of these RAMs. The first, flat, was ended by signal 9 after 1 h 27 min in the SHARE pass of coarse synthesis, at a peak of 11.5 GB, while parallel testbench builds took up the machine's 23 GB. The second, with ``SYNTH_HIERARCHICAL=1``, was stopped after 2 h 24 min in the check pass that follows coarse synthesis (pass 6.6 of step 1_2), at 1.3 GB, to free the machine for the test runs. The packed route build has 63,768 fakeregfile_128x64 tiles, and its check passes are far shorter (see above), but it has not been run as a whole. A full-size run will need a machine of its own for several hours.
+The whole block has no timing figure, and it is a listed miss. Two full-size runs of the route build (``make synth UNIT=gr_fib``) were made, both on sources from before the packing of the pools, which held 87,512 fakeregfile_128x64 and 3,346 fakeram7_2048x39 instances. Almost all of the logic of that design was the tile selection and read multiplexers of these RAMs. The first, flat, was ended by signal 9 after 1 h 27 min in the SHARE pass of coarse synthesis, at a peak of 11.5 GB, while parallel testbench builds took up the machine's 23 GB. The second, with ``SYNTH_HIERARCHICAL=1``, was stopped after 2 h 24 min in the check pass that follows coarse synthesis (pass 6.6 of step 1_2), at 1.3 GB, to free the machine for the test runs. The packed route build has 63,800 fakeregfile_128x64 tiles, and its check passes are far shorter (see above), but it has not been run as a whole. A full-size run will need a machine of its own for several hours.
 
 A flat run of the route build with the small pools of the pool tests (``make synth UNIT=gr_fib_small``), on the same unpacked sources, passed coarse synthesis and reached ABC technology mapping after 2 h 35 min, at a peak of about 9.8 GB, and was still in ABC after 3 h 30 min, when it was stopped. The route-ACL build (``make synth UNIT=gr_fib_acl``) was not started, because it contains the whole route build. Timing of the block is therefore given unit by unit, and the full-size RAM tile trees are timed on their own.
