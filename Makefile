@@ -175,14 +175,19 @@ TOP_SOURCES := -f $(ROUTE_F) dv/tb/gr_fib_tb_pkg.sv dv/tb/gr_fib_model_pkg.sv \
 TABLES := $(TOP_DIR)/tables
 RUN_TOP = $(TOP_TB) +verilator+rand+reset+2
 
-$(TOP_TB):
+# Rebuild a testbench whenever a source it may read has changed
+TB_DEPENDS := $(wildcard rtl/*.f rtl/*/*.sv rtl/*.vlt dv/tb/*.sv dv/tests/*.svh dv/chk/*.sv \
+	dv/cover/*.sv formal/*_sva.sv)
+GEN_DEPENDS := $(wildcard dv/gen/*.py)
+
+$(TOP_TB): $(TB_DEPENDS)
 	@mkdir -p $(TOP_DIR)
 	@echo "top: building the testbench"
 	$(VERILATOR) --binary --timing --timescale 1ns/1ps --assert --x-assign unique --x-initial unique \
 	  -j $(JOBS) -Wno-fatal rtl/lint.vlt +incdir+dv/tests --top-module gr_fib_tb --Mdir $(TOP_DIR)/obj \
 	  $(TOP_SOURCES) > $(TOP_DIR)/build.log 2>&1 || { tail -n 40 $(TOP_DIR)/build.log; exit 1; }
 
-$(TABLES)/done:
+$(TABLES)/done: $(GEN_DEPENDS)
 	@mkdir -p $(TABLES)
 	python3 dv/gen/table.py --seed tb_medium --size medium --out $(TABLES)/medium.routes
 	python3 dv/gen/encode.py --routes $(TABLES)/medium.routes --image $(TABLES)/medium.image --data-seed tb_medium
@@ -234,7 +239,7 @@ LOADED := $(TOP_DIR)/loaded
 LOADED_SEED ?= full_table_a
 LOADED_CHURN ?= 2000
 
-$(LOADED)/done:
+$(LOADED)/done: $(GEN_DEPENDS)
 	@mkdir -p $(LOADED)
 	python3 dv/gen/table.py --seed $(LOADED_SEED) --out $(LOADED)/table.routes
 	python3 dv/gen/encode.py --routes $(LOADED)/table.routes --image $(LOADED)/table.image \
@@ -265,7 +270,7 @@ RUN_ACL_TOP = $(ACL_TOP_TB) +verilator+rand+reset+2
 # 10 MB of C++, so the model is compiled one C++ file at a time, and its
 # rarely run code without optimization. Its evaluation code keeps -O1,
 # under which its tests run about ten times faster than without.
-$(ACL_TOP_TB):
+$(ACL_TOP_TB): $(TB_DEPENDS)
 	@mkdir -p $(ACL_TOP_DIR)
 	@echo "top: building the route-ACL testbench"
 	VERILATOR_OPT_FAST=-O1 $(VERILATOR) --binary --timing --timescale 1ns/1ps --assert \
@@ -310,7 +315,7 @@ acl_load: $(ACL_TOP_TB)
 POOL_TOP_DIR := $(BUILD)/top_pool
 POOL_TOP_TB := $(POOL_TOP_DIR)/obj/Vgr_fib_tb
 
-$(POOL_TOP_TB):
+$(POOL_TOP_TB): $(TB_DEPENDS)
 	@mkdir -p $(POOL_TOP_DIR)
 	@echo "top: building the small-pool testbench"
 	$(VERILATOR) --binary --timing --timescale 1ns/1ps --assert --x-assign unique --x-initial unique \
@@ -436,7 +441,7 @@ COV_MIN ?= 90
 
 .PHONY: coverage coverage-runs ci-coverage
 
-$(COV_TB):
+$(COV_TB): $(TB_DEPENDS)
 	@mkdir -p $(COV_DIR)
 	@echo "coverage: building the route testbench with coverage"
 	$(VERILATOR) --binary --timing --timescale 1ns/1ps --assert --x-assign unique --x-initial unique \
@@ -482,7 +487,7 @@ ACL_COV_ARGS_perf_acl := +test=perf_acl +seed=1 +table=$(TABLES)/small.routes +c
 
 .PHONY: coverage_acl coverage_acl-runs
 
-$(ACL_COV_TB):
+$(ACL_COV_TB): $(TB_DEPENDS)
 	@mkdir -p $(ACL_COV_DIR)
 	@echo "coverage_acl: building the route-ACL testbench with coverage"
 	@start=$$(date +%s); \

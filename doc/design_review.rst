@@ -105,10 +105,16 @@ Findings
    * - D-10
      - Run memory does not fit with dense nodes only.
      - High
-     - Sparse nodes of up to eight runs use no run memory. The encoding
-       model measures the fit.
-     - make encoding. The target is still missed (102.9% of 56 Mbit
-       against 85%) and is listed as a known issue
+     - Sparse nodes of up to eight runs use no run memory. A dense node
+       holds its runs in a head block of the largest power of two not
+       above its run count and a tail block of the smallest power of two
+       that holds the rest. The level stage selects head or tail in its
+       second popcount cycle. The encoding model measures the fit.
+     - make encoding (77.3% of 56 Mbit, 102.9% with one block per node),
+       level-stage address proof (gr_walk_addr), overlap proof (a covered
+       run rewritten in a one-word tail), gr_build unit tests (grow_shrink
+       through every tail size, cover_tail, tail_pool_full), top-level
+       tests blocks_v4, blocks_v6 and blocks_cover
    * - D-11
      - 32,768 ACL rules fill the tables only at 100% load.
      - High
@@ -161,7 +167,7 @@ Findings
        also fails, because its shadow copy needs a node that is not there.
      - High
      - Each level keeps a delete reserve that adds cannot take: one node
-       and one run block of each size from 16 to 256 words (496 words).
+       and one run block of each size from 1 to 256 words (511 words).
        The blocks are held outside the buddy free structure, so that
        fragmentation cannot leave a delete without a block of its order,
        and reclaimed blocks refill the reserve first. RESERVE[L] shows what
@@ -169,8 +175,8 @@ Findings
      - gr_alloc unit test (node_exhaust, run_exhaust, reserve_refill),
        gr_build unit tests (pool_full with the allocator model,
        delete_reserve with the shipped allocator). The small-pool
-       top-level tests (pool_exhaust, pool_limbo, pool_churn, pool_refill)
-       pass
+       top-level tests (pool_exhaust, pool_limbo, pool_churn, pool_refill,
+       pool_drain) pass
    * - R-4
      - A staged ACL change that hits the staging bound cannot be
        abandoned, so the next commit removes a deny rule without its
@@ -210,9 +216,10 @@ Findings
        of the order it needs. A delete completes pool-full only after
        deletes have drained the reserve, and RESERVE[L] shows its level.
      - Small-pool top-level tests pool_churn (RESERVE[1] read after each
-       run-splitting delete on a fragmented pool, and a refused delete
-       after the reserve is drained) and pool_refill (deletes that wait
-       for the limbo to refill the reserve), gr_alloc unit test
+       run-splitting delete on a fragmented pool), pool_drain (deletes
+       that turn sparse nodes dense until the reserve is drained and one
+       is refused with nothing changed) and pool_refill (deletes that
+       wait for the limbo to refill the reserve), gr_alloc unit test
    * - R-8
      - A packing rule written the wrong way round packs 26-bit words into
        32-bit tiles and leaves 64-bit tiles unpacked. Counted in tile
@@ -222,10 +229,22 @@ Findings
        four 16-bit ECMP buckets share one, wherever the tile is at least
        twice the word wide. The budget and its occupancy are counted in
        run-word bits, so the packing changes only the macro count
-       (63,768 fakeregfile_128x64 tiles instead of 87,512).
+       (63,800 fakeregfile_128x64 tiles instead of 87,544).
      - RAM wrapper unit test (packed shapes of two and four banks), make
        encoding (occupancy in run-word bits), top-level lookup and route
        tests on the packed pools
+   * - R-9
+     - A dense node of 13 runs needs a head of 8 words and a tail of 8
+       words. A reserve of one block per order cannot serve a delete
+       whose copy needs two blocks of the same order.
+     - Medium
+     - The reserve holds one block of every order, and a delete whose
+       order is taken is served from the low end of the smallest larger
+       reserve block, whose upper buddies refill the empty orders below
+       it. The split waits until limbo is empty, so that a reclaimed block
+       of the exact order refills the reserve first.
+     - gr_alloc unit test (run_exhaust with head and tail orders against a
+       model), small-pool top-level test pool_drain
    * - M-1
      - A large delete leaves many blocks in limbo, then seven quick
        changes wrap the epoch onto their tag. They look current, are never

@@ -83,6 +83,7 @@ and encoding model in `doc/table_model.rst`, the verification plan in
 | `make test-<name>` | One test, for example `make test-aclupd` or `make test-top_route` |
 | `make perf` | The performance runs alone: keys at two per clock while commands run, on a small table in both builds and on a loaded table of 1,180,253 routes (perf_loaded, outside CI) |
 | `make coverage` | The route tests on a testbench built with line and cover-point coverage, and the coverage of the RTL against 90% after the exclusions in `dv/coverage_exclusions.txt` |
+| `make coverage_acl` | The route-ACL tests on a coverage build, against 90% after the exclusions in `dv/coverage_acl_exclusions.txt` (outside CI) |
 | `make formal` | The SymbiYosys proofs at the small parameter set (doc/formal.rst); `make formal-<file>.<task>` runs one |
 | `make mutants` | The mutation table's one-line faults, one step per catching test (`make mutants-build` runs the rebuilder's), each after its unit test, whose result is the baseline |
 | `make acl_load` | Inserts by command into every tuple table up to 90% load (outside CI) |
@@ -105,33 +106,26 @@ Each figure names the make target whose run printed it.
 | Lookup rate, route-ACL build | The same | 0 bubbles on either lane over 200,000 IPv4 and IPv6 keys while 500 route commands and 5,327 rule commands run, with a rule hit in 131,093 results | `make perf` (perf_acl) |
 | Fixed latency | 88 cycles or less, both lanes, families and builds | 86 cycles on both lanes and both families, in the route build and in the route-ACL build | `make test` (top_lookup, top_acl_actions, top_acl_priority) |
 | Route command time | 960 cycles on average over /16 to /24 and /32 to /48 churn on a loaded table | 90 cycles over 2,000 churn commands, with 0 key bubbles, on a loaded table of 1,180,253 routes in 1,024 VRFs (full-size IPv6, seven eighths of full-size IPv4, the most that the level-2 run pool holds with room for the churn); 87 cycles over 500 churn commands on a 2,568-route table; 137.2 cycles over the rebuilder's own churn with the shipped allocator | `make perf` (perf_loaded, perf), `make test-build` |
-| Recompression | Eight entries per cycle | A dense node of 256 entries is streamed in 32 cycles plus a fill of 4, whatever its run count. A /24 change into a node of 256 runs completes in 202 cycles, a /48 in 220 | `make test` (top_dense) |
+| Recompression | Eight entries per cycle | A dense node of 256 entries is streamed in 32 cycles plus a fill of 4, whatever its run count. A /24 change into a node of 256 runs completes in 203 cycles, a /48 in 221 | `make test` (top_dense) |
 | Short prefix over a loaded VRF | Succeeds | A /3 added, replaced and deleted over an IPv6 VRF of 2,000 routes in 3,291 nodes in 34,070 cycles each, with lookups running; a /8 added over 1,024 /32 routes in 12,956 cycles and deleted in 12,951 | `make test` (top_cover_v6), `make test-build` |
-| Run memory | Generated full-size table at 85% of 56 Mbit or less per lane copy | 102.9%, missed | `make encoding` |
+| Run memory | Generated full-size table at 85% of 56 Mbit or less per lane copy | 77.3% with a head and a tail block per dense node (102.9% with one block per node), and the table fits the package's pool depths at every level | `make encoding` |
 | Node memory | Reported beside the run memory | 95.3 Mbit per lane copy for the generated table | `make encoding` |
 | ACL insert | At most 64 moves | 587 cycles for an insert with 64 moves, 392 cycles for a refused insert | `make test-aclupd` |
 | ACL load | Inserts succeed up to 90% load in every tuple table | Every one of the 32 tables filled by command to 1,052 of 1,168 slots (90%) with no refused insert, and lookups of a sample of each table's rules checked (34 minutes). In the unit test one table reached its first table-full at 1,138 rules | `make acl_load`, `make test-aclupd` |
 | Counter read | Bounded with two increments per clock | 6 cycles from dispatch, with both lanes incrementing every cycle | `make test-cnt` |
 | Completion wait | After the last table read of every older lookup | 86 cycles from the engine to the completion port | `make test-cmd` |
-| Clock | 384 MHz on ASAP7 | Met after synthesis, before placement, by gr_walk, gr_crc32, gr_lkfe, gr_nhop_lane, gr_cmd_decode, gr_cmd, gr_alloc_buddy, gr_cnt and gr_build. See doc/timing.rst for the units without a figure | `make synth UNIT=...` |
+| Clock | 384 MHz on ASAP7 | Met after synthesis, before placement, by gr_walk, gr_crc32, gr_lkfe, gr_nhop_lane, gr_cmd_decode, gr_cmd, gr_alloc_buddy, gr_cnt and gr_build. gr_pool fails before placement on its unbuffered tile nets. See doc/timing.rst for it and for the units without a figure | `make synth UNIT=...` |
 | Code coverage | 90% of lines and branches | Route build: 98.0% of lines and 95.1% of branches after the listed exclusions, every cover point of the test plan hit | `make coverage` |
 
 ## Known issues
 
-- The generated full-size table needs 102.9% of 56 Mbit of run memory per
-  lane copy against the target of 85%. Two-block run arrays (a head and a
-  tail block per dense node) are not built. Measured by `make encoding`.
 - The generated full-size table does not fit the level-2 run pool (it
   needs 1,788,208 words, the pool holds 1,638,400), so the loaded command
   time is measured on the largest table tried that fits with room for the
   churn (`make perf`, perf_loaded, 25 minutes, outside CI).
 - The rebuilder streams a dense node of few runs in about 38 cycles, where
   the earlier run-per-cycle stream took its run count plus two, so its own
-  churn test averages 137.2 cycles per command instead of 116.3.
-- The in-place rewrite assumes that every dense node's run block is aligned
-  to an eight-word row, which holds because the rebuilder never writes a
-  dense node of eight runs or fewer. A table image loaded by backdoor with
-  such a node would break it.
+  churn test averages 128.5 cycles per command instead of 116.3.
 - The whole block has no timing figure. Two full-size runs of the route
   build (`make synth UNIT=gr_fib`), both on the unpacked pools, did not end:
   the first was ended by the out-of-memory killer after 87 minutes in the
@@ -141,24 +135,32 @@ Each figure names the make target whose run printed it.
   ABC technology mapping after 3 h 30 min.
   gr_nhop (45 minutes, in ABC), gr_alloc (45 minutes, before ABC), gr_acl
   (45 minutes, in SHARE) and gr_aclupd (20 minutes, in ABC) stopped at
-  their time limits, and gr_pool has not been run. See `doc/timing.rst`.
+  their time limits. gr_pool at level 2 stopped at its 45-minute limit in
+  ABC. At levels 8 and 1 it fails setup before placement (-9,009.5 and
+  -88,040.6 ps) on the tile address and write nets, which reach every tile
+  of a copy through one driver because synthesis builds no buffer tree;
+  placement of the unit, or write controls registered per group of tile
+  rows, has not been tried. See `doc/timing.rst`.
 - The ASAP7 platform has no one-read one-write macro deeper than 128 words
   or narrower than 64 bits. The run pools and the ECMP bucket lane copies
   use the packed RAM wrapper (two 26-bit banks or four 16-bit buckets per
-  64-bit tile), so the full-size route build maps to 63,768
-  fakeregfile_128x64 tiles (87,512 unpacked) and 3,346 fakeram7_2048x39
+  64-bit tile), so the full-size route build maps to 63,800
+  fakeregfile_128x64 tiles (87,544 unpacked) and 3,347 fakeram7_2048x39
   tiles, counted from the wrapper geometry. `make pnr` is not written.
 - The cuckoo-move proofs are bounded (20 cycles from reset with free
   commands, 140 and 120 cycles after a scripted opening), the allocator
   proofs and the overlap proof are bounded (34 and 32 cycles).
-- Code coverage is measured on the route build only, and its exclusions
-  name line numbers, which must follow the RTL when it moves. The
-  route-ACL units (`rtl/acl`, `rtl/cnt`) have no coverage figure.
+- Code coverage exclusions name line numbers, which must follow the RTL
+  when it moves. `make coverage_acl` (outside CI, about 45 minutes) gives
+  the route-ACL build 96.3% of lines and 94.0% of branches after its
+  exclusions, with `rtl/acl` and `rtl/cnt` at 100% of both, on a run in
+  which top_acl_lookup failed because the table image was still written
+  in the one-block format; it has not been re-run since.
 - `make ci` misses its 30-minute aim. A clean-clone `bash .ci/run` on 8
   cores passed all 77 steps (37 mutants killed, none survived) in 3,071 s
   (51 minutes) of make time, while a whole-block synthesis, the ACL load
   run and the loaded-table run shared the machine. perf_acl joined CI after that run; its
   own run took 425 s on one core.
-- The rebuilder keeps its per-level node words (16 x 278 bits) and cover
+- The rebuilder keeps its per-level node words (16 x 303 bits) and cover
   row words (16 x 208 bits) in flip-flops rather than RAM wrappers. It meets
   timing before placement with them.
