@@ -452,6 +452,8 @@ Loaded table
 ``make perf_loaded`` generates ``full_table_a`` with its churn trace
 (2,000 commands on seed ``loaded_churn_a``), loads the image and its
 allocation file by backdoor and runs the churn with keys at two per clock.
+The figures below are from a run with the rebuilder that writes and
+retires head and tail blocks.
 
 ===========================================  ======================================
 Step                                         Result
@@ -461,16 +463,14 @@ Load                                         1,311,329 routes, 1,972,855 image
                                              run words in the allocator
 Allocator use counts read back               Match the allocation file at every
                                              level
-Sample lookups before the churn              20,000, all as the model expects
-Churn                                        Stopped at cycle 843,355 by the
-                                             allocator checker
+Route command time over the churn            99 cycles on average (target 960)
+Key port bubbles over 199,613 churn cycles   0 on either lane
+Sample lookups                               20,000 before and 20,000 after the
+                                             churn
+Checks                                       885,546 passed, 0 failed
+Latency                                      86 cycles on both lanes and families
+Run time and memory                          27 minutes, 0.3 GB resident
 ===========================================  ======================================
-
-The churn fails because the route rebuilder still retires an old dense node
-as one block of ``2 ** ceil(log2(runs))`` words at its head base and reads
-its runs from the head alone. Such a retire frees the block of another node
-as well. The test is listed as a known failure until the rebuilder handles
-head and tail blocks.
 
 Self-check
 ----------
