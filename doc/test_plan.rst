@@ -216,6 +216,53 @@ Time of one route change into a node of     960 cycles     ``make test``: ``dens
                                                            each printed with the average
 ==========================================  =============  ==================================
 
+Head and tail block tests
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests grow and shrink dense nodes one route command at a time and
+aim at the run groups that straddle the head and the tail block of a node.
+Random keys run on both lanes during every command, focused on the node
+under change. After each completion the test looks up every entry of that
+node from both lanes. It then waits until the EPOCH register shows limbo
+empty and compares every NODE_USED, RUN_USED and RESERVE register with its
+value at the start of the test plus what the installed routes need.
+
+The expected occupancy is computed in the test from its own route list. A
+node of R runs is sparse (no run words) for R up to 8. Above that it holds
+either one block of the next power of two, or a head block of the largest
+power of two not above R and a tail block of the smallest power of two
+that holds the other runs. You select the layout with ``+run_blocks=1`` or
+``+run_blocks=2`` (default 2). The Makefile passes 2, which is the layout
+that the rebuilder writes. Layout 1 matches the older rebuilder that wrote
+one block per node. A node exists while a route longer than its own
+prefix lies below it. At the end every route is deleted and the registers
+must read their start values again, which shows that no block leaked.
+
+================  ===================================================  ================================
+Test              What it checks                                       Stimulus
+================  ===================================================  ================================
+``blocks_v4``     The level-2 node of 10.1.0.0/16 in VRF 21 from one   A /16, one route each of /17 to
+                  run to 256 and back. The run count passes 8, 9, 15,  /24 at entries 128, 64, ... 1,
+                  16, 17, 18, 20, 24, 31, 32, 33, 36, 40, 48, 63, 64,  then a /24 at the first entry of
+                  65, 127, 128, 129, 255 and 256 on the way up and on  each remaining run from entry 0
+                  the way down, which the test checks                  up, each with its own next hop.
+                                                                       Deletes in reverse order
+``blocks_v6``     The level-5 node of 2001:db8:aa00::/40 in VRF 22     /41 to /48 routes from entry 0
+                  grown to 256 runs through the same counts. The       up, then /48s from entry 253
+                  inherited /40 leaf stays the last run, and at 9,     down and entry 255 last. Deletes
+                  10, 12, 17, 18, 20, 33, 34, 36, 65, 66, 68, 129,     in a random order
+                  130 and 132 runs the /40 is changed and restored,
+                  so it is rewritten in tails of 1, 2 and 4 words
+``blocks_cover``  Short prefixes over twelve level-2 nodes in VRF 23   /24s under 10.1 to 10.12 with
+                  of 9, 10, 12, 17, 18, 20, 33, 34, 36, 65, 66 and 68  two gaps of the empty leaf, one
+                  runs, whose empty leaves lie in the last run and     of them the last run. Then a /8
+                  three runs before it. Every entry of every node is   added and changed, a /12 and a
+                  looked up after each short prefix. A reset inside    /16 added and all three deleted.
+                  the second half of a /8 add leaves empty tables and  The /8 added again and reset at
+                  every register at its start value, and the reload    a random cycle in the second
+                  behaves as the first load                            half of its measured time
+================  ===================================================  ================================
+
 Small-pool tests
 ~~~~~~~~~~~~~~~~
 
@@ -409,6 +456,93 @@ Code                                               Test that would reach it
                                                    register data, and a key slice beyond the
                                                    family's last level)
 =================================================  ==============================================
+
+Coverage of the route-ACL build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make coverage_acl`` does the same for the route-ACL build. It builds the
+route-ACL testbench (``-DGR_TB_ACL``, with the ACL and counter checkers) with
+line and user coverage into ``$(BUILD)/cov_acl`` and runs every test of
+``ACL_COV_TESTS`` with ``+finish``. By default these are the ``top_acl_*``
+tests and ``perf_acl``, with the arguments that ``make test`` gives them.
+Every file under ``rtl/`` that the build contains is counted, after the
+exclusions in ``dv/coverage_acl_exclusions.txt``. The script prints the
+figures per file, a subtotal for ``rtl/acl`` and one for ``rtl/cnt``, and the
+total of the build, which must reach 90% (``COV_MIN``) for lines and for
+branches. The cover properties of ``dv/cover`` are not built in, because
+``make coverage`` counts them on the route build. ``make coverage`` itself
+is unchanged.
+
+The cover points of this build are taken from the model's ``cover:`` lines:
+
+* each ACL error code 7, 8, 9, 13 and 14,
+* a result with a rule hit,
+* a result with a commit in flight, with the old view and with the new view
+  where the two differ.
+
+The exclusion list has the same rules as that of the route build. It names
+elaboration-time functions, package functions that no unit of the build
+calls, the arms that only ``ACL_EN = 0`` takes, checks of the rule engine
+and the next-hop engine that the decoder always makes first, parameter
+branches that the shipped parameters never take, and default arms of state
+registers. Note that the route build's exclusions of ACL code do not apply
+here.
+
+Two tests were added for holes of the rule engine, the decoder and the
+counter engine. They are written from the interface specification, run in
+the route-ACL testbench like the other ACL tests, and are part of
+``ACL_TOP_TESTS``.
+
+================  ====================================================  ==============================
+Test              What it checks                                        Stimulus
+================  ====================================================  ==============================
+``acl_fill``      One table filled to 1,052 rules (90% of its 1,168     Random /24 rules under 10/8 in
+                  slots) with no refused insert, so that displacement   batches of 60 with a commit
+                  paths end in free slots. Every rule is then probed    each, keys on both lanes during
+                  and deleted, and ACL_STATE must show none left        the batches
+``acl_edges``     Rule inserts of one and two beats (Bad frame). A      Directed
+                  commit and a discard whose staged list begins with
+                  an insert withdrawn by its delete. Counter reads
+                  queued while the completion port is held, which must
+                  all complete and add up to the keys sent
+================  ====================================================  ==============================
+
+``make -j4 coverage_acl`` gave the figures below on the 19 tests of
+``ACL_COV_TESTS``. ``top_acl_lookup`` failed in that run, because the
+generated table image still gave dense nodes the layout from before the
+head and tail run blocks, so its data file is missing and the target failed.
+The figures are those of the other 18 tests, counted by the same script.
+
+==========================  ====================================================
+Item                        Result
+==========================  ====================================================
+``rtl/acl``                 Lines 318 of 318 and branches 150 of 150 (100%)
+                            after exclusions, lines 318 of 325 (97.8%)
+                            without them
+``rtl/cnt``                 Lines 66 of 66 and branches 40 of 40 (100%) after
+                            exclusions, lines 66 of 67 (98.5%) without them
+Whole build                 Lines 1,610 of 1,671 (96.3%) and branches 781 of
+                            831 (94.0%) after 21 exclusions, lines 1,610 of
+                            1,725 (93.3%) and branches 782 of 838 (93.3%)
+                            without them
+Cover points                9 of 9 hit
+Testbench build             1,197 s and 1,338 s in two builds with ``-j 2`` on a
+                            shared machine
+Test runs                   1,515 s with ``-j4``, from 26 s to 1,027 s per test.
+                            ``perf_acl`` is the longest and was started last
+                            in that run, so ``ACL_COV_TESTS`` now starts it
+                            first
+==========================  ====================================================
+
+The unhit code outside ``rtl/acl`` and ``rtl/cnt`` is almost all on the route
+side (register writes and reads in ``gr_csr.sv``, the frame and field checks
+of ECMP and barrier commands in ``gr_cmd_decode.sv``, and the pool-full and
+limbo paths of the rebuilder and the allocator). The route tests that reach
+it in ``make coverage`` do not run on this build. The four case arms of
+``acl_slot_visible()`` in ``gr_pkg.sv`` are shown unhit, although
+``acl_compare()`` calls that function for every slot of every lookup and
+rule hits need its SLOT_LIVE arm. The cause was not found, so the lines stay
+counted.
 
 Route-ACL build
 ---------------
