@@ -58,7 +58,7 @@ task automatic load_allocation(string path, output longint node_total, output lo
   // Read the use counts back, once the delete reserves have refilled
   repeat (200) @(negedge clk);
   reserve = 0;
-  for (int order = $clog2(gr_pkg::SPARSE_RUNS + 1); order <= gr_pkg::MAX_ORDER; order++)
+  for (int order = 0; order <= gr_pkg::MAX_ORDER; order++)
     reserve += 1 << order;
   for (int index = 0; index < gr_pkg::LEVELS; index++) begin
     registers.read(REG_NODE_USED + 12'(8 * index), value, resp);
