@@ -129,8 +129,8 @@ Findings
        expanded and recompressed eight entries per cycle, and sparse nodes
        are edited on their run lists.
      - gr_build unit test (cycles per command), top-level dense test
-       (a /24 into a node of 256 runs in 202 cycles), make perf (on a
-       2,568-route table and on a loaded table of 1,180,253 routes)
+       (a /24 into a node of 256 runs in 203 cycles), make perf (on a
+       2,568-route table and on the loaded full-size table)
    * - D-13
      - Node memory is not in any budget.
      - Medium

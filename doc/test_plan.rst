@@ -418,18 +418,18 @@ source around them changes.
 Results
 ~~~~~~~
 
-``make -j4 coverage`` gave the figures below on the 14 tests of
-``TOP_TESTS``. An earlier run of all 18 route tests, with the four tests of
-``COVER_TOP_TESTS`` added, reached exactly the same lines and branches, so
-the target runs only ``TOP_TESTS`` unless you set ``COV_TESTS``.
+``make coverage`` in CI gave the figures below on the 17 tests of
+``TOP_TESTS``, with head and tail blocks. The build and run times in the
+table are from an earlier run of 14 tests. An earlier run of all route
+tests, with the four tests of ``COVER_TOP_TESTS`` added, reached exactly
+the same lines and branches, so the target runs only ``TOP_TESTS`` unless
+you set ``COV_TESTS``.
 
 ==========================  ====================================================
 Item                        Result
 ==========================  ====================================================
-Lines                       1,126 of 1,149 (98.0%) after 22 exclusions, 1,128
-                            of 1,242 (90.8%) without them
-Branches                    566 of 595 (95.1%) after exclusions, 570 of 612
-                            (93.1%) without them
+Lines                       1,252 of 1,286 (97.4%) after 21 exclusions
+Branches                    605 of 633 (95.6%) after exclusions
 Cover points                22 of 22 hit
 Testbench build             7 min 40 s with ``-j 2`` on a shared machine
 Test runs                   222 s with ``-j4``, from 8 s to 141 s per test

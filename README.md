@@ -81,7 +81,7 @@ and encoding model in `doc/table_model.rst`, the verification plan in
 | `make elab` | Yosys reads both builds through read_slang and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | Every unit and top-level test and both performance runs, with a summary line |
 | `make test-<name>` | One test, for example `make test-aclupd` or `make test-top_route` |
-| `make perf` | The performance runs alone: keys at two per clock while commands run, on a small table in both builds and on a loaded table of 1,180,253 routes (perf_loaded, outside CI) |
+| `make perf` | The performance runs alone: keys at two per clock while commands run, on a small table in both builds and on the loaded full-size table (perf_loaded, outside CI) |
 | `make coverage` | The route tests on a testbench built with line and cover-point coverage, and the coverage of the RTL against 90% after the exclusions in `dv/coverage_exclusions.txt` |
 | `make coverage_acl` | The route-ACL tests on a coverage build, against 90% after the exclusions in `dv/coverage_acl_exclusions.txt` (outside CI) |
 | `make formal` | The SymbiYosys proofs at the small parameter set (doc/formal.rst); `make formal-<file>.<task>` runs one |
@@ -105,7 +105,7 @@ Each figure names the make target whose run printed it.
 | Lookup rate, route build | Two per clock with no bubble over 200,000 mixed keys while commands run | 0 bubbles on either lane over 200,000 IPv4 and IPv6 keys while 500 churn commands run | `make perf` |
 | Lookup rate, route-ACL build | The same | 0 bubbles on either lane over 200,000 IPv4 and IPv6 keys while 500 route commands and 5,327 rule commands run, with a rule hit in 131,093 results | `make perf` (perf_acl) |
 | Fixed latency | 88 cycles or less, both lanes, families and builds | 86 cycles on both lanes and both families, in the route build and in the route-ACL build | `make test` (top_lookup, top_acl_actions, top_acl_priority) |
-| Route command time | 960 cycles on average over /16 to /24 and /32 to /48 churn on a loaded table | 90 cycles over 2,000 churn commands, with 0 key bubbles, on a loaded table of 1,180,253 routes in 1,024 VRFs (full-size IPv6, seven eighths of full-size IPv4, the most that the level-2 run pool holds with room for the churn); 87 cycles over 500 churn commands on a 2,568-route table; 137.2 cycles over the rebuilder's own churn with the shipped allocator | `make perf` (perf_loaded, perf), `make test-build` |
+| Route command time | 960 cycles on average over /16 to /24 and /32 to /48 churn on a loaded table | 99 cycles over 2,000 churn commands, with 0 key bubbles, on the generated full-size table of 1,311,329 routes in 1,024 VRFs, loaded by backdoor into the pools and the allocator (measured before the delete reserve took one block of every order; a run on the final sources passed its 885,546 checks, and its figures were not kept); 96 cycles over 500 churn commands on a 2,568-route table; 128.5 cycles over the rebuilder's own churn with the shipped allocator | `make perf` (perf_loaded, perf), `make test-build` |
 | Recompression | Eight entries per cycle | A dense node of 256 entries is streamed in 32 cycles plus a fill of 4, whatever its run count. A /24 change into a node of 256 runs completes in 203 cycles, a /48 in 221 | `make test` (top_dense) |
 | Short prefix over a loaded VRF | Succeeds | A /3 added, replaced and deleted over an IPv6 VRF of 2,000 routes in 3,291 nodes in 34,070 cycles each, with lookups running; a /8 added over 1,024 /32 routes in 12,956 cycles and deleted in 12,951 | `make test` (top_cover_v6), `make test-build` |
 | Run memory | Generated full-size table at 85% of 56 Mbit or less per lane copy | 77.3% with a head and a tail block per dense node (102.9% with one block per node), and the table fits the package's pool depths at every level | `make encoding` |
@@ -115,17 +115,14 @@ Each figure names the make target whose run printed it.
 | Counter read | Bounded with two increments per clock | 6 cycles from dispatch, with both lanes incrementing every cycle | `make test-cnt` |
 | Completion wait | After the last table read of every older lookup | 86 cycles from the engine to the completion port | `make test-cmd` |
 | Clock | 384 MHz on ASAP7 | Met after synthesis, before placement, by gr_walk, gr_crc32, gr_lkfe, gr_nhop_lane, gr_cmd_decode, gr_cmd, gr_alloc_buddy, gr_cnt and gr_build. gr_pool fails before placement on its unbuffered tile nets. See doc/timing.rst for it and for the units without a figure | `make synth UNIT=...` |
-| Code coverage | 90% of lines and branches | Route build: 98.0% of lines and 95.1% of branches after the listed exclusions, every cover point of the test plan hit | `make coverage` |
+| Code coverage | 90% of lines and branches | Route build: 97.4% of lines and 95.6% of branches after the listed exclusions, every cover point of the test plan hit | `make coverage` |
 
 ## Known issues
 
-- The generated full-size table does not fit the level-2 run pool (it
-  needs 1,788,208 words, the pool holds 1,638,400), so the loaded command
-  time is measured on the largest table tried that fits with room for the
-  churn (`make perf`, perf_loaded, 25 minutes, outside CI).
 - The rebuilder streams a dense node of few runs in about 38 cycles, where
-  the earlier run-per-cycle stream took its run count plus two, so its own
-  churn test averages 128.5 cycles per command instead of 116.3.
+  the earlier run-per-cycle stream took its run count plus two, and a
+  dense node now takes two allocations (head and tail), so its own churn
+  test averages 128.5 cycles per command instead of 116.3.
 - The whole block has no timing figure. Two full-size runs of the route
   build (`make synth UNIT=gr_fib`), both on the unpacked pools, did not end:
   the first was ended by the out-of-memory killer after 87 minutes in the
