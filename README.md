@@ -153,11 +153,14 @@ Each figure names the make target whose run printed it.
   exclusions, with `rtl/acl` and `rtl/cnt` at 100% of both, on a run in
   which top_acl_lookup failed because the table image was still written
   in the one-block format; it has not been re-run since.
-- `make ci` misses its 30-minute aim. A clean-clone `bash .ci/run` on 8
-  cores passed all 77 steps (37 mutants killed, none survived) in 3,071 s
-  (51 minutes) of make time, while a whole-block synthesis, the ACL load
-  run and the loaded-table run shared the machine. perf_acl joined CI after that run; its
-  own run took 425 s on one core.
+- `make ci` misses its 30-minute aim. It now has 87 steps. A clean-clone
+  `bash .ci/run` on 8 cores with 77 steps took 3,071 s (51 minutes) of make
+  time on earlier sources. The latest clean-clone run was cut off after 76
+  steps, when the machine's disk filled up with other build folders. Its
+  remaining 11 steps passed when re-run separately, so no single run gives
+  the time of all 87. The longest steps are coverage (1,590 s), the
+  rebuilder's unit test with its mutants, and the allocator proofs (about
+  850 s each).
 - The rebuilder keeps its per-level node words (16 x 303 bits) and cover
   row words (16 x 208 bits) in flip-flops rather than RAM wrappers. It meets
   timing before placement with them.
