@@ -157,8 +157,10 @@ Each figure names the make target whose run printed it.
   `bash .ci/run` on 8 cores with 77 steps took 3,071 s (51 minutes) of make
   time on earlier sources. The latest clean-clone run was cut off after 76
   steps, when the machine's disk filled up with other build folders. Its
-  remaining 11 steps passed when re-run separately, so no single run gives
-  the time of all 87. The longest steps are coverage (1,590 s), the
+  remaining 11 steps were re-run separately and passed, except that the
+  walk's mutant step found one row whose line this change had replaced
+  (that row is now retired and two new rows are killed). No single run
+  gives the time of all 87. The longest steps are coverage (1,590 s), the
   rebuilder's unit test with its mutants, and the allocator proofs (about
   850 s each).
 - The rebuilder keeps its per-level node words (16 x 303 bits) and cover
