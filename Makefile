@@ -332,7 +332,7 @@ test-build_model:
 
 # RAM wrappers in the macro mapping, with behavioural tile models
 test-ram:
-	$(call run_test,ram,ram,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) -DGR_ASAP7_MACROS --Mdir $(BUILD)/ram/obj --top-module tb_gr_ram rtl/prim/gr_ram_1r1w.sv rtl/prim/gr_ram_sp.sv rtl/prim/gr_ram_1r1w_pack.sv dv/unit/ram/*.sv -o tb_gr_ram && $(BUILD)/ram/obj/tb_gr_ram +verilator+rand+reset+2)
+	$(call run_test,ram,ram,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) -DGR_ASAP7_MACROS --Mdir $(BUILD)/ram/obj --top-module tb_gr_ram rtl/lint.vlt rtl/pkg/gr_pkg.sv rtl/prim/gr_ram_1r1w.sv rtl/prim/gr_ram_sp.sv rtl/prim/gr_ram_1r1w_pack.sv dv/unit/ram/*.sv -o tb_gr_ram && $(BUILD)/ram/obj/tb_gr_ram +verilator+rand+reset+2)
 
 # Deliberate one-line faults of the units whose own tests pass
 # The mutants of each catching test form one step, which starts after the

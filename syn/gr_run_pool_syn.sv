@@ -40,9 +40,12 @@ module gr_run_pool_syn
       gr_ram_1r1w_pack #(
           .WIDTH(RUN_W),
           .DEPTH(RUN_ROWS),
-          .BANKS(2)
+          .BANKS(2),
+          .WR_LAT(1),
+          .RD_LAT(1)
       ) u_ram (
           .clk  (clk),
+          .rst  (rst),
           .we   (bank_we[2*pair+:2]),
           .waddr(run_row),
           .wdata(run_wdata[2*pair+:2]),
@@ -55,9 +58,12 @@ module gr_run_pool_syn
     for (genvar bank = 0; bank < RUN_BANKS; bank++) begin : g_bank
       gr_ram_1r1w #(
           .WIDTH(RUN_W),
-          .DEPTH(RUN_ROWS)
+          .DEPTH(RUN_ROWS),
+          .WR_LAT(1),
+          .RD_LAT(1)
       ) u_ram (
           .clk  (clk),
+          .rst  (rst),
           .we   (bank_we[bank]),
           .waddr(run_row),
           .wdata(run_wdata[bank]),

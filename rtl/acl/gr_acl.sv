@@ -112,9 +112,12 @@ module gr_acl
 
     gr_ram_1r1w #(
         .WIDTH(LANES * RES_W),
-        .DEPTH(DEPTH)
+        .DEPTH(DEPTH),
+        .WR_LAT(1),
+        .RD_LAT(1)
     ) u_ring (
         .clk  (clk),
+        .rst  (rst),
         .we   (1'b1),
         .waddr(pointer),
         .wdata(win_res),

@@ -62,9 +62,12 @@ module gr_acl_lane
     for (genvar way = 0; way < 2; way++) begin : g_way
       gr_ram_1r1w #(
           .WIDTH(ACL_BUCKET_BITS),
-          .DEPTH(ACL_BUCKETS)
+          .DEPTH(ACL_BUCKETS),
+          .WR_LAT(1),
+          .RD_LAT(1)
       ) u_ram (
           .clk  (clk),
+          .rst  (rst),
           .we   (wr_en[table_index][way]),
           .waddr(wr_bucket),
           .wdata(wr_data),

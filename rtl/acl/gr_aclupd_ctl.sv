@@ -38,9 +38,12 @@ module gr_aclupd_ctl
 
       gr_ram_sp #(
           .WIDTH(ACL_BUCKET_BITS),
-          .DEPTH(ACL_BUCKETS)
+          .DEPTH(ACL_BUCKETS),
+          .WR_LAT(1),
+          .RD_LAT(1)
       ) u_ram (
           .clk  (clk),
+          .rst  (rst),
           .en   (en),
           .we   (we),
           .addr (addr),

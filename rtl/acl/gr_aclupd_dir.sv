@@ -59,9 +59,12 @@ module gr_aclupd_dir
 
     gr_ram_sp #(
         .WIDTH(WIDTH),
-        .DEPTH(ROWS)
+        .DEPTH(ROWS),
+        .WR_LAT(1),
+        .RD_LAT(1)
     ) u_ram (
         .clk  (clk),
+        .rst  (rst),
         .en   (en),
         .we   (we),
         .addr (addr),

@@ -246,9 +246,12 @@ module gr_alloc_buddy #(
 
     gr_ram_1r1w #(
         .WIDTH(MAP_W),
-        .DEPTH(ROWS)
+        .DEPTH(ROWS),
+        .WR_LAT(1),
+        .RD_LAT(1)
     ) u_map (
         .clk  (clk),
+        .rst  (rst),
         .we   (bank_we[bank]),
         .waddr(ROW_AW'(bank_addr_q[bank])),
         .wdata(map_wdata_q[bank/GROUP_BANKS]),
@@ -262,9 +265,12 @@ module gr_alloc_buddy #(
 
   gr_ram_1r1w #(
       .WIDTH(ORDERS * AVAIL_W),
-      .DEPTH(AVAIL_WORDS)
+      .DEPTH(AVAIL_WORDS),
+      .WR_LAT(1),
+      .RD_LAT(1)
   ) u_avail (
       .clk  (clk),
+      .rst  (rst),
       .we   (avail_we),
       .waddr(avail_waddr),
       .wdata(avail_wdata),

@@ -89,9 +89,12 @@ module gr_alloc_limbo
 
   gr_ram_1r1w #(
       .WIDTH(BLK_W),
-      .DEPTH(DEPTH)
+      .DEPTH(DEPTH),
+      .WR_LAT(1),
+      .RD_LAT(1)
   ) u_ring (
       .clk  (clk),
+      .rst  (rst),
       .we   (push),
       .waddr(tail_q[AW-1:0]),
       .wdata(retire_blk),

@@ -54,9 +54,12 @@ module gr_alloc_node #(
 
   gr_ram_1r1w #(
       .WIDTH(AW),
-      .DEPTH(DEPTH)
+      .DEPTH(DEPTH),
+      .WR_LAT(1),
+      .RD_LAT(1)
   ) u_stack (
       .clk  (clk),
+      .rst  (rst),
       .we   (push),
       .waddr(top_q[AW-1:0]),
       .wdata(free_index),

@@ -37,9 +37,12 @@ module gr_alloc_pending
 
   gr_ram_1r1w #(
       .WIDTH(BLK_W),
-      .DEPTH(DEPTH)
+      .DEPTH(DEPTH),
+      .WR_LAT(1),
+      .RD_LAT(1)
   ) u_list (
       .clk  (clk),
+      .rst  (rst),
       .we   (record && !full),
       .waddr(count_q[AW-1:0]),
       .wdata(record_blk),

@@ -378,6 +378,7 @@ module gr_build
   // Collect the rebuilt runs of every level
   gr_build_collect u_collect (
       .clk             (clk),
+      .rst             (rst),
       .init            (state == ST_NODE_INIT),
       .commit_en       (commit_en),
       .commit_lanes    (commit_lanes),

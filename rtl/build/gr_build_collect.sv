@@ -4,6 +4,7 @@ module gr_build_collect
   import gr_pkg::*;
 (
     input  logic                                        clk,
+    input  logic                                        rst,
     input  logic                                        init,
     input  logic                                        commit_en,
     input  logic  [        RUN_BANKS-1:0]               commit_lanes,
@@ -139,6 +140,7 @@ module gr_build_collect
   // Buffer the new runs
   gr_build_runbuf u_runbuf (
       .clk    (clk),
+      .rst    (rst),
       .wr_en  (bank_we & {RUN_BANKS{commit_en}}),
       .wr_row (bank_row),
       .wr_data(bank_data),

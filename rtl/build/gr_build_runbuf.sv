@@ -4,6 +4,7 @@ module gr_build_runbuf
   import gr_pkg::*;
 (
     input  logic                                        clk,
+    input  logic                                        rst,
     input  logic [RUN_BANKS-1:0]                        wr_en,
     input  logic [RUN_BANKS-1:0][STRIDE-RUN_BANK_W-1:0] wr_row,
     input  run_t [RUN_BANKS-1:0]                        wr_data,
@@ -18,9 +19,12 @@ module gr_build_runbuf
   for (genvar bank = 0; bank < RUN_BANKS; bank++) begin : g_bank
     gr_ram_1r1w #(
         .WIDTH(RUN_W),
-        .DEPTH(ROWS)
+        .DEPTH(ROWS),
+        .WR_LAT(1),
+        .RD_LAT(1)
     ) u_ram (
         .clk  (clk),
+        .rst  (rst),
         .we   (wr_en[bank]),
         .waddr(wr_row[bank]),
         .wdata(wr_data[bank]),

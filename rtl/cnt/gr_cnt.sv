@@ -259,9 +259,12 @@ module gr_cnt
 
       gr_ram_1r1w #(
           .WIDTH(COUNT_W),
-          .DEPTH(1 << LOCAL_W)
+          .DEPTH(1 << LOCAL_W),
+          .WR_LAT(1),
+          .RD_LAT(1)
       ) u_count (
           .clk  (clk),
+          .rst  (rst),
           .we   (write_en_q),
           .waddr(write_local_q),
           .wdata(write_data_q),
@@ -272,9 +275,12 @@ module gr_cnt
 
       gr_ram_1r1w #(
           .WIDTH(COUNT_W),
-          .DEPTH(1 << LOCAL_W)
+          .DEPTH(1 << LOCAL_W),
+          .WR_LAT(1),
+          .RD_LAT(1)
       ) u_replica (
           .clk  (clk),
+          .rst  (rst),
           .we   (write_en_q),
           .waddr(write_local_q),
           .wdata(write_data_q),
@@ -331,9 +337,12 @@ module gr_cnt
 
     gr_ram_sp #(
         .WIDTH(COUNT_W),
-        .DEPTH(ROWS)
+        .DEPTH(ROWS),
+        .WR_LAT(1),
+        .RD_LAT(1)
     ) u_snapshot (
         .clk  (clk),
+        .rst  (rst),
         .en   (snapshot_en_q[bank]),
         .we   (snapshot_we_q[bank]),
         .addr (bank_row_q),

@@ -83,9 +83,12 @@ module gr_nhop
     gr_ram_1r1w_pack #(
         .WIDTH(NH_W),
         .DEPTH(BUCKET_WORDS),
-        .BANKS(BUCKET_SLOTS)
+        .BANKS(BUCKET_SLOTS),
+        .WR_LAT(1),
+        .RD_LAT(1)
     ) u_bkt_ram (
         .clk  (clk),
+        .rst  (rst),
         .we   (bkt_slot_we),
         .waddr(wr_if.bkt_addr[BUCKET_AW-1:BUCKET_SLOT_W]),
         .wdata({BUCKET_SLOTS{wr_if.bkt_wdata}}),
@@ -104,9 +107,12 @@ module gr_nhop
 
     gr_ram_1r1w #(
         .WIDTH(NH_DATA_W),
-        .DEPTH(NEXT_HOPS)
+        .DEPTH(NEXT_HOPS),
+        .WR_LAT(1),
+        .RD_LAT(1)
     ) u_nh_ram (
         .clk  (clk),
+        .rst  (rst),
         .we   (wr_if.nh_we),
         .waddr(wr_if.nh_addr),
         .wdata(wr_if.nh_wdata),
@@ -139,9 +145,12 @@ module gr_nhop
 
     gr_ram_sp #(
         .WIDTH(NH_W),
-        .DEPTH(BUCKET_ROWS)
+        .DEPTH(BUCKET_ROWS),
+        .WR_LAT(1),
+        .RD_LAT(1)
     ) u_ram (
         .clk  (clk),
+        .rst  (rst),
         .en   (wr_if.bkt_re || bank_we),
         .we   (bank_we),
         .addr (bank_we ? wr_if.bkt_addr[RUN_BANK_W+:BUCKET_ROW_AW] : wr_if.bkt_row),

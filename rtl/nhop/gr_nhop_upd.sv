@@ -459,9 +459,12 @@ module gr_nhop_upd
 
   gr_ram_1r1w #(
       .WIDTH(BUCKET_W),
-      .DEPTH(BUCKETS)
+      .DEPTH(BUCKETS),
+      .WR_LAT(1),
+      .RD_LAT(1)
   ) u_slot_ram (
       .clk  (clk),
+      .rst  (rst),
       .we   (slot_we),
       .waddr(slot_waddr),
       .wdata(slot_wdata),
@@ -509,9 +512,12 @@ module gr_nhop_upd
 
   gr_ram_sp #(
       .WIDTH(COUNT_W),
-      .DEPTH(GROUPS)
+      .DEPTH(GROUPS),
+      .WR_LAT(1),
+      .RD_LAT(1)
   ) u_count_ram (
       .clk  (clk),
+      .rst  (rst),
       .en   (count_en),
       .we   (count_we),
       .addr (count_addr),

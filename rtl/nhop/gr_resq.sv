@@ -61,9 +61,12 @@ module gr_resq
 
   gr_ram_1r1w #(
       .WIDTH(RESULT_W),
-      .DEPTH(DEPTH)
+      .DEPTH(DEPTH),
+      .WR_LAT(1),
+      .RD_LAT(1)
   ) u_ram (
       .clk  (clk),
+      .rst  (rst),
       .we   (ram_write),
       .waddr(write_ptr),
       .wdata(in_data),

@@ -208,6 +208,116 @@ package gr_pkg;
 
   localparam int unsigned ROOT_EXT_W = $bits(root_ext_t);
 
+  // RAM tile geometry
+  // Arrays over RAM_MACRO_BITS map to tiles of the PDK. A wrapper whose
+  // tiles would put more than RAM_GROUP_TILES loads on one register is
+  // built as a tree of tile groups, each with its own input registers, so
+  // its writes and reads take one more cycle.
+  localparam int unsigned RAM_MACRO_BITS = 4096;
+  localparam int unsigned RAM_GROUP_TILES = 32;
+  localparam int unsigned RF_TILE_W = 64;
+  localparam int unsigned RF_TILE_D = 128;
+  localparam int unsigned SP_TILE_W = 39;
+  localparam int unsigned SP_TILE_D = 2048;
+
+  function automatic int unsigned ceil_div(input int unsigned value, input int unsigned unit);
+    return (value + unit - 1) / unit;
+  endfunction
+
+  function automatic int unsigned ram_lat_of_tiles(input int unsigned tiles);
+    return (tiles > RAM_GROUP_TILES) ? 2 : 1;
+  endfunction
+
+  function automatic int unsigned ram_1r1w_tiles(input int unsigned width, input int unsigned depth);
+    if (width * depth <= RAM_MACRO_BITS) begin
+      return 0;
+    end
+    return ceil_div(width, RF_TILE_W) * ceil_div(depth, RF_TILE_D);
+  endfunction
+
+  // Banks that share a tile row, or one wrapper per bank where they cannot
+  function automatic int unsigned ram_pack_tiles(input int unsigned width, input int unsigned depth,
+                                                 input int unsigned banks);
+    int unsigned per_tile;
+    per_tile = RF_TILE_W / width;
+    if ((width * depth <= RAM_MACRO_BITS) || (per_tile < 2)) begin
+      return ram_1r1w_tiles(width, depth);
+    end
+    return ceil_div(banks, per_tile) * ceil_div(depth, RF_TILE_D);
+  endfunction
+
+  function automatic int unsigned ram_sp_tiles(input int unsigned width, input int unsigned depth);
+    if (width * depth <= RAM_MACRO_BITS) begin
+      return 0;
+    end
+    return ceil_div(width, SP_TILE_W) * ceil_div(depth, SP_TILE_D);
+  endfunction
+
+  // Default wrapper latencies, derived from depth
+  function automatic int unsigned ram_1r1w_lat(input int unsigned width, input int unsigned depth);
+    return ram_lat_of_tiles(ram_1r1w_tiles(width, depth));
+  endfunction
+
+  function automatic int unsigned ram_pack_lat(input int unsigned width, input int unsigned depth,
+                                               input int unsigned banks);
+    return ram_lat_of_tiles(ram_pack_tiles(width, depth, banks));
+  endfunction
+
+  function automatic int unsigned ram_sp_lat(input int unsigned width, input int unsigned depth);
+    return ram_lat_of_tiles(ram_sp_tiles(width, depth));
+  endfunction
+
+  function automatic int unsigned max_lat(input int unsigned first, input int unsigned second);
+    return (first > second) ? first : second;
+  endfunction
+
+  // Pool latencies per level
+  // Every copy of a table shares the table's write latency, so the lane and
+  // control copies are written in one cycle. Read latency is at least the
+  // write latency, and more only where a register sits in the read tree.
+  typedef int unsigned level_table_t[LEVELS];
+
+  localparam int unsigned ROOT_ENTRY_W = NODE_W + ROOT_EXT_W;
+
+  function automatic level_table_t node_lat_table();
+    level_table_t table_lat;
+    for (int unsigned level = 0; level < LEVELS; level++) begin
+      if (level == 0) begin
+        table_lat[level] = max_lat(ram_1r1w_lat(ROOT_ENTRY_W, ROOTS), ram_sp_lat(ROOT_ENTRY_W, ROOTS));
+      end else begin
+        table_lat[level] = max_lat(ram_1r1w_lat(NODE_W, NODE_DEPTH[level]),
+                                   ram_sp_lat(NODE_W, NODE_DEPTH[level]));
+      end
+    end
+    return table_lat;
+  endfunction
+
+  function automatic level_table_t run_lat_table();
+    level_table_t table_lat;
+    for (int unsigned level = 0; level < LEVELS; level++) begin
+      table_lat[level] = max_lat(ram_pack_lat(RUN_W, RUN_DEPTH[level] / RUN_BANKS, 2),
+                                 ram_sp_lat(RUN_W, RUN_DEPTH[level] / RUN_BANKS));
+    end
+    return table_lat;
+  endfunction
+
+`ifdef GR_FORMAL_LAT
+  // Unequal latencies for the proofs: level 0 at read 1 and write 1 for its
+  // nodes, level 1 at read 3 and write 2, and the run pools the other way
+  localparam level_table_t NODE_WR_LAT = '{1, 2};
+  localparam level_table_t NODE_RD_LAT = '{1, 3};
+  localparam level_table_t RUN_WR_LAT = '{2, 1};
+  localparam level_table_t RUN_RD_LAT = '{3, 1};
+`else
+  localparam level_table_t NODE_WR_LAT = node_lat_table();
+  localparam level_table_t NODE_RD_LAT = NODE_WR_LAT;
+  localparam level_table_t RUN_WR_LAT = run_lat_table();
+  localparam level_table_t RUN_RD_LAT = RUN_WR_LAT;
+`endif
+  // The control copies have no read tree register
+  localparam level_table_t NODE_CTL_RD_LAT = NODE_WR_LAT;
+  localparam level_table_t RUN_CTL_RD_LAT = RUN_WR_LAT;
+
   // Lookup token passed from stage to stage
   // While done is clear, run holds the child pointer into the next level.
   typedef struct packed {

@@ -110,9 +110,12 @@ module gr_pool
   for (genvar lane = 0; lane < LANES; lane++) begin : g_node_lane
     gr_ram_1r1w #(
         .WIDTH(NODE_ENTRY_W),
-        .DEPTH(NODE_ENTRIES)
+        .DEPTH(NODE_ENTRIES),
+        .WR_LAT(1),
+        .RD_LAT(1)
     ) u_ram (
         .clk  (clk),
+        .rst  (rst),
         .we   (node_we),
         .waddr(node_waddr),
         .wdata(node_wdata),
@@ -125,9 +128,12 @@ module gr_pool
   // Node control copy
   gr_ram_sp #(
       .WIDTH(NODE_ENTRY_W),
-      .DEPTH(NODE_ENTRIES)
+      .DEPTH(NODE_ENTRIES),
+      .WR_LAT(1),
+      .RD_LAT(1)
   ) u_node_ctl (
       .clk  (clk),
+      .rst  (rst),
       .en   (sweep || ctl.node_en),
       .we   (node_we),
       .addr (node_waddr),
@@ -167,9 +173,12 @@ module gr_pool
 
     gr_ram_sp #(
         .WIDTH(RUN_W),
-        .DEPTH(RUN_ROWS)
+        .DEPTH(RUN_ROWS),
+        .WR_LAT(1),
+        .RD_LAT(1)
     ) u_ctl (
         .clk  (clk),
+        .rst  (rst),
         .en   (ctl.run_en && (!ctl.run_we || ctl.run_wmask[bank])),
         .we   (ctl.run_we),
         .addr (RUN_ROW_LEVEL_AW'(ctl.run_row)),
@@ -186,9 +195,12 @@ module gr_pool
       gr_ram_1r1w_pack #(
           .WIDTH(RUN_W),
           .DEPTH(RUN_ROWS),
-          .BANKS(2)
+          .BANKS(2),
+          .WR_LAT(1),
+          .RD_LAT(1)
       ) u_ram (
           .clk  (clk),
+          .rst  (rst),
           .we   (run_bank_we[2*pair+:2]),
           .waddr(RUN_ROW_LEVEL_AW'(ctl.run_row)),
           .wdata(ctl.run_wdata[2*pair+:2]),

@@ -1,11 +1,16 @@
 // Single-port RAM wrapper
 
-module gr_ram_sp #(
+module gr_ram_sp
+  import gr_pkg::*;
+#(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 64,
-    parameter int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    parameter int unsigned WR_LAT = ram_sp_lat(WIDTH, DEPTH),
+    parameter int unsigned RD_LAT = WR_LAT
 ) (
     input  logic             clk,
+    input  logic             rst,
     input  logic             en,
     input  logic             we,
     input  logic [   AW-1:0] addr,
@@ -13,33 +18,87 @@ module gr_ram_sp #(
     output logic [WIDTH-1:0] rdata
 );
 
+  localparam int unsigned IN_STAGES = WR_LAT - 1;
+  localparam int unsigned OUT_STAGES = RD_LAT - WR_LAT;
+
+  // Reset clears only the enables of stage registers, where there are any
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_rst;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_rst = rst;
+
 `ifdef GR_ASAP7_MACROS
-  localparam int unsigned MACRO_MIN_BITS = 4096;
-  localparam bit USE_MACRO = (WIDTH * DEPTH > MACRO_MIN_BITS);
+  localparam bit USE_MACRO = (WIDTH * DEPTH > RAM_MACRO_BITS);
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
 
+  logic             array_en;
+  logic             array_we;
+  logic [   AW-1:0] array_addr;
+  logic [WIDTH-1:0] array_wdata;
+  logic [WIDTH-1:0] array_rdata;
+
+  // Register the inputs on their way to the array
+  if (IN_STAGES == 0) begin : g_in_direct
+    assign array_en    = en;
+    assign array_we    = we;
+    assign array_addr  = addr;
+    assign array_wdata = wdata;
+  end else begin : g_in_stage
+    logic [IN_STAGES-1:0]            en_q;
+    logic [IN_STAGES-1:0]            we_q;
+    logic [IN_STAGES-1:0][   AW-1:0] addr_q;
+    logic [IN_STAGES-1:0][WIDTH-1:0] wdata_q;
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        en_q <= '0;
+        we_q <= '0;
+      end else begin
+        en_q[0] <= en;
+        we_q[0] <= we;
+        for (int stage = 1; stage < IN_STAGES; stage++) begin
+          en_q[stage] <= en_q[stage-1];
+          we_q[stage] <= we_q[stage-1];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      addr_q[0]  <= addr;
+      wdata_q[0] <= wdata;
+      for (int stage = 1; stage < IN_STAGES; stage++) begin
+        addr_q[stage]  <= addr_q[stage-1];
+        wdata_q[stage] <= wdata_q[stage-1];
+      end
+    end
+
+    assign array_en    = en_q[IN_STAGES-1];
+    assign array_we    = we_q[IN_STAGES-1];
+    assign array_addr  = addr_q[IN_STAGES-1];
+    assign array_wdata = wdata_q[IN_STAGES-1];
+  end
+
   if (USE_MACRO) begin : g_macro
 `ifdef GR_ASAP7_MACROS
-    localparam int unsigned TILE_W = 39;
-    localparam int unsigned TILE_D = 2048;
     localparam int unsigned TILE_AW = 11;
-    localparam int unsigned COLS = (WIDTH + TILE_W - 1) / TILE_W;
-    localparam int unsigned ROWS = (DEPTH + TILE_D - 1) / TILE_D;
+    localparam int unsigned COLS = (WIDTH + SP_TILE_W - 1) / SP_TILE_W;
+    localparam int unsigned ROWS = (DEPTH + SP_TILE_D - 1) / SP_TILE_D;
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
-    logic [ROWS-1:0][COLS*TILE_W-1:0] tile_rdata;
-    logic [COLS*TILE_W-1:0] wdata_padded;
+    logic [ROWS-1:0][COLS*SP_TILE_W-1:0] tile_rdata;
+    logic [COLS*SP_TILE_W-1:0] wdata_padded;
     logic [AW+TILE_AW-1:0] addr_wide;
     logic [ROW_W-1:0] read_row_q;
 
-    assign wdata_padded = (COLS * TILE_W)'(wdata);
-    assign addr_wide = (AW + TILE_AW)'(addr);
+    assign wdata_padded = (COLS * SP_TILE_W)'(array_wdata);
+    assign addr_wide = (AW + TILE_AW)'(array_addr);
 
     // Remember which tile row answers
     always_ff @(posedge clk) begin
-      if (en && !we) begin
+      if (array_en && !array_we) begin
         read_row_q <= ROW_W'(addr_wide >> TILE_AW);
       end
     end
@@ -47,34 +106,73 @@ module gr_ram_sp #(
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic row_en;
 
-      assign row_en = en && ((addr_wide >> TILE_AW) == row);
+      assign row_en = array_en && ((addr_wide >> TILE_AW) == row);
 
       for (genvar col = 0; col < COLS; col++) begin : g_col
         fakeram7_2048x39 u_tile (
-            .rd_out (tile_rdata[row][col*TILE_W+:TILE_W]),
+            .rd_out (tile_rdata[row][col*SP_TILE_W+:SP_TILE_W]),
             .addr_in(addr_wide[TILE_AW-1:0]),
-            .we_in  (we),
-            .wd_in  (wdata_padded[col*TILE_W+:TILE_W]),
+            .we_in  (array_we),
+            .wd_in  (wdata_padded[col*SP_TILE_W+:SP_TILE_W]),
             .clk    (clk),
             .ce_in  (row_en)
         );
       end
     end
 
-    assign rdata = tile_rdata[read_row_q][WIDTH-1:0];
+    assign array_rdata = tile_rdata[read_row_q][WIDTH-1:0];
 `endif
   end else begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
 
     // Read or write, one per cycle
     always_ff @(posedge clk) begin
-      if (en && we) begin
-        mem[addr] <= wdata;
+      if (array_en && array_we) begin
+        mem[array_addr] <= array_wdata;
       end
-      if (en && !we) begin
-        rdata <= mem[addr];
+      if (array_en && !array_we) begin
+        array_rdata <= mem[array_addr];
       end
     end
+  end
+
+  // Register the read data inside the tree
+  if (OUT_STAGES == 0) begin : g_out_direct
+    assign rdata = array_rdata;
+  end else begin : g_out_stage
+    logic                             array_rvalid;
+    // The last stage's flag has no stage after it
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [OUT_STAGES-1:0]            valid_q;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [OUT_STAGES-1:0][WIDTH-1:0] data_q;
+
+    // Mark the cycles in which read data moves down the tree
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        array_rvalid <= 1'b0;
+        valid_q      <= '0;
+      end else begin
+        array_rvalid <= array_en && !array_we;
+        valid_q[0]   <= array_rvalid;
+        for (int stage = 1; stage < OUT_STAGES; stage++) begin
+          valid_q[stage] <= valid_q[stage-1];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (array_rvalid) begin
+        data_q[0] <= array_rdata;
+      end
+      for (int stage = 1; stage < OUT_STAGES; stage++) begin
+        if (valid_q[stage-1]) begin
+          data_q[stage] <= data_q[stage-1];
+        end
+      end
+    end
+
+    assign rdata = data_q[OUT_STAGES-1];
   end
 
 endmodule

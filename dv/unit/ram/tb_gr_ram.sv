@@ -21,6 +21,7 @@ module tb_gr_ram;
   localparam int unsigned SP_AW = $clog2(SP_D);
 
   logic clk;
+  logic rst;
 
   initial begin
     clk = 1'b0;
@@ -47,6 +48,7 @@ module tb_gr_ram;
       .BANKS(PACK_BANKS)
   ) u_pack (
       .clk  (clk),
+      .rst  (rst),
       .we   (pack_we),
       .waddr(pack_waddr),
       .wdata(pack_wdata),
@@ -72,6 +74,7 @@ module tb_gr_ram;
       .BANKS(QUAD_BANKS)
   ) u_quad (
       .clk  (clk),
+      .rst  (rst),
       .we   (quad_we),
       .waddr(quad_waddr),
       .wdata(quad_wdata),
@@ -96,6 +99,7 @@ module tb_gr_ram;
       .DEPTH(WIDE_D)
   ) u_wide (
       .clk  (clk),
+      .rst  (rst),
       .we   (wide_we),
       .waddr(wide_waddr),
       .wdata(wide_wdata),
@@ -119,6 +123,7 @@ module tb_gr_ram;
       .DEPTH(SP_D)
   ) u_sp (
       .clk  (clk),
+      .rst  (rst),
       .en   (sp_en),
       .we   (sp_we),
       .addr (sp_addr),
@@ -215,6 +220,11 @@ module tb_gr_ram;
   endtask
 
   initial begin
+    // Reset the stage registers
+    rst = 1'b1;
+    repeat (3) @(negedge clk);
+    rst = 1'b0;
+
     // Fill every word first, so that each read has a known answer
     $display("tb_gr_ram: filling");
     pack_re = 1'b0;
