@@ -9,8 +9,12 @@ module gr_walk_chk
     input logic                       rst,
     input logic                       in_valid,
     input lookup_t                    in_token,
+    input logic                       in_ahead_valid,
+    input lookup_t                    in_ahead_token,
     input logic                       out_valid,
     input lookup_t                    out_token,
+    input logic                       out_ahead_valid,
+    input lookup_t                    out_ahead_token,
     input logic                       node_en,
     input logic    [     NODE_AW-1:0] node_addr,
     input node_t                      node_rdata,
@@ -22,19 +26,23 @@ module gr_walk_chk
     input logic    [SPARSE_CNT_W-1:0] sparse_index
 );
 
-  localparam int unsigned HISTORY_W = $clog2(LEVEL_CYCLES + 1);
-  localparam int unsigned RUN_READ_CYCLES = 3;
+  localparam int unsigned CYCLES = level_cycles(LEVEL);
+  localparam int unsigned HISTORY_W = $clog2(CYCLES + 1);
+  // Cycles from the node read to the run read, and from the node data to the run read
+  localparam int unsigned RUN_READ_CYCLES = part_cycle(LEVEL) + 1 + node_lead(LEVEL);
+  localparam int unsigned FETCH_CYCLES = RUN_READ_CYCLES - NODE_RD_LAT[LEVEL];
 
   logic    [      HISTORY_W-1:0] history;
-  logic                          expect_lookup;
+  logic                          expect_read;
+  logic    [        NODE_AW-1:0] expect_addr;
   logic                          expect_fetch;
   logic                          expect_expire;
   logic                          expect_last;
   logic    [   SPARSE_CNT_W-1:0] sparse_limit;
 
-  logic    [   LEVEL_CYCLES-1:0] valid_delay;
-  logic    [   LEVEL_CYCLES-1:0] expire_delay;
-  lookup_t                       token_delay   [LEVEL_CYCLES];
+  logic    [   CYCLES-1:0] valid_delay;
+  logic    [   CYCLES-1:0] expire_delay;
+  lookup_t                       token_delay   [CYCLES];
   logic    [RUN_READ_CYCLES-1:0] node_en_delay;
   logic    [RUN_READ_CYCLES-1:0] fetch_delay;
   logic                          past_valid;
@@ -44,7 +52,7 @@ module gr_walk_chk
   always_ff @(posedge clk) begin
     if (rst) begin
       history <= '0;
-    end else if (history != HISTORY_W'(LEVEL_CYCLES)) begin
+    end else if (history != HISTORY_W'(CYCLES)) begin
       history <= history + 1'b1;
     end
   end
@@ -52,11 +60,14 @@ module gr_walk_chk
   // Decide what the stage must do with each token
   always_comb begin
     if (LEVEL == 0) begin
-      expect_lookup = 1'b1;
       expect_expire = 1'b0;
+      expect_read   = in_valid;
+      expect_addr   = NODE_AW'({in_token.family, in_token.vrf});
     end else begin
-      expect_lookup = !in_token.done && (LEVEL < family_levels(in_token.family));
       expect_expire = !in_token.done && (LEVEL >= family_levels(in_token.family));
+      expect_read   = in_ahead_valid && !in_ahead_token.done &&
+          (LEVEL < family_levels(in_ahead_token.family));
+      expect_addr   = run_as_child(in_ahead_token.run);
     end
     expect_fetch = !node_is_sparse(node_rdata) && (LEVEL != 0 || root_valid);
     expect_last  = (LEVEL + 1 == family_levels(out_token.family));
@@ -65,47 +76,57 @@ module gr_walk_chk
 
   // Delay the input by the stage depth
   always_ff @(posedge clk) begin
-    valid_delay    <= {valid_delay[LEVEL_CYCLES-2:0], in_valid};
-    expire_delay   <= {expire_delay[LEVEL_CYCLES-2:0], expect_expire};
+    valid_delay    <= {valid_delay[CYCLES-2:0], in_valid};
+    expire_delay   <= {expire_delay[CYCLES-2:0], expect_expire};
     token_delay[0] <= in_token;
-    for (int stage = 1; stage < LEVEL_CYCLES; stage++) begin
+    for (int stage = 1; stage < CYCLES; stage++) begin
       token_delay[stage] <= token_delay[stage-1];
     end
     node_en_delay <= {node_en_delay[RUN_READ_CYCLES-2:0], node_en};
     fetch_delay   <= {fetch_delay[RUN_READ_CYCLES-2:0], expect_fetch};
   end
 
-  assign past_valid = valid_delay[LEVEL_CYCLES-1];
-  assign past_token = token_delay[LEVEL_CYCLES-1];
+  assign past_valid = valid_delay[CYCLES-1];
+  assign past_token = token_delay[CYCLES-1];
 
   // Fixed delay
   a_out_delay :
   assert property (@(posedge clk) disable iff (rst)
-      history == HISTORY_W'(LEVEL_CYCLES) |-> out_valid == past_valid);
+      history == HISTORY_W'(CYCLES) |-> out_valid == past_valid);
 
   a_out_idle_after_reset :
   assert property (@(posedge clk) disable iff (rst)
-      history != HISTORY_W'(LEVEL_CYCLES) |-> !out_valid);
+      history != HISTORY_W'(CYCLES) |-> !out_valid);
 
-  // Node reads
+  // Next token, one cycle ahead on both sides
+  a_out_ahead_valid :
+  assert property (@(posedge clk) disable iff (rst)
+      history != '0 |-> out_valid == $past(out_ahead_valid));
+
+  a_out_ahead_token :
+  assert property (@(posedge clk) disable iff (rst)
+      history != '0 && out_valid |-> out_token == $past(out_ahead_token));
+
+  a_in_ahead_valid :
+  assert property (@(posedge clk) disable iff (rst)
+      history != '0 && LEVEL != 0 |-> in_valid == $past(in_ahead_valid));
+
+  a_in_ahead_token :
+  assert property (@(posedge clk) disable iff (rst)
+      history != '0 && LEVEL != 0 && in_valid |-> in_token == $past(in_ahead_token));
+
+  // Node reads, presented one cycle early below level 0
   a_node_read :
-  assert property (@(posedge clk) disable iff (rst) node_en == (in_valid && expect_lookup));
+  assert property (@(posedge clk) disable iff (rst) node_en == expect_read);
 
-  a_node_addr_root :
-  assert property (@(posedge clk) disable iff (rst)
-      node_en && LEVEL == 0 |-> node_addr == NODE_AW'({in_token.family, in_token.vrf}));
-
-  a_node_addr_child :
-  assert property (@(posedge clk) disable iff (rst)
-      node_en && LEVEL != 0 |-> node_addr == run_as_child(
-      in_token.run
-  ));
+  a_node_addr :
+  assert property (@(posedge clk) disable iff (rst) node_en |-> node_addr == expect_addr);
 
   // Run reads follow a node read of a dense, valid node
   a_run_read :
   assert property (@(posedge clk) disable iff (rst)
       history >= HISTORY_W'(RUN_READ_CYCLES)
-      |-> run_en == (node_en_delay[RUN_READ_CYCLES-1] && fetch_delay[RUN_READ_CYCLES-2]));
+      |-> run_en == (node_en_delay[RUN_READ_CYCLES-1] && fetch_delay[FETCH_CYCLES-1]));
 
   a_run_idle_after_reset :
   assert property (@(posedge clk) disable iff (rst)
@@ -120,25 +141,25 @@ module gr_walk_chk
   // Outgoing token
   a_out_fields :
   assert property (@(posedge clk) disable iff (rst)
-      history == HISTORY_W'(LEVEL_CYCLES) && out_valid
+      history == HISTORY_W'(CYCLES) && out_valid
       |-> out_token.dst == past_token.dst && out_token.vrf == past_token.vrf
       && out_token.family == past_token.family && out_token.prio == past_token.prio
       && out_token.bucket == past_token.bucket && out_token.epoch == past_token.epoch);
 
   a_out_default :
   assert property (@(posedge clk) disable iff (rst)
-      history == HISTORY_W'(LEVEL_CYCLES) && out_valid && LEVEL != 0
+      history == HISTORY_W'(CYCLES) && out_valid && LEVEL != 0
       |-> out_token.dflt_valid == past_token.dflt_valid
       && out_token.dflt_target == past_token.dflt_target);
 
   a_out_early_hit :
   assert property (@(posedge clk) disable iff (rst)
-      history == HISTORY_W'(LEVEL_CYCLES) && out_valid && LEVEL != 0 && past_token.done
+      history == HISTORY_W'(CYCLES) && out_valid && LEVEL != 0 && past_token.done
       |-> out_token.done && out_token.run == past_token.run);
 
   a_out_expire :
   assert property (@(posedge clk) disable iff (rst)
-      history == HISTORY_W'(LEVEL_CYCLES) && out_valid && expire_delay[LEVEL_CYCLES-1]
+      history == HISTORY_W'(CYCLES) && out_valid && expire_delay[CYCLES-1]
       |-> out_token.done && out_token.run == '0);
 
   a_out_child :
@@ -150,19 +171,23 @@ endmodule
 bind gr_walk gr_walk_chk #(
     .LEVEL(LEVEL)
 ) u_walk_chk (
-    .clk         (clk),
-    .rst         (rst),
-    .in_valid    (in.valid),
-    .in_token    (in.token),
-    .out_valid   (out.valid),
-    .out_token   (out.token),
-    .node_en     (rd.node_en),
-    .node_addr   (rd.node_addr),
-    .node_rdata  (rd.node_rdata),
-    .root_valid  (rd.root_rdata.node_valid),
-    .run_en      (rd.run_en),
-    .sparse_valid(c2_valid),
-    .sparse_walk (c2_walk),
-    .sparse_node (c2_node),
-    .sparse_index(c2_sparse_index)
+    .clk            (clk),
+    .rst            (rst),
+    .in_valid       (in.valid),
+    .in_token       (in.token),
+    .in_ahead_valid (in.ahead_valid),
+    .in_ahead_token (in.ahead_token),
+    .out_valid      (out.valid),
+    .out_token      (out.token),
+    .out_ahead_valid(out.ahead_valid),
+    .out_ahead_token(out.ahead_token),
+    .node_en        (rd.node_en),
+    .node_addr      (rd.node_addr),
+    .node_rdata     (rd.node_rdata),
+    .root_valid     (rd.root_rdata.node_valid),
+    .run_en         (rd.run_en),
+    .sparse_valid   (c2_valid),
+    .sparse_walk    (c2_walk),
+    .sparse_node    (c2_node),
+    .sparse_index   (c2_sparse_index)
 );

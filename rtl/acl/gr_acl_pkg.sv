@@ -48,7 +48,7 @@ package gr_acl_pkg;
   localparam int unsigned ACL_READ_CYCLES = 4;
   localparam int unsigned ACL_TREE_CYCLES = ACL_READ_CYCLES + 3;
   localparam int unsigned ACL_WIN_CYCLES = ACL_TREE_CYCLES + ACL_TREE_STAGES;
-  localparam int unsigned ACL_RES_CYCLES = LEVELS * LEVEL_CYCLES;
+  localparam int unsigned ACL_RES_CYCLES = WALK_CYCLES;
 
   // Compare one slot against a key, first stage
   function automatic acl_check_t acl_compare(input acl_slot_t slot, input logic committed_gen,

@@ -4,6 +4,9 @@ interface gr_pool_ctl_if;
   import gr_pkg::*;
 
   // Node or root entry, written to every copy, read from the control copy
+  // Read data arrives NODE_CTL_RD_LAT cycles after the read and holds until
+  // the next read's data. A write lands NODE_WR_LAT - 1 cycles after it is
+  // presented, and every read presented after the write sees it.
   logic                       node_en;
   logic                       node_we;
   logic [NODE_AW-1:0]         node_addr;
@@ -13,6 +16,8 @@ interface gr_pool_ctl_if;
   root_ext_t                  root_rdata;
 
   // Run row of RUN_BANKS words, written to every copy, read from the control copy
+  // Read data arrives RUN_CTL_RD_LAT cycles after the read, and writes
+  // follow RUN_WR_LAT like the node entry.
   logic                       run_en;
   logic                       run_we;
   logic [RUN_ROW_AW-1:0]      run_row;

@@ -3,13 +3,13 @@
 interface gr_pool_rd_if;
   import gr_pkg::*;
 
-  // Node or root entry read, data one cycle later
+  // Node or root entry read, data NODE_RD_LAT cycles later
   logic               node_en;
   logic [NODE_AW-1:0] node_addr;
   node_t              node_rdata;
   root_ext_t          root_rdata;
 
-  // Run word read, data one cycle later
+  // Run word read, data RUN_RD_LAT cycles later
   logic               run_en;
   logic [RUN_AW-1:0]  run_addr;
   run_t               run_rdata;

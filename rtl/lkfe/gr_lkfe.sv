@@ -130,4 +130,11 @@ module gr_lkfe
   assign out1.valid  = token_valid[1];
   assign out1.token  = token[1];
 
+  // The tokens leave the skid buffers without a register, so no next token
+  // is known. Level 0 presents its root read with the token itself.
+  assign out0.ahead_valid = 1'b0;
+  assign out0.ahead_token = '0;
+  assign out1.ahead_valid = 1'b0;
+  assign out1.ahead_token = '0;
+
 endmodule

@@ -119,14 +119,12 @@ package gr_pkg;
   localparam int unsigned CNT_BYTE_W = 48;
 
   // Pipeline timing
+  // The level stages follow the pool latencies, see the level stage timing
+  // below the RAM tile geometry.
   localparam int unsigned INTAKE_CYCLES = 1;
-  localparam int unsigned LEVEL_CYCLES = 5;
+  localparam int unsigned LEVEL_CYCLES_MIN = 5;
   localparam int unsigned RESOLVE_CYCLES = 4;
   localparam int unsigned OUTPUT_CYCLES = 1;
-  localparam int unsigned LATENCY =
-      INTAKE_CYCLES + LEVELS * LEVEL_CYCLES + RESOLVE_CYCLES + OUTPUT_CYCLES;
-  // Cycles from intake to the next-hop read, the last table read
-  localparam int unsigned DRAIN_CYCLES = LATENCY - OUTPUT_CYCLES;
   localparam int unsigned RESULT_QUEUE_DEPTH = 128;
 
   // Key
@@ -317,6 +315,57 @@ package gr_pkg;
   // The control copies have no read tree register
   localparam level_table_t NODE_CTL_RD_LAT = NODE_WR_LAT;
   localparam level_table_t RUN_CTL_RD_LAT = RUN_WR_LAT;
+
+  // Level stage timing
+  // Levels 1 and up present their node read one cycle ahead of the token,
+  // from the previous stage's output register inputs. The first popcount
+  // part is taken in the cycle the node word arrives, the run read is
+  // presented one cycle later, and the decoded run word is registered as
+  // the stage output. A stage shorter than LEVEL_CYCLES_MIN holds the node
+  // word in pad registers, and the token is always registered at least
+  // once before the popcount.
+  function automatic int unsigned node_lead(input int unsigned level);
+    return (level == 0) ? 0 : 1;
+  endfunction
+
+  function automatic int unsigned node_arrive(input int unsigned level);
+    return NODE_RD_LAT[level] - node_lead(level);
+  endfunction
+
+  function automatic int unsigned node_pad(input int unsigned level);
+    int unsigned bare;
+    int unsigned pad;
+    bare = node_arrive(level) + 2 + RUN_RD_LAT[level];
+    pad  = (bare < LEVEL_CYCLES_MIN) ? LEVEL_CYCLES_MIN - bare : 0;
+    if (node_arrive(level) + pad < 1) begin
+      pad = 1 - node_arrive(level);
+    end
+    return pad;
+  endfunction
+
+  // Cycle of the first popcount part, counted from the token's arrival
+  function automatic int unsigned part_cycle(input int unsigned level);
+    return node_arrive(level) + node_pad(level);
+  endfunction
+
+  function automatic int unsigned level_cycles(input int unsigned level);
+    return part_cycle(level) + 2 + RUN_RD_LAT[level];
+  endfunction
+
+  // Cycles of the stages below a level
+  function automatic int unsigned level_start(input int unsigned level);
+    int unsigned cycles;
+    cycles = 0;
+    for (int unsigned below = 0; below < level; below++) begin
+      cycles += level_cycles(below);
+    end
+    return cycles;
+  endfunction
+
+  localparam int unsigned WALK_CYCLES = level_start(LEVELS);
+  localparam int unsigned LATENCY = INTAKE_CYCLES + WALK_CYCLES + RESOLVE_CYCLES + OUTPUT_CYCLES;
+  // Cycles from intake to the next-hop read, the last table read
+  localparam int unsigned DRAIN_CYCLES = LATENCY - OUTPUT_CYCLES;
 
   // Lookup token passed from stage to stage
   // While done is clear, run holds the child pointer into the next level.

@@ -21,6 +21,7 @@ module gr_pool
   localparam int unsigned RUN_LEVEL_AW = $clog2(RUN_DEPTH[LEVEL]);
   localparam int unsigned RUN_ROW_LEVEL_AW = RUN_LEVEL_AW - RUN_BANK_W;
   localparam int unsigned RUN_PAIRS = RUN_BANKS / 2;
+  localparam int unsigned RUN_LAT = RUN_RD_LAT[LEVEL];
 
   typedef enum logic {
     INIT_SWEEP,
@@ -109,10 +110,10 @@ module gr_pool
   // Node lane copies
   for (genvar lane = 0; lane < LANES; lane++) begin : g_node_lane
     gr_ram_1r1w #(
-        .WIDTH(NODE_ENTRY_W),
-        .DEPTH(NODE_ENTRIES),
-        .WR_LAT(1),
-        .RD_LAT(1)
+        .WIDTH (NODE_ENTRY_W),
+        .DEPTH (NODE_ENTRIES),
+        .WR_LAT(NODE_WR_LAT[LEVEL]),
+        .RD_LAT(NODE_RD_LAT[LEVEL])
     ) u_ram (
         .clk  (clk),
         .rst  (rst),
@@ -127,10 +128,10 @@ module gr_pool
 
   // Node control copy
   gr_ram_sp #(
-      .WIDTH(NODE_ENTRY_W),
-      .DEPTH(NODE_ENTRIES),
-      .WR_LAT(1),
-      .RD_LAT(1)
+      .WIDTH (NODE_ENTRY_W),
+      .DEPTH (NODE_ENTRIES),
+      .WR_LAT(NODE_WR_LAT[LEVEL]),
+      .RD_LAT(NODE_CTL_RD_LAT[LEVEL])
   ) u_node_ctl (
       .clk  (clk),
       .rst  (rst),
@@ -172,10 +173,10 @@ module gr_pool
     end
 
     gr_ram_sp #(
-        .WIDTH(RUN_W),
-        .DEPTH(RUN_ROWS),
-        .WR_LAT(1),
-        .RD_LAT(1)
+        .WIDTH (RUN_W),
+        .DEPTH (RUN_ROWS),
+        .WR_LAT(RUN_WR_LAT[LEVEL]),
+        .RD_LAT(RUN_CTL_RD_LAT[LEVEL])
     ) u_ctl (
         .clk  (clk),
         .rst  (rst),
@@ -193,11 +194,11 @@ module gr_pool
   for (genvar pair = 0; pair < RUN_PAIRS; pair++) begin : g_run_pair
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
       gr_ram_1r1w_pack #(
-          .WIDTH(RUN_W),
-          .DEPTH(RUN_ROWS),
-          .BANKS(2),
-          .WR_LAT(1),
-          .RD_LAT(1)
+          .WIDTH (RUN_W),
+          .DEPTH (RUN_ROWS),
+          .BANKS (2),
+          .WR_LAT(RUN_WR_LAT[LEVEL]),
+          .RD_LAT(RUN_RD_LAT[LEVEL])
       ) u_ram (
           .clk  (clk),
           .rst  (rst),
@@ -212,12 +213,35 @@ module gr_pool
   end
 
   // Steer the answering bank to each lane
+  // The bank number moves with the read through the RAM's stages and holds,
+  // like the read data, until the next read's data arrives.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_run_sel
+    // The last stage's flag has no stage after it
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [RUN_LAT-1:0]                 bank_valid;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [RUN_LAT-1:0][RUN_BANK_W-1:0] bank_q;
+
     always_ff @(posedge clk) begin
-      if (run_en[lane]) begin
-        run_bank_q[lane] <= run_addr[lane][RUN_BANK_W-1:0];
+      if (rst) begin
+        bank_valid <= '0;
+      end else begin
+        bank_valid <= RUN_LAT'({bank_valid, run_en[lane]});
       end
     end
+
+    always_ff @(posedge clk) begin
+      if (run_en[lane]) begin
+        bank_q[0] <= run_addr[lane][RUN_BANK_W-1:0];
+      end
+      for (int stage = 1; stage < RUN_LAT; stage++) begin
+        if (bank_valid[stage-1]) begin
+          bank_q[stage] <= bank_q[stage-1];
+        end
+      end
+    end
+
+    assign run_bank_q[lane] = bank_q[RUN_LAT-1];
   end
 
   assign rd0.run_rdata = run_bank_rdata[0][run_bank_q[0]];

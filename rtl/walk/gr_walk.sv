@@ -21,9 +21,20 @@ module gr_walk
   // Leaf of length 0 with a zero target
   localparam run_t EMPTY_LEAF = '0;
 
+  // Stage timing from the pool latencies
+  // Register k of the token pipeline holds the token in cycle k + 1. The
+  // first popcount part is taken in cycle PART and the run word arrives in
+  // cycle CYCLES - 1.
+  localparam int unsigned CYCLES = level_cycles(LEVEL);
+  localparam int unsigned PART = part_cycle(LEVEL);
+  localparam int unsigned NODE_ARRIVE = node_arrive(LEVEL);
+  localparam int unsigned NODE_PAD = node_pad(LEVEL);
+  localparam int unsigned LAST = CYCLES - 2;
+
   typedef struct packed {
     lookup_t token;
     logic    lookup;
+    logic    fetch;
   } stage_t;
 
   // Balanced adder trees
@@ -56,13 +67,19 @@ module gr_walk
   logic                                           issue_lookup;
   logic                                           issue_expire;
   logic      [      STRIDE-1:0]                   issue_slice;
+  stage_t                                         issue_stage;
 
-  logic                                           c1_valid;
-  stage_t                                         c1_stage;
-  logic      [      STRIDE-1:0]                   c1_slice;
+  logic      [        LAST:0]                     stage_valid;
+  stage_t    [        LAST:0]                     stage_q;
+  // Read by the pad registers only, where the stage has any
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [        PART-1:0]                   walk_at;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [        PART-1:0][      STRIDE-1:0] slice_q;
 
   logic                                           c2_valid;
   stage_t                                         c2_stage;
+  stage_t                                         c2_next;
   logic      [      STRIDE-1:0]                   c2_slice;
   node_t                                          c2_node;
   root_ext_t                                      c2_root;
@@ -80,90 +97,150 @@ module gr_walk
   run_t                                           c2_sparse_run;
 
   logic                                           c3_valid;
-  stage_t                                         c3_stage;
   logic                                           c3_fetch;
   logic      [       PARTS-1:0][PART_COUNT_W-1:0] c3_partial;
   logic      [      RUN_AW-1:0]                   c3_base;
   logic      [      RUN_AW-1:0]                   c3_tail;
   logic      [     COUNT_W-1:0]                   c3_head_size;
-  logic                                             c3_in_tail;
+  logic                                           c3_in_tail;
   logic      [     COUNT_W-1:0]                   c3_count;
 
   logic                                           c4_valid;
   stage_t                                         c4_stage;
-  logic                                           c4_fetch;
   run_t                                           c4_run;
   logic                                           c4_last;
+  lookup_t                                        c4_token;
 
   logic                                           out_valid;
   lookup_t                                        out_token;
 
-  // Issue the node read
+  // Classify the token
+  // A token still walking past its family's last level ends on an empty leaf.
   assign issue_slice = level_slice(in.token.dst, in.token.family, LEVEL);
 
-  // A token still walking past its family's last level ends on an empty leaf
   if (LEVEL == 0) begin : g_root
     assign issue_lookup = 1'b1;
     assign issue_expire = 1'b0;
-    assign rd.node_addr = NODE_AW'({in.token.family, in.token.vrf});
   end else begin : g_child
     assign issue_expire = !in.token.done && (LEVEL >= family_levels(in.token.family));
     assign issue_lookup = !in.token.done && !issue_expire;
-    assign rd.node_addr = run_as_child(in.token.run);
   end
 
-  assign rd.node_en = in.valid && issue_lookup;
+  always_comb begin
+    issue_stage = '{token: in.token, lookup: issue_lookup, fetch: 1'b0};
+    if (issue_expire) begin
+      issue_stage.token.done = 1'b1;
+      issue_stage.token.run  = EMPTY_LEAF;
+    end
+  end
+
+  // Issue the node read
+  // Level 0 reads its root entry with the token. The levels below take the
+  // address from the previous stage one cycle early, so the node word
+  // arrives without an extra cycle for the deeper read tree.
+  if (LEVEL == 0) begin : g_root_read
+    // The intake has no next token
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_ahead;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused_ahead = ^{in.ahead_valid, in.ahead_token};
+    assign rd.node_en   = in.valid;
+    assign rd.node_addr = NODE_AW'({in.token.family, in.token.vrf});
+  end else begin : g_child_read
+    logic ahead_lookup;
+
+    assign ahead_lookup = !in.ahead_token.done && (LEVEL < family_levels(in.ahead_token.family));
+    assign rd.node_en   = in.ahead_valid && ahead_lookup;
+    assign rd.node_addr = run_as_child(in.ahead_token.run);
+  end
 
   // Advance the valid bits
   always_ff @(posedge clk) begin
     if (rst) begin
-      c1_valid  <= 1'b0;
-      c2_valid  <= 1'b0;
-      c3_valid  <= 1'b0;
-      c4_valid  <= 1'b0;
-      out_valid <= 1'b0;
+      stage_valid <= '0;
+      out_valid   <= 1'b0;
     end else begin
-      c1_valid  <= in.valid;
-      c2_valid  <= c1_valid;
-      c3_valid  <= c2_valid;
-      c4_valid  <= c3_valid;
-      out_valid <= c4_valid;
+      stage_valid <= {stage_valid[LAST-1:0], in.valid};
+      out_valid   <= c4_valid;
     end
   end
 
-  // Capture the token
+  // Advance the tokens, updating them after the popcount part
   always_ff @(posedge clk) begin
     if (in.valid) begin
-      c1_stage.token  <= in.token;
-      c1_stage.lookup <= issue_lookup;
-      c1_slice        <= issue_slice;
-      if (issue_expire) begin
-        c1_stage.token.done <= 1'b1;
-        c1_stage.token.run  <= EMPTY_LEAF;
+      stage_q[0] <= issue_stage;
+    end
+    for (int stage = 1; stage <= LAST; stage++) begin
+      if (stage_valid[stage-1]) begin
+        stage_q[stage] <= (stage == PART) ? c2_next : stage_q[stage-1];
       end
     end
   end
 
-  // Register the node word
+  // Carry the key slice to the popcount
   always_ff @(posedge clk) begin
-    if (c1_valid) begin
-      c2_stage <= c1_stage;
-      c2_slice <= c1_slice;
+    if (in.valid) begin
+      slice_q[0] <= issue_slice;
     end
-    if (c1_valid && c1_stage.lookup) begin
-      c2_node <= rd.node_rdata;
+    for (int stage = 1; stage < PART; stage++) begin
+      if (stage_valid[stage-1]) begin
+        slice_q[stage] <= slice_q[stage-1];
+      end
     end
   end
 
-  // Register the root extension at level 0 only
-  if (LEVEL == 0) begin : g_root_ext
+  // Mark the cycles that hold a walking token
+  assign walk_at[0] = in.valid && issue_lookup;
+
+  for (genvar cycle = 1; cycle < PART; cycle++) begin : g_walk_at
+    assign walk_at[cycle] = stage_valid[cycle-1] && stage_q[cycle-1].lookup;
+  end
+
+  assign c2_valid = stage_valid[PART-1];
+  assign c2_stage = stage_q[PART-1];
+  assign c2_slice = slice_q[PART-1];
+
+  // Take the node word as it arrives, or hold it where the stage has spare cycles
+  if (NODE_PAD == 0) begin : g_node_direct
+    assign c2_node = rd.node_rdata;
+  end else begin : g_node_pad
+    node_t [NODE_PAD-1:0] node_q;
+
     always_ff @(posedge clk) begin
-      if (c1_valid) begin
-        c2_root <= rd.root_rdata;
+      if (walk_at[NODE_ARRIVE]) begin
+        node_q[0] <= rd.node_rdata;
+      end
+      for (int pad = 1; pad < NODE_PAD; pad++) begin
+        if (walk_at[NODE_ARRIVE+pad]) begin
+          node_q[pad] <= node_q[pad-1];
+        end
       end
     end
-  end else begin : g_no_root_ext
+
+    assign c2_node = node_q[NODE_PAD-1];
+  end
+
+  // Take the root extension at level 0 only
+  if (LEVEL != 0) begin : g_no_root_ext
     assign c2_root = '{node_valid: 1'b1, dflt_valid: 1'b0, dflt_target: '0};
+  end else if (NODE_PAD == 0) begin : g_root_direct
+    assign c2_root = rd.root_rdata;
+  end else begin : g_root_pad
+    root_ext_t [NODE_PAD-1:0] root_q;
+
+    always_ff @(posedge clk) begin
+      if (walk_at[NODE_ARRIVE]) begin
+        root_q[0] <= rd.root_rdata;
+      end
+      for (int pad = 1; pad < NODE_PAD; pad++) begin
+        if (walk_at[NODE_ARRIVE+pad]) begin
+          root_q[pad] <= root_q[pad-1];
+        end
+      end
+    end
+
+    assign c2_root = root_q[NODE_PAD-1];
   end
 
   assign c2_walk   = c2_stage.lookup && c2_root.node_valid;
@@ -207,31 +284,38 @@ module gr_walk
     end
   end
 
-  // Register the parts and the sparse run
+  // Update the token with the root entry or the sparse run
+  always_comb begin
+    c2_next        = c2_stage;
+    c2_next.lookup = c2_walk;
+    c2_next.fetch  = c2_walk && c2_dense;
+    if (LEVEL == 0) begin
+      c2_next.token.dflt_valid  = c2_root.dflt_valid;
+      c2_next.token.dflt_target = c2_root.dflt_target;
+    end
+    if (c2_stage.lookup && !c2_root.node_valid) begin
+      c2_next.token.done = 1'b1;
+      c2_next.token.run  = EMPTY_LEAF;
+    end else if (c2_walk && !c2_dense) begin
+      c2_next.token.run = c2_sparse_run;
+    end
+  end
+
+  // Register the parts
   // The bases are taken one lower here, and the tail base also less the
   // head size, so the next cycle adds the raw count to either.
   always_ff @(posedge clk) begin
     if (c2_valid) begin
-      c3_stage        <= c2_stage;
-      c3_stage.lookup <= c2_walk;
-      c3_fetch        <= c2_walk && c2_dense;
       c3_partial      <= c2_partial;
       c3_base         <= dense_head(c2_node) - RUN_AW'(1);
       c3_tail         <= dense_tail(c2_node) - RUN_AW'(1) -
           RUN_AW'(COUNT_W'(1) << dense_order(c2_node));
       c3_head_size    <= COUNT_W'(1) << dense_order(c2_node);
-      if (LEVEL == 0) begin
-        c3_stage.token.dflt_valid  <= c2_root.dflt_valid;
-        c3_stage.token.dflt_target <= c2_root.dflt_target;
-      end
-      if (c2_stage.lookup && !c2_root.node_valid) begin
-        c3_stage.token.done <= 1'b1;
-        c3_stage.token.run  <= EMPTY_LEAF;
-      end else if (c2_walk && !c2_dense) begin
-        c3_stage.token.run <= c2_sparse_run;
-      end
     end
   end
+
+  assign c3_valid = stage_valid[PART];
+  assign c3_fetch = stage_q[PART].fetch;
 
   // Add the parts, form the head and tail addresses, issue the run read
   // Run index count - 1 lies in the tail when it is at least the head size.
@@ -240,31 +324,31 @@ module gr_walk
   assign rd.run_en   = c3_valid && c3_fetch;
   assign rd.run_addr = c3_in_tail ? (c3_tail + RUN_AW'(c3_count)) : (c3_base + RUN_AW'(c3_count));
 
-  // Wait for the run word
-  always_ff @(posedge clk) begin
-    if (c3_valid) begin
-      c4_stage <= c3_stage;
-      c4_fetch <= c3_fetch;
-    end
-  end
-
   // Decode the run word into the outgoing token
   // A child found at the family's last level has no node below it, so the
   // lookup ends there on an empty leaf.
-  assign c4_run  = c4_fetch ? rd.run_rdata : c4_stage.token.run;
-  assign c4_last = (LEVEL + 1 >= family_levels(c4_stage.token.family));
+  assign c4_valid = stage_valid[LAST];
+  assign c4_stage = stage_q[LAST];
+  assign c4_run   = c4_stage.fetch ? rd.run_rdata : c4_stage.token.run;
+  assign c4_last  = (LEVEL + 1 >= family_levels(c4_stage.token.family));
 
-  always_ff @(posedge clk) begin
-    if (c4_valid) begin
-      out_token <= c4_stage.token;
-      if (c4_stage.lookup) begin
-        out_token.done <= !c4_run.child || c4_last;
-        out_token.run  <= (c4_run.child && c4_last) ? EMPTY_LEAF : c4_run;
-      end
+  always_comb begin
+    c4_token = c4_stage.token;
+    if (c4_stage.lookup) begin
+      c4_token.done = !c4_run.child || c4_last;
+      c4_token.run  = (c4_run.child && c4_last) ? EMPTY_LEAF : c4_run;
     end
   end
 
-  assign out.valid = out_valid;
-  assign out.token = out_token;
+  always_ff @(posedge clk) begin
+    if (c4_valid) begin
+      out_token <= c4_token;
+    end
+  end
+
+  assign out.valid       = out_valid;
+  assign out.token       = out_token;
+  assign out.ahead_valid = c4_valid;
+  assign out.ahead_token = c4_token;
 
 endmodule

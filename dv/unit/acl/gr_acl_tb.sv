@@ -6,7 +6,7 @@ module gr_acl_tb;
   // Helpers take whole structures and use some of their fields
   /* verilator lint_off UNUSEDSIGNAL */
 
-  localparam int unsigned RES_CYCLES = LEVELS * LEVEL_CYCLES;
+  localparam int unsigned RES_CYCLES = WALK_CYCLES;
   localparam int unsigned WAYS = 2;
   localparam int unsigned V6_W = ADDR_W;
   localparam int unsigned PORT_MAX = (1 << KEY_PORT_W) - 1;

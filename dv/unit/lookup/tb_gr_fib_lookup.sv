@@ -36,7 +36,7 @@ module tb_gr_fib_lookup;
   } admit_t;
 
   // Admission to the next-hop read
-  localparam int unsigned RELEASE_DELAY = LEVELS * LEVEL_CYCLES + 2;
+  localparam int unsigned RELEASE_DELAY = WALK_CYCLES + 2;
 
   /* verilator lint_off PROCASSINIT */
   logic clk = 1'b0;

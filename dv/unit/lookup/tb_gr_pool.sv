@@ -50,6 +50,12 @@ module tb_gr_pool;
     localparam int unsigned NODES = IS_ROOT ? ROOTS : NODE_DEPTH[LEVEL];
     localparam int unsigned RUNS = RUN_DEPTH[LEVEL];
     localparam int unsigned ROWS = RUNS / RUN_BANKS;
+    localparam int unsigned NODE_LAT = NODE_RD_LAT[LEVEL];
+    localparam int unsigned NODE_CTL_LAT = NODE_CTL_RD_LAT[LEVEL];
+    localparam int unsigned RUN_LAT = RUN_RD_LAT[LEVEL];
+    localparam int unsigned RUN_CTL_LAT = RUN_CTL_RD_LAT[LEVEL];
+    localparam int unsigned HISTORY =
+        max_lat(max_lat(NODE_LAT, NODE_CTL_LAT), max_lat(RUN_LAT, RUN_CTL_LAT)) + 1;
 
     typedef struct packed {
       root_ext_t ext;
@@ -93,9 +99,15 @@ module tb_gr_pool;
     entry_t node_model[int unsigned];
     run_t   run_model [int unsigned];
 
-    // Reads in flight: issued last edge, and answering at this edge
-    reads_t flight;
-    reads_t due;
+    // Reads in flight, index j issued j + 1 edges ago
+    // A read of latency L issued at edge c answers in cycle c + L, which is
+    // seen at edge c + L + 1.
+    reads_t past[HISTORY];
+
+    // Writes issued at the last edge, lost if reset was high in their cycle
+    int     last_node_write;
+    int     last_run_row;
+    logic   [RUN_BANKS-1:0] last_run_mask;
 
     function automatic int unsigned pick_index(input int unsigned depth);
       return $urandom_range(WINDOW - 1) % depth;
@@ -146,8 +158,12 @@ module tb_gr_pool;
 
     // Drive random traffic, one step per clock
     initial begin
-      flight = no_reads();
-      due = no_reads();
+      for (int index = 0; index < HISTORY; index++) begin
+        past[index] = no_reads();
+      end
+      last_node_write = -1;
+      last_run_row = -1;
+      last_run_mask = '0;
       ctl_if.node_en <= 1'b0;
       ctl_if.run_en <= 1'b0;
       ctl_if.node_we <= 1'b0;
@@ -170,44 +186,84 @@ module tb_gr_pool;
           node_rdata = (lane == 0) ? rd_if[0].node_rdata : rd_if[1].node_rdata;
           root_rdata = (lane == 0) ? rd_if[0].root_rdata : rd_if[1].root_rdata;
           run_rdata  = (lane == 0) ? rd_if[0].run_rdata : rd_if[1].run_rdata;
-          if (due.lane_node[lane].valid && due.lane_node[lane].known) begin
+          if (past[NODE_LAT].lane_node[lane].valid && past[NODE_LAT].lane_node[lane].known) begin
             check(
-                node_rdata == due.lane_node[lane].entry.node &&
-                    root_rdata == due.lane_node[lane].entry.ext,
+                node_rdata == past[NODE_LAT].lane_node[lane].entry.node &&
+                    root_rdata == past[NODE_LAT].lane_node[lane].entry.ext,
                 $sformatf("level %0d lane %0d node read", LEVEL, lane));
           end
           if (!IS_ROOT) begin
             check(root_rdata == '0, $sformatf("level %0d lane %0d root data", LEVEL, lane));
           end
-          if (due.lane_run[lane].valid && due.lane_run[lane].known) begin
-            check(run_rdata == due.lane_run[lane].word, $sformatf(
+          if (past[RUN_LAT].lane_run[lane].valid && past[RUN_LAT].lane_run[lane].known) begin
+            check(run_rdata == past[RUN_LAT].lane_run[lane].word, $sformatf(
                   "level %0d lane %0d run read", LEVEL, lane));
           end
         end
-        if (due.ctl_node.valid && due.ctl_node.known) begin
+        if (past[NODE_CTL_LAT].ctl_node.valid && past[NODE_CTL_LAT].ctl_node.known) begin
           check(
-              ctl_if.node_rdata == due.ctl_node.entry.node &&
-                  ctl_if.root_rdata == due.ctl_node.entry.ext,
+              ctl_if.node_rdata == past[NODE_CTL_LAT].ctl_node.entry.node &&
+                  ctl_if.root_rdata == past[NODE_CTL_LAT].ctl_node.entry.ext,
               $sformatf("level %0d control node read", LEVEL));
         end
         for (int bank = 0; bank < RUN_BANKS; bank++) begin
-          if (due.ctl_run[bank].valid && due.ctl_run[bank].known) begin
-            check(ctl_if.run_rdata[bank] == due.ctl_run[bank].word, $sformatf(
+          if (past[RUN_CTL_LAT].ctl_run[bank].valid && past[RUN_CTL_LAT].ctl_run[bank].known) begin
+            check(ctl_if.run_rdata[bank] == past[RUN_CTL_LAT].ctl_run[bank].word, $sformatf(
                   "level %0d control run read, bank %0d", LEVEL, bank));
           end
         end
 
-        due = flight;
+        for (int index = HISTORY - 1; index > 0; index--) begin
+          past[index] = past[index-1];
+        end
+        past[0] = no_reads();
         issue = no_reads();
         active = traffic && init_done[pool] && !rst;
+
+        // Drop what reset stops in the RAM stages
+        // Reset clears the stage enables, so a read whose first L - 1
+        // cycles saw reset returns nothing, and a write in the input stage
+        // is lost. The model forgets such a write's words.
+        if (rst) begin
+          for (int index = 1; index < HISTORY; index++) begin
+            for (int lane = 0; lane < LANES; lane++) begin
+              if (index < NODE_LAT) begin
+                past[index].lane_node[lane].valid = 1'b0;
+              end
+              if (index < RUN_LAT) begin
+                past[index].lane_run[lane].valid = 1'b0;
+              end
+            end
+            if (index < NODE_CTL_LAT) begin
+              past[index].ctl_node.valid = 1'b0;
+            end
+            for (int bank = 0; bank < RUN_BANKS; bank++) begin
+              if (index < RUN_CTL_LAT) begin
+                past[index].ctl_run[bank].valid = 1'b0;
+              end
+            end
+          end
+          if (NODE_WR_LAT[LEVEL] > 1 && last_node_write >= 0) begin
+            node_model.delete(last_node_write);
+          end
+          for (int bank = 0; bank < RUN_BANKS; bank++) begin
+            if (RUN_WR_LAT[LEVEL] > 1 && last_run_row >= 0 && last_run_mask[bank]) begin
+              run_model.delete(last_run_row * RUN_BANKS + bank);
+            end
+          end
+        end
+        last_node_write = -1;
+        last_run_row = -1;
 
         // Drop the root reads in flight at reset, because the sweep clears the table again
         if (rst && IS_ROOT) begin
           node_model.delete();
-          for (int lane = 0; lane < LANES; lane++) begin
-            due.lane_node[lane].valid = 1'b0;
+          for (int index = 0; index < HISTORY; index++) begin
+            for (int lane = 0; lane < LANES; lane++) begin
+              past[index].lane_node[lane].valid = 1'b0;
+            end
+            past[index].ctl_node.valid = 1'b0;
           end
-          due.ctl_node.valid = 1'b0;
         end
 
         // Mark every root entry empty once the sweep is done
@@ -269,6 +325,7 @@ module tb_gr_pool;
             ctl_if.node_wdata <= entry.node;
             ctl_if.root_wdata <= IS_ROOT ? entry.ext : root_ext_t'($urandom);
             node_model[node_index] = entry;
+            last_node_write = node_index;
           end
 
           row = pick_index(ROWS);
@@ -293,10 +350,12 @@ module tb_gr_pool;
             ctl_if.run_we <= 1'b1;
             ctl_if.run_row <= RUN_ROW_AW'(row);
             ctl_if.run_wmask <= mask;
+            last_run_row = row;
+            last_run_mask = mask;
             ctl_if.run_wdata <= words;
           end
         end
-        flight = issue;
+        past[0] = issue;
       end
     end
   end

@@ -1,5 +1,5 @@
 #!/bin/sh
-# Build and run the trie level testbench in both parameter sets
+# Build and run the trie level testbench in each parameter set
 set -e
 cd "$(dirname "$0")/../../.."
 BUILD=build/walk
@@ -15,10 +15,13 @@ build() {
 mkdir -p "$BUILD"
 build obj ""
 build obj_formal "-DGR_FORMAL_CFG"
+build obj_formal_lat "-DGR_FORMAL_CFG -DGR_FORMAL_LAT"
 
 for seed in $SEEDS; do
   echo "run.sh: default parameters, seed $seed"
   "$BUILD/obj/Vtb_walk" +verilator+rand+reset+2 +seed=$seed
   echo "run.sh: formal parameters, seed $seed"
   "$BUILD/obj_formal/Vtb_walk" +verilator+rand+reset+2 +seed=$seed
+  echo "run.sh: formal parameters with unequal pool latencies, seed $seed"
+  "$BUILD/obj_formal_lat/Vtb_walk" +verilator+rand+reset+2 +seed=$seed
 done

@@ -6,7 +6,12 @@ module tb_walk;
 
   localparam int unsigned SOLO_LEVEL = (V4_LEVELS < LEVELS) ? V4_LEVELS : LEVELS - 1;
   localparam int unsigned SOLO_PORT = LEVELS;
-  localparam int unsigned CHAIN_CYCLES = LEVELS * LEVEL_CYCLES;
+  localparam int unsigned CHAIN_CYCLES = WALK_CYCLES;
+  localparam int unsigned SOLO_CYCLES = level_cycles(SOLO_LEVEL);
+`ifndef GR_FORMAL_CFG
+  // Fixed lookup latency of the full-size build
+  localparam int unsigned PLAN_LATENCY = 86;
+`endif
   localparam longint WATCHDOG_CYCLES = 400000;
   localparam int unsigned ROOT_COUNT = (ROOT_SPACE < 16) ? ROOT_SPACE : 16;
 
@@ -32,6 +37,10 @@ module tb_walk;
   int unsigned ended_at[LEVELS];
   int unsigned passed = 0;
   int unsigned failed = 0;
+
+  // Token for the lone level, shown one cycle ahead
+  bit solo_next_valid = 1'b0;
+  lookup_t solo_next_token;
 
   // Chained levels of one lane
   for (genvar level = 0; level < LEVELS; level++) begin : g_level
@@ -149,7 +158,7 @@ module tb_walk;
         ended = 1'b1;
       end
       expect_queue[level].push_back('{token: result,
-                                    cycle: cycle + 64'(LEVEL_CYCLES) * 64'(level + 1)});
+                                    cycle: cycle + 64'(level_start(level + 1))});
     end
   endtask
 
@@ -183,13 +192,17 @@ module tb_walk;
     if (chain_valid) begin
       expect_chain(chain_token);
     end
-    token = solo_token();
-    solo_in_if.valid = solo_valid;
-    solo_in_if.token = token;
-    if (solo_valid) begin
-      expect_queue[SOLO_PORT].push_back('{token: model_level(token, SOLO_LEVEL, 1'b1),
-                                        cycle: cycle + 64'(LEVEL_CYCLES)});
+    solo_in_if.valid = solo_next_valid;
+    solo_in_if.token = solo_next_token;
+    if (solo_next_valid) begin
+      expect_queue[SOLO_PORT].push_back('{token: model_level(solo_next_token, SOLO_LEVEL, 1'b1),
+                                        cycle: cycle + 64'(SOLO_CYCLES)});
     end
+    token = solo_token();
+    solo_next_valid = solo_valid;
+    solo_next_token = token;
+    solo_in_if.ahead_valid = solo_valid;
+    solo_in_if.ahead_token = token;
   endtask
 
   // Check the outputs, then drive the next inputs
@@ -213,6 +226,8 @@ module tb_walk;
     rst = 1'b1;
     chain_if[0].valid = 1'b0;
     solo_in_if.valid = 1'b0;
+    solo_in_if.ahead_valid = 1'b0;
+    solo_next_valid = 1'b0;
     repeat (cycles) begin
       @(negedge clk);
     end
@@ -229,7 +244,11 @@ module tb_walk;
 
     rst = 1'b1;
     chain_if[0].valid = 1'b0;
+    chain_if[0].ahead_valid = 1'b0;
+    chain_if[0].ahead_token = '0;
     solo_in_if.valid = 1'b0;
+    solo_in_if.ahead_valid = 1'b0;
+    solo_in_if.ahead_token = '0;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
@@ -240,6 +259,21 @@ module tb_walk;
     synthetic_seed = mix(seed);
     $display("tb_walk: seed %0d, %0d lookups, %0d levels, stride %0d", seed, lookups, LEVELS,
              STRIDE);
+    for (int level = 0; level < LEVELS; level++) begin
+      $display("tb_walk: level %0d reads nodes in %0d and runs in %0d cycles, stage of %0d cycles",
+               level, NODE_RD_LAT[level], RUN_RD_LAT[level], level_cycles(level));
+      if (level_cycles(level) < LEVEL_CYCLES_MIN) begin
+        $display("ERROR: level %0d is shorter than %0d cycles", level, LEVEL_CYCLES_MIN);
+        failed++;
+      end
+    end
+`ifndef GR_FORMAL_CFG
+    if (LATENCY != PLAN_LATENCY || WALK_CYCLES != LEVELS * LEVEL_CYCLES_MIN) begin
+      $display("ERROR: lookup latency %0d with %0d walk cycles, expected %0d", LATENCY,
+               WALK_CYCLES, PLAN_LATENCY);
+      failed++;
+    end
+`endif
 
     // Build the tries
     node_budget = (NODE_SPACE < 200) ? NODE_SPACE : 200;
@@ -285,7 +319,7 @@ module tb_walk;
 
         // Let the lone level drain, then give its pools new contents
         if (issued % 200 == 0) begin
-          repeat (LEVEL_CYCLES + 1) begin
+          repeat (SOLO_CYCLES + 2) begin
             tick(1'b1, 1'b0);
             issued++;
           end
