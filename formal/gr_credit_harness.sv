@@ -29,7 +29,7 @@ module gr_credit_harness
     input logic                                   nhop_cpl_ready
 );
 
-  localparam int unsigned STAGES = 4 + LEVEL_CYCLES * LEVELS;
+  localparam int unsigned STAGES = 4 + WALK_CYCLES;
   localparam int unsigned DEPTH = RESULT_QUEUE_DEPTH;
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned PROBE_W = $clog2(DEPTH + 1);

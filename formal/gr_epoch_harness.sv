@@ -30,8 +30,8 @@ module gr_epoch_harness
     input logic      [EPOCH_W-1:0]                 watched_tag
 );
 
-  localparam int unsigned STAGES = 4 + LEVEL_CYCLES * LEVELS;
-  localparam int unsigned RELEASE_STAGES = 2 + LEVEL_CYCLES * LEVELS;
+  localparam int unsigned STAGES = 4 + WALK_CYCLES;
+  localparam int unsigned RELEASE_STAGES = 2 + WALK_CYCLES;
   localparam int unsigned DEPTH = RESULT_QUEUE_DEPTH;
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned PROBE_W = $clog2(DEPTH + 1);

@@ -4,10 +4,10 @@ module gr_lookup_path
   import gr_pkg::*;
 #(
     parameter int unsigned PROBE_LANE = 0,
-    parameter int unsigned STAGES = 4 + LEVEL_CYCLES * LEVELS,
+    parameter int unsigned STAGES = 4 + WALK_CYCLES,
     parameter int unsigned PTR_W = $clog2(RESULT_QUEUE_DEPTH),
     parameter int unsigned COUNT_W = $clog2(RESULT_QUEUE_DEPTH + 1),
-    parameter int unsigned RELEASE_STAGES = 2 + LEVEL_CYCLES * LEVELS
+    parameter int unsigned RELEASE_STAGES = 2 + WALK_CYCLES
 ) (
     input logic        clk,
     input logic        rst,
@@ -208,29 +208,24 @@ module gr_lookup_path
 
   // Probe the level stages from the last level down
   for (genvar level = 0; level < LEVELS; level++) begin : g_probe
-    localparam int unsigned BASE = 4 + LEVEL_CYCLES * (LEVELS - 1 - level);
+    localparam int unsigned CYCLES = level_cycles(level);
+    localparam int unsigned BASE = 4 + WALK_CYCLES - level_start(level + 1);
     if (PROBE_LANE == 0) begin : g_lane0
-      assign probe_stage_valid[BASE+0] = g_level[level].u_walk0.out_valid;
-      assign probe_stage_valid[BASE+1] = g_level[level].u_walk0.c4_valid;
-      assign probe_stage_valid[BASE+2] = g_level[level].u_walk0.c3_valid;
-      assign probe_stage_valid[BASE+3] = g_level[level].u_walk0.c2_valid;
-      assign probe_stage_valid[BASE+4] = g_level[level].u_walk0.c1_valid;
-      assign probe_stage_bit[BASE+0]   = g_level[level].u_walk0.out_token.prio[0];
-      assign probe_stage_bit[BASE+1]   = g_level[level].u_walk0.c4_stage.token.prio[0];
-      assign probe_stage_bit[BASE+2]   = g_level[level].u_walk0.c3_stage.token.prio[0];
-      assign probe_stage_bit[BASE+3]   = g_level[level].u_walk0.c2_stage.token.prio[0];
-      assign probe_stage_bit[BASE+4]   = g_level[level].u_walk0.c1_stage.token.prio[0];
+      assign probe_stage_valid[BASE] = g_level[level].u_walk0.out_valid;
+      assign probe_stage_bit[BASE]   = g_level[level].u_walk0.out_token.prio[0];
+      for (genvar stage = 0; stage < CYCLES - 1; stage++) begin : g_stage
+        assign probe_stage_valid[BASE+CYCLES-1-stage] = g_level[level].u_walk0.stage_valid[stage];
+        assign probe_stage_bit[BASE+CYCLES-1-stage] =
+            g_level[level].u_walk0.stage_q[stage].token.prio[0];
+      end
     end else begin : g_lane1
-      assign probe_stage_valid[BASE+0] = g_level[level].u_walk1.out_valid;
-      assign probe_stage_valid[BASE+1] = g_level[level].u_walk1.c4_valid;
-      assign probe_stage_valid[BASE+2] = g_level[level].u_walk1.c3_valid;
-      assign probe_stage_valid[BASE+3] = g_level[level].u_walk1.c2_valid;
-      assign probe_stage_valid[BASE+4] = g_level[level].u_walk1.c1_valid;
-      assign probe_stage_bit[BASE+0]   = g_level[level].u_walk1.out_token.prio[0];
-      assign probe_stage_bit[BASE+1]   = g_level[level].u_walk1.c4_stage.token.prio[0];
-      assign probe_stage_bit[BASE+2]   = g_level[level].u_walk1.c3_stage.token.prio[0];
-      assign probe_stage_bit[BASE+3]   = g_level[level].u_walk1.c2_stage.token.prio[0];
-      assign probe_stage_bit[BASE+4]   = g_level[level].u_walk1.c1_stage.token.prio[0];
+      assign probe_stage_valid[BASE] = g_level[level].u_walk1.out_valid;
+      assign probe_stage_bit[BASE]   = g_level[level].u_walk1.out_token.prio[0];
+      for (genvar stage = 0; stage < CYCLES - 1; stage++) begin : g_stage
+        assign probe_stage_valid[BASE+CYCLES-1-stage] = g_level[level].u_walk1.stage_valid[stage];
+        assign probe_stage_bit[BASE+CYCLES-1-stage] =
+            g_level[level].u_walk1.stage_q[stage].token.prio[0];
+      end
     end
   end
 
@@ -243,27 +238,18 @@ module gr_lookup_path
   end
 
   for (genvar level = 0; level < LEVELS; level++) begin : g_tag_level
-    localparam int unsigned BASE = 2 + LEVEL_CYCLES * (LEVELS - 1 - level);
-    assign probe_tag_valid[0][BASE+0] = g_level[level].u_walk0.out_valid;
-    assign probe_tag_valid[0][BASE+1] = g_level[level].u_walk0.c4_valid;
-    assign probe_tag_valid[0][BASE+2] = g_level[level].u_walk0.c3_valid;
-    assign probe_tag_valid[0][BASE+3] = g_level[level].u_walk0.c2_valid;
-    assign probe_tag_valid[0][BASE+4] = g_level[level].u_walk0.c1_valid;
-    assign probe_tag[0][BASE+0] = g_level[level].u_walk0.out_token.epoch;
-    assign probe_tag[0][BASE+1] = g_level[level].u_walk0.c4_stage.token.epoch;
-    assign probe_tag[0][BASE+2] = g_level[level].u_walk0.c3_stage.token.epoch;
-    assign probe_tag[0][BASE+3] = g_level[level].u_walk0.c2_stage.token.epoch;
-    assign probe_tag[0][BASE+4] = g_level[level].u_walk0.c1_stage.token.epoch;
-    assign probe_tag_valid[1][BASE+0] = g_level[level].u_walk1.out_valid;
-    assign probe_tag_valid[1][BASE+1] = g_level[level].u_walk1.c4_valid;
-    assign probe_tag_valid[1][BASE+2] = g_level[level].u_walk1.c3_valid;
-    assign probe_tag_valid[1][BASE+3] = g_level[level].u_walk1.c2_valid;
-    assign probe_tag_valid[1][BASE+4] = g_level[level].u_walk1.c1_valid;
-    assign probe_tag[1][BASE+0] = g_level[level].u_walk1.out_token.epoch;
-    assign probe_tag[1][BASE+1] = g_level[level].u_walk1.c4_stage.token.epoch;
-    assign probe_tag[1][BASE+2] = g_level[level].u_walk1.c3_stage.token.epoch;
-    assign probe_tag[1][BASE+3] = g_level[level].u_walk1.c2_stage.token.epoch;
-    assign probe_tag[1][BASE+4] = g_level[level].u_walk1.c1_stage.token.epoch;
+    localparam int unsigned CYCLES = level_cycles(level);
+    localparam int unsigned BASE = 2 + WALK_CYCLES - level_start(level + 1);
+    assign probe_tag_valid[0][BASE] = g_level[level].u_walk0.out_valid;
+    assign probe_tag_valid[1][BASE] = g_level[level].u_walk1.out_valid;
+    assign probe_tag[0][BASE] = g_level[level].u_walk0.out_token.epoch;
+    assign probe_tag[1][BASE] = g_level[level].u_walk1.out_token.epoch;
+    for (genvar stage = 0; stage < CYCLES - 1; stage++) begin : g_stage
+      assign probe_tag_valid[0][BASE+CYCLES-1-stage] = g_level[level].u_walk0.stage_valid[stage];
+      assign probe_tag_valid[1][BASE+CYCLES-1-stage] = g_level[level].u_walk1.stage_valid[stage];
+      assign probe_tag[0][BASE+CYCLES-1-stage] = g_level[level].u_walk0.stage_q[stage].token.epoch;
+      assign probe_tag[1][BASE+CYCLES-1-stage] = g_level[level].u_walk1.stage_q[stage].token.epoch;
+    end
   end
 
   assign probe_inflight = csr_if.epoch_inflight;

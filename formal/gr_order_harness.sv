@@ -30,7 +30,7 @@ module gr_order_harness
     input logic                                   watch_pick
 );
 
-  localparam int unsigned STAGES = 4 + LEVEL_CYCLES * LEVELS;
+  localparam int unsigned STAGES = 4 + WALK_CYCLES;
   localparam int unsigned DEPTH = RESULT_QUEUE_DEPTH;
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned PROBE_W = $clog2(DEPTH + 1);

@@ -19,7 +19,10 @@ module gr_walk_addr_harness
     input run_t                       run_noise
 );
 
-  localparam int unsigned LAST_STAGE = LEVEL_CYCLES - 1;
+  localparam int unsigned CYCLES = level_cycles(LEVEL);
+  localparam int unsigned LAST_STAGE = CYCLES - 1;
+  localparam int unsigned NODE_LAT = NODE_RD_LAT[LEVEL];
+  localparam int unsigned RUN_LAT = RUN_RD_LAT[LEVEL];
 
   typedef enum logic [1:0] {
     READ_NONE,
@@ -41,17 +44,19 @@ module gr_walk_addr_harness
   gr_lookup_if out_if ();
   gr_pool_rd_if rd_if ();
 
-  node_t       [  NODE_SLOTS-1:0] node_table;
-  root_ext_t   [  NODE_SLOTS-1:0] root_table;
-  run_t        [   RUN_WORDS-1:0] run_table;
-  logic                           node_read_q;
-  logic        [     NODE_AW-1:0] node_addr_q;
-  logic                           run_read_q;
-  logic        [      RUN_AW-1:0] run_addr_q;
+  node_t       [  NODE_SLOTS-1:0]              node_table;
+  root_ext_t   [  NODE_SLOTS-1:0]              root_table;
+  run_t        [   RUN_WORDS-1:0]              run_table;
+  logic        [    NODE_LAT-1:0]              node_read_q;
+  logic        [    NODE_LAT-1:0][NODE_AW-1:0] node_addr_q;
+  logic        [     RUN_LAT-1:0]              run_read_q;
+  logic        [     RUN_LAT-1:0][ RUN_AW-1:0] run_addr_q;
+  logic                                        token_valid_q;
+  lookup_t                                     token_q;
 
-  expect_t                        expect_now;
-  logic        [LEVEL_CYCLES-1:0] expect_valid_q;
-  expect_t                        expect_q       [LEVEL_CYCLES];
+  expect_t                                     expect_now;
+  logic        [      CYCLES-1:0]              expect_valid_q;
+  expect_t                                     expect_q       [CYCLES];
   expect_t                        expect_out;
   node_t                          in_node;
   int unsigned                    in_index;
@@ -186,8 +191,20 @@ module gr_walk_addr_harness
       .rd (rd_if)
   );
 
-  assign in_if.valid = in_valid;
-  assign in_if.token = in_token;
+  // Show each token one cycle ahead, as the previous stage does
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      token_valid_q <= 1'b0;
+    end else begin
+      token_valid_q <= in_valid;
+    end
+    token_q <= in_token;
+  end
+
+  assign in_if.ahead_valid = in_valid;
+  assign in_if.ahead_token = in_token;
+  assign in_if.valid       = token_valid_q;
+  assign in_if.token       = token_q;
 
   // Start in reset
   always_ff @(posedge clk) begin
@@ -228,32 +245,35 @@ module gr_walk_addr_harness
   always_comb begin
     if (LEVEL == 0) begin
       assume (!in_token.done);
+      assume (!token_q.done);
     end
   end
 
-  // Answer reads one cycle later, with noise after a cycle without a read
+  // Answer reads after the pool latencies, with noise where no read was presented
   always_ff @(posedge clk) begin
-    node_read_q <= rd_if.node_en;
-    node_addr_q <= rd_if.node_addr;
-    run_read_q  <= rd_if.run_en;
-    run_addr_q  <= rd_if.run_addr;
+    node_read_q <= NODE_LAT'({node_read_q, rd_if.node_en});
+    node_addr_q <= (NODE_LAT * NODE_AW)'({node_addr_q, rd_if.node_addr});
+    run_read_q  <= RUN_LAT'({run_read_q, rd_if.run_en});
+    run_addr_q  <= (RUN_LAT * RUN_AW)'({run_addr_q, rd_if.run_addr});
   end
 
-  assign rd_if.node_rdata = node_read_q ? node_table[node_addr_q] : node_noise;
-  assign rd_if.root_rdata = node_read_q ? root_table[node_addr_q] : root_noise;
-  assign rd_if.run_rdata = run_read_q ? run_table[run_addr_q] : run_noise;
+  assign rd_if.node_rdata =
+      node_read_q[NODE_LAT-1] ? node_table[node_addr_q[NODE_LAT-1]] : node_noise;
+  assign rd_if.root_rdata =
+      node_read_q[NODE_LAT-1] ? root_table[node_addr_q[NODE_LAT-1]] : root_noise;
+  assign rd_if.run_rdata = run_read_q[RUN_LAT-1] ? run_table[run_addr_q[RUN_LAT-1]] : run_noise;
 
   // Delay the reference by the stage depth
-  assign expect_now = walk_reference(in_token);
+  assign expect_now = walk_reference(token_q);
 
   always_ff @(posedge clk) begin
     if (rst) begin
       expect_valid_q <= '0;
     end else begin
-      expect_valid_q <= {expect_valid_q[LAST_STAGE-1:0], in_valid};
+      expect_valid_q <= {expect_valid_q[LAST_STAGE-1:0], token_valid_q};
     end
     expect_q[0] <= expect_now;
-    for (int stage = 1; stage < LEVEL_CYCLES; stage++) begin
+    for (int stage = 1; stage < CYCLES; stage++) begin
       expect_q[stage] <= expect_q[stage-1];
     end
   end
@@ -275,11 +295,12 @@ module gr_walk_addr_harness
   end
 
   // Cross-check the package address helper
-  assign in_node  = node_of(in_token);
-  assign in_index = dense_index(in_node, key_slice(in_token.dst, in_token.family));
+  assign in_node  = node_of(token_q);
+  assign in_index = dense_index(in_node, key_slice(token_q.dst, token_q.family));
 
   always_comb begin
-    if (started && in_valid && (expect_now.kind == READ_HEAD || expect_now.kind == READ_TAIL)) begin
+    if (started && token_valid_q &&
+        (expect_now.kind == READ_HEAD || expect_now.kind == READ_TAIL)) begin
       package_run_addr :
       assert (dense_run_addr(in_node, STRIDE'(in_index)) == dense_address(in_node, in_index));
     end
