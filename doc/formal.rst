@@ -9,6 +9,14 @@ and run pools of 32 words per level. The result queues keep their full
 depth of 128 entries, and the allocator keeps its full retire, pending and
 limbo lists. Yosys reads the RTL and the harnesses through ``read_slang``.
 
+The proofs that contain the level stages or the pools (``gr_order``,
+``gr_credit``, ``gr_epoch``, ``gr_overlap`` and ``gr_walk_addr``) also
+define ``GR_FORMAL_LAT``, which gives the pools unequal read and write
+latencies: at level 0 the root table reads and writes in 1 cycle and the
+run pool reads in 3 and writes in 2, and at level 1 the node pool reads in
+3 and writes in 2 and the run pool reads and writes in 1. The level
+stages are then 6 and 5 cycles long.
+
 Each proof has a harness in ``formal/`` that drives the design from free
 inputs, states its assumptions with ``assume`` and checks with immediate
 assertions. The same properties are written as concurrent assertions in
@@ -154,10 +162,12 @@ The harness ``gr_walk_addr_harness`` drives one level stage (``gr_walk``)
 alone, at level 0 in the task ``level0`` and at level 1 in ``level1``. The
 harness holds the node table, with the root extensions at level 0, and the
 run pool. Their contents are free in the first cycle and held from then
-on. Every read returns its word one cycle after the enable, as the RAM
-wrappers do, and a cycle that follows no read returns free data. The
-tokens are free in every cycle, so they arrive back to back, and resets
-after the first cycle are free as well.
+on. Every read returns its word after the read latency of its pool, as the
+RAM wrappers do, and a cycle whose read latency ago no read was presented
+returns free data. The tokens are free in every cycle, so they arrive back
+to back, and each is shown on the ahead signals one cycle before it
+arrives, as a previous stage shows it. Resets after the first cycle are
+free as well.
 
 The harness computes every outgoing token from the incoming token and the
 tables. The reference follows the trie format and the field positions of
@@ -176,8 +186,9 @@ the package, and it shares no code with the stage:
 * at level 1 a token that is done passes unchanged, and a token of a
   family that has no level 1 (IPv4) ends on an empty leaf.
 
-The proof shows that the stage presents a token exactly five cycles after
-each input token and that every field of it equals the reference. Node
+The proof shows that the stage presents a token exactly ``level_cycles``
+cycles after each input token (6 at level 0 and 5 at level 1 with the
+latencies below) and that every field of it equals the reference. Node
 words are kept to the defined encoding, which means that every dense word
 has bitmap bit 0 set and an order of at most ``MAX_ORDER`` (2 at this
 size). The bases are free and need not be aligned to their blocks. Level 0
@@ -208,19 +219,25 @@ Lookup during a publish
 The harness ``gr_overlap_harness`` installs one IPv6 table in VRF 0 after
 the root sweep. It holds the VRF default to next hop 1, and 1100/4 to next
 hop 3 and 110/3 to next hop 0 below root entry 11. The update adds or
-deletes 1/1 to next hop 2, which takes two writes:
+deletes 1/1 to next hop 2, which takes three writes:
 
 * the root word is published once, sparse without 1/1 and dense with it
   (three runs, a head block of two words and a tail block of one word);
+* the leaf of 1/1 in the dense root's head block (run address 1 of level
+  0) is rewritten in place by one run write, and is an empty leaf without
+  1/1;
 * the level-1 node below entry 11 is dense, with three runs in a head
   block of two words and a tail block of one word (run address 3, bank 1),
   and the leaf pushed down from 1/1 is its run 2, the only word of the
   tail, which one run write rewrites in place.
 
-The two writes come in either order at freely chosen cycles. The watched
-key's result must equal the longest match before or after the update, and
-a key accepted in or after the cycle of the second write must see the new
-table. The comparison covers the status, the default flag, the length and
+The writes come in any order at freely chosen cycles. The watched key's
+result must equal the longest match before or after the update, and a key
+accepted in or after the cycle of the last write must see the new table.
+A level-0 run read presented in the cycle after the root run write must
+return the new word (``window_new_word``). With the level-0 run pool at a
+write latency of 2 (``GR_FORMAL_LAT``), that write lands after the read is
+presented and before the read samples its tile. The comparison covers the status, the default flag, the length and
 the next-hop index. Keys are offered on lane 0 only, every result is
 taken at once and there is no reset after the first cycle, because order,
 backpressure and reset are covered above.
@@ -229,8 +246,9 @@ This is a bounded proof of 32 cycles, which lets keys accepted in the
 first eight cycles after the table is installed return. The cover task
 shows a key that was in flight across the writes returning the old answer
 and another returning the new one, a key below entry 11 that sees the new
-tail word before the publish, and one that returns the old tail word after
-the rewrite. The proof leaves out ECMP routes, the next-hop data and
+tail word before the publish, one that returns the old tail word after
+the rewrite, and a level-0 run read in the cycle after the root run write
+(``rewrite_in_read_window``). The proof leaves out ECMP routes, the next-hop data and
 updates that write more than one node word and one run word.
 
 Cuckoo moves

@@ -286,6 +286,165 @@ Level 1 (``POOL_LEVEL=1``) has deeper trees: node lane copies of 128 tile rows a
 
 This is a failing figure at both levels, and it is not yet fixed in the RTL. A buffer tree of fan-out 16 over 672 pins is three levels deep, and the paths are expected to fit after placement, but this has not been shown. If they do not, the write side can be fixed in ``gr_pool`` by registering the write address, enable and data once per group of tile rows, as was done in ``gr_cnt`` and ``gr_alloc_buddy``. A control write then reaches the lane copies one cycle later, and the epoch and drain logic must allow for that cycle. The read address is formed by the walk and needs a copy per group of tile rows there, as for ``run_addr``.
 
+Level stage timing
+------------------
+
+The RAM wrappers take their write and read latencies from their depth
+(section "RAM tile trees"): 1 cycle for a flop array or a flat array of at
+most 32 tiles, and 2 cycles for a tree of tile groups. The package turns
+them into one table per pool (``NODE_WR_LAT``, ``NODE_RD_LAT``,
+``RUN_WR_LAT``, ``RUN_RD_LAT``, ``NODE_CTL_RD_LAT`` and ``RUN_CTL_RD_LAT``).
+Every copy of a table has the table's write latency, so the lane and
+control copies are written in the same cycle. The control copies have no
+read tree register, so their read latency equals the write latency. At
+full size the read and write latencies of every copy are equal.
+
+The level stage (section "Lookup at one level" of the trie format page)
+presents the node read of levels 1 and up one cycle ahead of the token and
+takes the first popcount part on the node word in the cycle it arrives. A
+stage that would be shorter than 5 cycles holds the node word in pad
+registers. At full size this gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Node or root table, lane copies (read, write)
+     - Node or root table, control copy (read, write)
+     - Run pool, lane copies (read, write)
+     - Run pool, control copies (read, write)
+     - Node pad registers
+     - Stage cycles
+   * - 0 (root table)
+     - 2, 2
+     - 2, 2
+     - 1, 1
+     - 1, 1
+     - 0
+     - 5
+   * - 1
+     - 2, 2
+     - 2, 2
+     - 2, 2
+     - 2, 2
+     - 0
+     - 5
+   * - 2
+     - 2, 2
+     - 2, 2
+     - 2, 2
+     - 2, 2
+     - 0
+     - 5
+   * - 3
+     - 2, 2
+     - 2, 2
+     - 1, 1
+     - 1, 1
+     - 1
+     - 5
+   * - 4
+     - 2, 2
+     - 2, 2
+     - 2, 2
+     - 2, 2
+     - 0
+     - 5
+   * - 5
+     - 2, 2
+     - 2, 2
+     - 2, 2
+     - 2, 2
+     - 0
+     - 5
+   * - 6
+     - 2, 2
+     - 2, 2
+     - 1, 1
+     - 1, 1
+     - 1
+     - 5
+   * - 7
+     - 2, 2
+     - 2, 2
+     - 1, 1
+     - 1, 1
+     - 1
+     - 5
+   * - 8
+     - 2, 2
+     - 2, 2
+     - 1, 1
+     - 1, 1
+     - 1
+     - 5
+   * - 9
+     - 2, 2
+     - 2, 2
+     - 1, 1
+     - 1, 1
+     - 1
+     - 5
+   * - 10
+     - 2, 2
+     - 2, 2
+     - 1, 1
+     - 1, 1
+     - 1
+     - 5
+   * - 11
+     - 2, 2
+     - 2, 2
+     - 1, 1
+     - 1, 1
+     - 1
+     - 5
+   * - 12
+     - 2, 2
+     - 2, 2
+     - 1, 1
+     - 1, 1
+     - 1
+     - 5
+   * - 13
+     - 2, 2
+     - 2, 2
+     - 1, 1
+     - 1, 1
+     - 1
+     - 5
+   * - 14
+     - 2, 2
+     - 2, 2
+     - 1, 1
+     - 1, 1
+     - 1
+     - 5
+   * - 15
+     - 2, 2
+     - 2, 2
+     - 1, 1
+     - 1, 1
+     - 1
+     - 5
+
+Every stage takes 5 cycles, so the lookup latency stays at 86 cycles
+(intake 1, levels 80, resolve 4, result queue 1). The level-0 root table
+reads in 2 cycles from the token's own cycle, and the deeper node pools
+read in 2 cycles from one cycle ahead, so every level below the root with
+a one-cycle run pool has one pad register, which is where the node word
+register was before. The path into the first popcount part starts at the node read
+data register of the wrapper at levels 0, 1, 2, 4 and 5, and at the pad
+register elsewhere. The node read address of levels 1 and up comes from
+the previous level's run word through its decode, into the node tile
+group registers, in place of the previous stage's output register.
+
+With ``GR_FORMAL_CFG`` and ``GR_FORMAL_LAT`` the proofs use unequal
+latencies. Level 0 reads its root table in 1 cycle and its run pool in 3
+cycles (write 2), which gives a stage of 6 cycles, and level 1 reads its
+node pool in 3 cycles (write 2) and its run pool in 1, which gives 5
+cycles.
+
 Read multiplexers in the check pass
 -----------------------------------
 

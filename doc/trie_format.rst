@@ -105,6 +105,47 @@ Bits     Field            Notes
 
 A lookup in a VRF whose root node is not valid uses the default or misses.
 
+Lookup at one level
+-------------------
+
+Each level has one stage per lane (``gr_walk``), which reads one node word
+and at most one run word for every token. The stage length follows the
+read latencies of its pools, so every level takes 5 cycles at full size.
+Counted from the cycle in which the token enters the stage, the steps are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - -1, levels 1 and up
+     - Node read presented from the previous stage's decoded run word, ahead of its output register
+   * - 0
+     - Token arrives. Level 0 presents its root read
+   * - ``NODE_RD_LAT - 1`` (``NODE_RD_LAT`` at level 0)
+     - Node word arrives
+   * - P
+     - First popcount part (16 counts of 16 masked bitmap bits), sparse starts compared
+   * - P + 1
+     - Parts added, head or tail address formed, run read presented
+   * - P + 1 + ``RUN_RD_LAT``
+     - Run word decoded into the outgoing token
+   * - P + 2 + ``RUN_RD_LAT``
+     - Token leaves the stage
+
+The part cycle P is the cycle in which the node word arrives. A level whose
+stage would be shorter than 5 cycles (``LEVEL_CYCLES_MIN``) holds the node
+word in a register for the missing cycles, so P comes later.
+The package derives the stage length (``level_cycles``), the sum of all
+stages (``WALK_CYCLES``) and the lookup latency from the latency tables.
+The figures per level are in the timing page (section "Level stage
+timing").
+
+A read sees every pool write presented in an earlier cycle, whatever the
+latencies. Because the node read of levels 1 and up is presented one cycle
+ahead of the token, it sees the writes presented up to two cycles before
+the token enters the stage.
+
 Pool sizes
 ----------
 

@@ -13,8 +13,8 @@ smtbmc yices
 
 [script]
 plugin -i slang
-prove: read_slang -DGR_FORMAL_CFG -f rtl/gr_fib_route.f gr_lookup_path.sv gr_overlap_harness.sv --top gr_overlap_harness
-cover: read_slang -DGR_FORMAL_CFG -DGR_COVER -f rtl/gr_fib_route.f gr_lookup_path.sv gr_overlap_harness.sv --top gr_overlap_harness
+prove: read_slang -DGR_FORMAL_CFG -DGR_FORMAL_LAT -f rtl/gr_fib_route.f gr_lookup_path.sv gr_overlap_harness.sv --top gr_overlap_harness
+cover: read_slang -DGR_FORMAL_CFG -DGR_FORMAL_LAT -DGR_COVER -f rtl/gr_fib_route.f gr_lookup_path.sv gr_overlap_harness.sv --top gr_overlap_harness
 prep -top gr_overlap_harness
 flatten
 opt -full

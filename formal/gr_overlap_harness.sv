@@ -15,6 +15,7 @@ module gr_overlap_harness
     input logic             add_route,
     input logic             publish_pick,
     input logic             rewrite_pick,
+    input logic             root_rewrite_pick,
     input logic             watch_pick
 );
 
@@ -24,10 +25,14 @@ module gr_overlap_harness
   // of the root word, which turns dense when 1/1 is present. Under entry 11
   // the leaf pushed down from 1/1 is the last of three runs and sits alone
   // in a one-word tail block. It is rewritten in place by one run write, in
-  // either order with the publish and at any cycle.
+  // either order with the publish and at any cycle. The leaf of 1/1 in the
+  // dense root's head block (run address 1 of level 0) is likewise written
+  // in place by one run write, empty without 1/1.
   localparam int unsigned CHILD = 1;
   localparam logic [NODE_AW-1:0] ROOT_ADDR = NODE_AW'({FAMILY_V6, VRF_W'(0)});
   localparam logic [RUN_AW-1:0] CHILD_TAIL = RUN_AW'(3);
+  localparam logic [RUN_AW-1:0] ROOT_SHORT = RUN_AW'(1);
+  localparam int unsigned ROOT_RUN_LAT = RUN_RD_LAT[0];
   localparam logic [NH_W-1:0] DEFAULT_HOP = NH_W'(1);
   localparam logic [NH_W-1:0] SHORT_HOP = NH_W'(2);
   localparam logic [NH_W-1:0] LONG_HOP = NH_W'(3);
@@ -76,6 +81,15 @@ module gr_overlap_harness
   logic                                      published_q;
   logic                                      rewrite;
   logic                                      rewritten_q;
+  logic                                      root_rewrite;
+  logic                                      root_rewritten_q;
+  run_t                                      root_short;
+  logic                                      root_rewrite_q;
+  logic                                      window_read;
+  logic      [ROOT_RUN_LAT-1:0]              window_q;
+  logic                                      lane_run_en;
+  logic      [   RUN_AW-1:0]                 lane_run_addr;
+  run_t                                      lane_run_rdata;
 
   logic                                      key_fire;
   logic                                      res_fire;
@@ -199,7 +213,7 @@ module gr_overlap_harness
     root_with[DENSE_ORDER_LSB+:ORDER_W] = ORDER_W'(1);
     root_with[DENSE_TAIL_LSB+:RUN_AW] = RUN_AW'(2);
   end
-  assign root_row0 = {run_leaf(LEN_W'(1), '{ecmp: 1'b0, index: SHORT_HOP}), run_leaf('0, '0)};
+  assign root_row0 = {root_short, run_leaf('0, '0)};
   assign root_row1 = {run_leaf('0, '0), run_child(NODE_AW'(CHILD))};
 
   always_comb begin
@@ -237,6 +251,7 @@ module gr_overlap_harness
   assign setup   = !rst && !setup_done_q && !setup_row_q && u_path.g_level[0].u_pool.init_done;
   assign publish = !rst && setup_done_q && !published_q && publish_pick;
   assign rewrite = !rst && setup_done_q && !rewritten_q && rewrite_pick;
+  assign root_rewrite = !rst && setup_done_q && !root_rewritten_q && root_rewrite_pick;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -244,6 +259,7 @@ module gr_overlap_harness
       setup_done_q <= 1'b0;
       published_q  <= 1'b0;
       rewritten_q  <= 1'b0;
+      root_rewritten_q <= 1'b0;
     end else begin
       setup_row_q <= setup;
       if (setup_row_q) begin
@@ -254,6 +270,9 @@ module gr_overlap_harness
       end
       if (rewrite) begin
         rewritten_q <= 1'b1;
+      end
+      if (root_rewrite) begin
+        root_rewritten_q <= 1'b1;
       end
     end
   end
@@ -289,6 +308,13 @@ module gr_overlap_harness
       pool_run_wmask[0] = '1;
       pool_run_wdata[0] = setup_row_q ? root_row1 : root_row0;
     end
+    if (root_rewrite) begin
+      pool_run_en[0]    = 1'b1;
+      pool_run_we[0]    = 1'b1;
+      pool_run_row[0]   = ROOT_SHORT[RUN_AW-1:RUN_BANK_W];
+      pool_run_wmask[0] = RUN_BANKS'(1) << ROOT_SHORT[RUN_BANK_W-1:0];
+      pool_run_wdata[0] = root_row0;
+    end
     if (setup) begin
       pool_run_en[1]    = 1'b1;
       pool_run_we[1]    = 1'b1;
@@ -305,7 +331,9 @@ module gr_overlap_harness
     end
   end
 
-  // Place the pushed leaf in its bank of the tail row
+  // Place the pushed leaf in its bank of the tail row, and pick the root's leaf of 1/1
+  assign root_short = (add_route_q == root_rewrite) ? pushed_with : pushed_without;
+
   always_comb begin
     child_tail_row = '0;
     child_tail_row[CHILD_TAIL[RUN_BANK_W-1:0]] =
@@ -344,7 +372,8 @@ module gr_overlap_harness
         watch_pending_q <= 1'b1;
         ahead_q         <= outstanding_q - COUNT_W'(res_fire);
         watched_dst_q   <= key_tdata[LANE].dst;
-        watched_late_q  <= (published_q || publish) && (rewritten_q || rewrite);
+        watched_late_q  <= (published_q || publish) && (rewritten_q || rewrite) &&
+            (root_rewritten_q || root_rewrite);
       end else if (watch_pending_q && res_fire) begin
         if (ahead_q == '0) begin
           watch_pending_q <= 1'b0;
@@ -374,7 +403,44 @@ module gr_overlap_harness
     end
   end
 
+  // Follow a root run read presented in the cycle after the root rewrite
+  // With a write latency of 2 the rewrite lands after the read is presented
+  // and before the read samples its tile. The read still returns the new word.
+  if (LANE == 0) begin : g_lane0_read
+    assign lane_run_en    = u_path.rd0_if[0].run_en;
+    assign lane_run_addr  = u_path.rd0_if[0].run_addr;
+    assign lane_run_rdata = u_path.rd0_if[0].run_rdata;
+  end else begin : g_lane1_read
+    assign lane_run_en    = u_path.rd1_if[0].run_en;
+    assign lane_run_addr  = u_path.rd1_if[0].run_addr;
+    assign lane_run_rdata = u_path.rd1_if[0].run_rdata;
+  end
+
+  assign window_read = root_rewrite_q && lane_run_en && (lane_run_addr == ROOT_SHORT);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      root_rewrite_q <= 1'b0;
+      window_q       <= '0;
+    end else begin
+      root_rewrite_q <= root_rewrite;
+      window_q       <= ROOT_RUN_LAT'({window_q, window_read});
+    end
+  end
+
+  always_comb begin
+    if (started && !rst && window_q[ROOT_RUN_LAT-1]) begin
+      window_new_word : assert (lane_run_rdata == (add_route_q ? pushed_with : pushed_without));
+    end
+  end
+
 `ifdef GR_COVER
+  always_comb begin
+    if (started && !rst && window_q[ROOT_RUN_LAT-1]) begin
+      rewrite_in_read_window : cover (lane_run_rdata == (add_route_q ? pushed_with : pushed_without));
+    end
+  end
+
   // Show results of both tables from keys in flight across the writes, a
   // covered address that switches before the publish, and an old tail word
   // returned after its rewrite
