@@ -2,7 +2,12 @@
 
 module gr_nhop_chk
   import gr_pkg::*;
-(
+#(
+    parameter int unsigned BKT_WR_LAT = 1,
+    parameter int unsigned BKT_RD_LAT = 1,
+    parameter int unsigned NH_WR_LAT  = 1,
+    parameter int unsigned NH_RD_LAT  = 1
+) (
     input logic                                                  clk,
     input logic                                                  rst,
     input logic    [LANES-1:0]                                   in_valid,
@@ -21,7 +26,23 @@ module gr_nhop_chk
 );
 
   localparam int unsigned COUNT_W = $clog2(RESULT_QUEUE_DEPTH + 1);
-  localparam int unsigned RELEASE_DELAY = 2;
+  // The next hop is presented two cycles after arrival and sampled
+  // NH_WR_LAT - 1 cycles later, which is where the epoch is released.
+  localparam int unsigned RELEASE_DELAY = 2 + NH_WR_LAT - 1;
+  localparam int unsigned RESQ_LAT = ram_1r1w_lat(RESULT_W, RESULT_QUEUE_DEPTH);
+
+  // Check the latencies that the resolve stage and the result queue support
+  initial begin
+    a_bucket_latency :
+    assert (BKT_WR_LAT >= 1 && BKT_WR_LAT <= BKT_RD_LAT && BKT_RD_LAT <= 2)
+    else $error("bucket latencies %0d and %0d do not fit the resolve stage", BKT_WR_LAT, BKT_RD_LAT);
+    a_nh_latency :
+    assert (NH_WR_LAT >= 1 && NH_WR_LAT <= NH_RD_LAT && NH_RD_LAT <= 2)
+    else $error("next-hop latencies %0d and %0d do not fit the resolve stage", NH_WR_LAT, NH_RD_LAT);
+    a_resq_latency :
+    assert (RESQ_LAT == 1)
+    else $error("result queue latency %0d, its prefetch needs 1", RESQ_LAT);
+  end
 
   logic [LANES-1:0] release_armed;
   logic [LANES-1:0] release_armed_q;
@@ -69,7 +90,7 @@ module gr_nhop_chk
     assert property (@(posedge clk) disable iff (rst)
         ram_write[lane] |-> ram_count[lane] < COUNT_W'(RESULT_QUEUE_DEPTH));
 
-    // One epoch release per token, two cycles after it arrives
+    // One epoch release per token, at its next-hop sample
     a_release_follows :
     assert property (@(posedge clk) disable iff (rst)
         in_valid[lane] |-> ##RELEASE_DELAY release_valid[lane] &&
@@ -86,7 +107,12 @@ module gr_nhop_chk
 
 endmodule
 
-bind gr_nhop gr_nhop_chk u_chk (
+bind gr_nhop gr_nhop_chk #(
+    .BKT_WR_LAT(BKT_WR_LAT),
+    .BKT_RD_LAT(BKT_RD_LAT),
+    .NH_WR_LAT (NH_WR_LAT),
+    .NH_RD_LAT (NH_RD_LAT)
+) u_chk (
     .clk          (clk),
     .rst          (rst),
     .in_valid     (in_valid),

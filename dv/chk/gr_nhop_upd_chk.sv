@@ -2,7 +2,13 @@
 
 module gr_nhop_upd_chk
   import gr_pkg::*;
-(
+#(
+    parameter int unsigned BKT_WR_LAT = 1,
+    parameter int unsigned NH_WR_LAT  = 1,
+    parameter int unsigned ROW_LAT    = 1,
+    parameter int unsigned SLOT_LAT   = 1,
+    parameter int unsigned COUNT_LAT  = 1
+) (
     input logic               clk,
     input logic               rst,
     input logic               cmd_valid,
@@ -22,8 +28,18 @@ module gr_nhop_upd_chk
 );
 
   // Longest command, a member add with two passes after the scan
-  localparam int unsigned MAX_CYCLES = 3 * BUCKETS + 11;
+  localparam int unsigned MAX_CYCLES =
+      3 * BUCKETS + 8 + COUNT_LAT + ROW_LAT + BKT_WR_LAT + 2 * (SLOT_LAT - 1);
   localparam int unsigned AGE_W = $clog2(MAX_CYCLES + 2);
+  localparam int unsigned WRITE_AGE_W = 4;
+  localparam logic [WRITE_AGE_W-1:0] WRITE_AGE_MAX = '1;
+
+  logic [WRITE_AGE_W-1:0] bkt_age;
+  logic [WRITE_AGE_W-1:0] bkt_age_q;
+  logic [WRITE_AGE_W-1:0] nh_age;
+  logic [WRITE_AGE_W-1:0] nh_age_q;
+  logic [     GROUPS-1:0] group_live_q;
+  logic                   live_watch;
 
   logic    [  AGE_W-1:0] age;
   logic                  outstanding;
@@ -67,6 +83,35 @@ module gr_nhop_upd_chk
       live_group <= count_addr;
       live_expected <= (count_wdata != '0);
     end
+  end
+
+  // Count the cycles since each table was last written
+  // A write presented in cycle t reaches its array at the end of cycle
+  // t + WR_LAT - 1, which is where its age reaches WR_LAT - 1.
+  assign bkt_age = bkt_we ? '0 : ((bkt_age_q == WRITE_AGE_MAX) ? bkt_age_q : bkt_age_q + 1'b1);
+  assign nh_age  = nh_we ? '0 : ((nh_age_q == WRITE_AGE_MAX) ? nh_age_q : nh_age_q + 1'b1);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      bkt_age_q    <= WRITE_AGE_MAX;
+      nh_age_q     <= WRITE_AGE_MAX;
+      live_watch   <= 1'b0;
+    end else begin
+      bkt_age_q    <= bkt_age;
+      nh_age_q     <= nh_age;
+      live_watch   <= 1'b1;
+    end
+    group_live_q <= group_live;
+  end
+
+  // Check the latencies that the engine supports
+  initial begin
+    a_row_latency :
+    assert (ROW_LAT >= 1 && ROW_LAT < RUN_BANKS)
+    else $error("control row latency %0d leaves no time to stream a row", ROW_LAT);
+    a_write_latency :
+    assert (BKT_WR_LAT < 32'(WRITE_AGE_MAX) && NH_WR_LAT < 32'(WRITE_AGE_MAX))
+    else $error("write latencies %0d and %0d beyond the checker's count", BKT_WR_LAT, NH_WR_LAT);
   end
 
   // No transfer in reset
@@ -122,9 +167,29 @@ module gr_nhop_upd_chk
   assert property (@(posedge clk) disable iff (rst)
       live_check |-> group_live[live_group] == live_expected);
 
+  // Guards change only after the bucket writes they cover are in the arrays
+  a_count_after_buckets :
+  assert property (@(posedge clk) disable iff (rst)
+      count_we && init_done |-> bkt_age >= WRITE_AGE_W'(BKT_WR_LAT - 1));
+
+  a_live_after_buckets :
+  assert property (@(posedge clk) disable iff (rst)
+      live_watch && (group_live != group_live_q) |-> bkt_age_q >= WRITE_AGE_W'(BKT_WR_LAT - 1));
+
+  // A completion comes only after the last table write is in its array
+  a_cpl_after_writes :
+  assert property (@(posedge clk) disable iff (rst)
+      cpl_valid |-> bkt_age >= WRITE_AGE_W'(BKT_WR_LAT - 1) && nh_age >= WRITE_AGE_W'(NH_WR_LAT - 1));
+
 endmodule
 
-bind gr_nhop_upd gr_nhop_upd_chk u_nhop_upd_chk (
+bind gr_nhop_upd gr_nhop_upd_chk #(
+    .BKT_WR_LAT(BKT_WR_LAT),
+    .NH_WR_LAT (NH_WR_LAT),
+    .ROW_LAT   (ROW_LAT),
+    .SLOT_LAT  (SLOT_LAT),
+    .COUNT_LAT (COUNT_LAT)
+) u_nhop_upd_chk (
     .clk        (clk),
     .rst        (rst),
     .cmd_valid  (cmd.cmd_valid),

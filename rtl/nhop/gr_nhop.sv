@@ -23,13 +23,26 @@ module gr_nhop
   localparam int unsigned BUCKET_SLOT_W = $clog2(BUCKET_SLOTS);
   localparam int unsigned BUCKET_WORDS = GROUPS * BUCKETS / BUCKET_SLOTS;
 
+  // Table latencies
+  // The lane copies and the control copy of the buckets share one write
+  // latency, so every copy takes a bucket write in the same cycle.
+  localparam int unsigned BKT_WR_LAT = max_lat(
+      ram_pack_lat(NH_W, BUCKET_WORDS, BUCKET_SLOTS), ram_sp_lat(NH_W, BUCKET_ROWS)
+  );
+  localparam int unsigned BKT_RD_LAT = BKT_WR_LAT;
+  localparam int unsigned NH_WR_LAT = ram_1r1w_lat(NH_DATA_W, NEXT_HOPS);
+  localparam int unsigned NH_RD_LAT = NH_WR_LAT;
+
   gr_nhop_wr_if wr_if ();
 
   logic    [LANES-1:0] in_valid;
   lookup_t [LANES-1:0] in_token;
 
   // Update engine
-  gr_nhop_upd u_upd (
+  gr_nhop_upd #(
+      .BKT_WR_LAT(BKT_WR_LAT),
+      .NH_WR_LAT (NH_WR_LAT)
+  ) u_upd (
       .clk(clk),
       .rst(rst),
       .cmd(cmd),
@@ -51,7 +64,12 @@ module gr_nhop
     logic                    result_valid;
     result_t                 result;
 
-    gr_nhop_lane u_resolve (
+    gr_nhop_lane #(
+        .BKT_WR_LAT(BKT_WR_LAT),
+        .BKT_RD_LAT(BKT_RD_LAT),
+        .NH_WR_LAT (NH_WR_LAT),
+        .NH_RD_LAT (NH_RD_LAT)
+    ) u_resolve (
         .clk          (clk),
         .rst          (rst),
         .in_valid     (in_valid[lane]),
@@ -71,9 +89,9 @@ module gr_nhop
     );
 
     // Bucket copy, four buckets to a tile word
-    logic [ BUCKET_SLOTS-1:0]           bkt_slot_we;
-    logic [ BUCKET_SLOTS-1:0][NH_W-1:0] bkt_slot_rdata;
-    logic [BUCKET_SLOT_W-1:0]           bkt_slot_q;
+    logic [  BUCKET_SLOTS-1:0]                    bkt_slot_we;
+    logic [  BUCKET_SLOTS-1:0][         NH_W-1:0] bkt_slot_rdata;
+    logic [    BKT_RD_LAT-1:0][BUCKET_SLOT_W-1:0] bkt_slot_q;
 
     for (genvar slot = 0; slot < BUCKET_SLOTS; slot++) begin : g_bkt_slot
       assign bkt_slot_we[slot] =
@@ -84,8 +102,8 @@ module gr_nhop
         .WIDTH(NH_W),
         .DEPTH(BUCKET_WORDS),
         .BANKS(BUCKET_SLOTS),
-        .WR_LAT(1),
-        .RD_LAT(1)
+        .WR_LAT(BKT_WR_LAT),
+        .RD_LAT(BKT_RD_LAT)
     ) u_bkt_ram (
         .clk  (clk),
         .rst  (rst),
@@ -97,19 +115,21 @@ module gr_nhop
         .rdata(bkt_slot_rdata)
     );
 
+    // Carry the bucket's slot along with its read
     always_ff @(posedge clk) begin
-      if (bkt_re) begin
-        bkt_slot_q <= bkt_addr[BUCKET_SLOT_W-1:0];
+      bkt_slot_q[0] <= bkt_addr[BUCKET_SLOT_W-1:0];
+      for (int stage = 1; stage < BKT_RD_LAT; stage++) begin
+        bkt_slot_q[stage] <= bkt_slot_q[stage-1];
       end
     end
 
-    assign bkt_rdata = bkt_slot_rdata[bkt_slot_q];
+    assign bkt_rdata = bkt_slot_rdata[bkt_slot_q[BKT_RD_LAT-1]];
 
     gr_ram_1r1w #(
         .WIDTH(NH_DATA_W),
         .DEPTH(NEXT_HOPS),
-        .WR_LAT(1),
-        .RD_LAT(1)
+        .WR_LAT(NH_WR_LAT),
+        .RD_LAT(NH_RD_LAT)
     ) u_nh_ram (
         .clk  (clk),
         .rst  (rst),
@@ -146,8 +166,8 @@ module gr_nhop
     gr_ram_sp #(
         .WIDTH(NH_W),
         .DEPTH(BUCKET_ROWS),
-        .WR_LAT(1),
-        .RD_LAT(1)
+        .WR_LAT(BKT_WR_LAT),
+        .RD_LAT(BKT_WR_LAT)
     ) u_ram (
         .clk  (clk),
         .rst  (rst),

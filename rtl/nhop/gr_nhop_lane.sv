@@ -2,7 +2,15 @@
 
 module gr_nhop_lane
   import gr_pkg::*;
-(
+#(
+    // Four buckets to a lane tile word, RUN_BANKS to a control row
+    parameter int unsigned BKT_WR_LAT = max_lat(
+        ram_pack_lat(NH_W, GROUPS * BUCKETS / 4, 4), ram_sp_lat(NH_W, GROUPS * BUCKETS / RUN_BANKS)
+    ),
+    parameter int unsigned BKT_RD_LAT = BKT_WR_LAT,
+    parameter int unsigned NH_WR_LAT = ram_1r1w_lat(NH_DATA_W, NEXT_HOPS),
+    parameter int unsigned NH_RD_LAT = NH_WR_LAT
+) (
     input logic clk,
     input logic rst,
 
@@ -48,29 +56,42 @@ module gr_nhop_lane
     logic [EPOCH_W-1:0] epoch;
   } resolve_t;
 
-  leaf_t                  leaf;
-  logic                   route_found;
-  target_t                route_target;
-  logic                   acl_deny;
-  logic                   acl_redirect;
-  logic                   acl_remark;
-  target_t                use_target;
-  logic                   route_ecmp;
-  logic     [  LEN_W-1:0] route_len;
-  logic                   route_default;
-  logic     [GROUP_W-1:0] route_group;
-  logic                   group_ok;
-  resolve_t               pick;
+  // Place the table reads in the four resolve cycles
+  // The bucket is read on arrival and the next hop two cycles later, with
+  // each read's data used in the cycle it returns. Data that returns a
+  // cycle early is held.
+  localparam bit GUARD_AT_MERGE = (BKT_WR_LAT == 1);
+  localparam bit BUCKET_HELD = (BKT_RD_LAT == 1);
+  localparam bit NH_HELD = (NH_RD_LAT == 1);
+  localparam bit RELEASE_AT_READ = (NH_WR_LAT == 1);
 
-  logic                   bucket_valid;
-  resolve_t               bucket_stage;
-  logic                   nh_valid;
-  resolve_t               nh_stage;
-  logic                   format_valid;
-  // The epoch leaves one stage before the format stage
+  leaf_t                    leaf;
+  logic                     route_found;
+  target_t                  route_target;
+  logic                     acl_deny;
+  logic                     acl_redirect;
+  logic                     acl_remark;
+  target_t                  use_target;
+  logic                     route_ecmp;
+  logic     [    LEN_W-1:0] route_len;
+  logic                     route_default;
+  logic     [  GROUP_W-1:0] route_group;
+  logic                     group_ok;
+  resolve_t                 pick;
+
+  logic                     bucket_valid;
+  resolve_t                 bucket_stage;
+  resolve_t                 bucket_next;
+  logic                     nh_valid;
+  resolve_t                 nh_stage;
+  logic     [     NH_W-1:0] nh_pick;
+  logic                     format_valid;
+  resolve_t                 format_stage;
+  // The epoch is released before the result leaves
   /* verilator lint_off UNUSEDSIGNAL */
-  resolve_t               format_stage;
+  resolve_t                 out_stage;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic     [NH_DATA_W-1:0] nh_data;
 
   // Choose the leaf or the VRF default
   assign leaf = run_as_leaf(in_token.run);
@@ -98,7 +119,15 @@ module gr_nhop_lane
   assign use_target   = acl_redirect ? acl.target : route_target;
   assign route_ecmp   = use_target.ecmp;
   assign route_group  = use_target.index[GROUP_W-1:0];
-  assign group_ok     = !route_ecmp || group_live[route_group];
+
+  // Sample the live bit in the cycle the bucket tile is sampled
+  // A group goes live only after its bucket writes reach the array, and a
+  // later sample of the bit could pair a live group with a stale bucket.
+  if (GUARD_AT_MERGE) begin : g_guard_merge
+    assign group_ok = !route_ecmp || group_live[route_group];
+  end else begin : g_guard_stage
+    assign group_ok = 1'b1;
+  end
 
   // Merge route and ACL into the first stage
   always_comb begin
@@ -121,7 +150,7 @@ module gr_nhop_lane
     end
   end
 
-  // Read the bucket of an ECMP hit
+  // Read the bucket of an ECMP hit straight from the merge
   assign bkt_re   = in_valid && (pick.status == STATUS_HIT) && pick.ecmp;
   assign bkt_addr = {route_group, in_token.bucket};
 
@@ -130,51 +159,84 @@ module gr_nhop_lane
       bucket_valid <= 1'b0;
       nh_valid     <= 1'b0;
       format_valid <= 1'b0;
+      out_valid    <= 1'b0;
     end else begin
       bucket_valid <= in_valid;
       nh_valid     <= bucket_valid;
       format_valid <= nh_valid;
+      out_valid    <= format_valid;
     end
   end
 
-  // Take the bucket's next hop
+  // Drop a hit through a group that was not live at the bucket sample
+  always_comb begin
+    bucket_next = bucket_stage;
+    if (BUCKET_HELD && bucket_stage.ecmp) begin
+      bucket_next.nh_index = bkt_rdata;
+    end
+    if (!GUARD_AT_MERGE && (bucket_stage.status == STATUS_HIT) && bucket_stage.ecmp
+        && !group_live[bucket_stage.group]) begin
+      bucket_next.status     = STATUS_MISS;
+      bucket_next.ecmp       = 1'b0;
+      bucket_next.is_default = 1'b0;
+      bucket_next.len        = '0;
+      bucket_next.nh_index   = '0;
+      bucket_next.group      = '0;
+    end
+  end
+
+  // Take the bucket's next hop as it returns from the tile
+  always_comb begin
+    nh_pick = nh_stage.nh_index;
+    if (!BUCKET_HELD && nh_stage.ecmp) begin
+      nh_pick = bkt_rdata;
+    end
+  end
+
   always_ff @(posedge clk) begin
     bucket_stage <= pick;
-    nh_stage     <= bucket_stage;
-    if (bucket_stage.ecmp) begin
-      nh_stage.nh_index <= bkt_rdata;
-    end
+    nh_stage     <= bucket_next;
     format_stage <= nh_stage;
+    format_stage.nh_index <= nh_pick;
+    out_stage    <= format_stage;
   end
 
   // Read the next hop, the last table read of the lookup
-  assign nh_re         = nh_valid && (nh_stage.status == STATUS_HIT);
-  assign nh_addr       = nh_stage.nh_index;
-  assign release_valid = nh_valid;
-  assign release_epoch = nh_stage.epoch;
+  // The epoch is released in the cycle the next-hop tile samples the read.
+  assign nh_re   = nh_valid && (nh_stage.status == STATUS_HIT);
+  assign nh_addr = nh_pick;
 
-  // Format the result
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      out_valid <= 1'b0;
-    end else begin
-      out_valid <= format_valid;
-    end
+  if (RELEASE_AT_READ) begin : g_release_read
+    assign release_valid = nh_valid;
+    assign release_epoch = nh_stage.epoch;
+  end else begin : g_release_sample
+    assign release_valid = format_valid;
+    assign release_epoch = format_stage.epoch;
   end
 
-  always_ff @(posedge clk) begin
-    out_result            <= '0;
-    out_result.status     <= format_stage.status;
-    out_result.ecmp       <= format_stage.ecmp;
-    out_result.acl_hit    <= format_stage.acl_hit;
-    out_result.tclass     <= format_stage.tclass;
-    out_result.is_default <= format_stage.is_default;
-    out_result.len        <= format_stage.len;
-    out_result.nh_index   <= format_stage.nh_index;
-    out_result.acl_rule   <= format_stage.acl_rule;
-    out_result.group      <= format_stage.group;
-    if (format_stage.status == STATUS_HIT) begin
-      out_result.nh_data <= nh_rdata;
+  // Hold the next hop's data where it returns a cycle early
+  if (NH_HELD) begin : g_nh_held
+    always_ff @(posedge clk) begin
+      nh_data <= nh_rdata;
+    end
+  end else begin : g_nh_direct
+    assign nh_data = nh_rdata;
+  end
+
+  // Format the result on its way into the queue
+  always_comb begin
+    out_result            = '0;
+    out_result.status     = out_stage.status;
+    out_result.ecmp       = out_stage.ecmp;
+    out_result.acl_hit    = out_stage.acl_hit;
+    out_result.tclass     = out_stage.tclass;
+    out_result.is_default = out_stage.is_default;
+    out_result.len        = out_stage.len;
+    out_result.nh_index   = out_stage.nh_index;
+    out_result.acl_rule   = out_stage.acl_rule;
+    out_result.group      = out_stage.group;
+    if (out_stage.status == STATUS_HIT) begin
+      out_result.nh_data = nh_data;
     end
   end
 

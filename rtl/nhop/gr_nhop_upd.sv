@@ -2,7 +2,13 @@
 
 module gr_nhop_upd
   import gr_pkg::*;
-(
+#(
+    // Four buckets to a lane tile word, RUN_BANKS to a control row
+    parameter int unsigned BKT_WR_LAT = max_lat(
+        ram_pack_lat(NH_W, GROUPS * BUCKETS / 4, 4), ram_sp_lat(NH_W, GROUPS * BUCKETS / RUN_BANKS)
+    ),
+    parameter int unsigned NH_WR_LAT = ram_1r1w_lat(NH_DATA_W, NEXT_HOPS)
+) (
     input logic             clk,
     input logic             rst,
           gr_cmd_if.engine  cmd,
@@ -15,13 +21,22 @@ module gr_nhop_upd
   localparam int unsigned ROWS = BUCKETS / RUN_BANKS;
   localparam int unsigned STEP_W = BUCKET_W + 1;
 
+  // Latencies of the control copy and of the engine's own RAMs
+  // The control copy has no read-tree register, so a row read returns with
+  // the write latency.
+  localparam int unsigned ROW_LAT = BKT_WR_LAT;
+  localparam int unsigned SLOT_LAT = ram_1r1w_lat(BUCKET_W, BUCKETS);
+  localparam int unsigned COUNT_LAT = ram_sp_lat(COUNT_W, GROUPS);
+  localparam int unsigned LAND_LAT = max_lat(BKT_WR_LAT, NH_WR_LAT);
+  localparam int unsigned LAND_W = $clog2(LAND_LAT + 1);
+
   typedef logic [BUCKETS:0][COUNT_W-1:0] share_table_t;
 
   typedef enum logic [4:0] {
     S_INIT,
     S_IDLE,
     S_NH_WRITE,
-    S_COUNT_READ,
+    S_COUNT_WAIT,
     S_DISPATCH,
     S_FILL,
     S_BUCKET_SETTLE,
@@ -80,6 +95,15 @@ module gr_nhop_upd
   logic                             move;
   logic   [     NH_W-1:0]           move_nh;
 
+  // Reads in flight and writes on their way to the arrays
+  logic   [  ROW_LAT-1:0]           row_pending;
+  logic                             row_arrive;
+  logic   [COUNT_LAT-1:0]           count_pending;
+  logic                             count_arrive;
+  logic                             write_now;
+  logic   [   LAND_W-1:0]           land_wait;
+  logic                             settled;
+
   // Count RAM
   logic                             count_en;
   logic                             count_we;
@@ -125,7 +149,10 @@ module gr_nhop_upd
   // Gate both with rst because the state still reads idle or complete in the
   // first reset cycle, and no transfer may happen while reset is asserted.
   assign cmd.cmd_ready = (state == S_IDLE) && csr.init_done && !rst;
-  assign cmd.cpl_valid = (state == S_COMPLETE) && !rst;
+
+  // Offer the completion once the last table write has reached its array
+  // The drain before the completion is released counts from this cycle.
+  assign cmd.cpl_valid = (state == S_COMPLETE) && settled && !rst;
 
   always_comb begin
     cmd.cpl_data = '0;
@@ -158,7 +185,7 @@ module gr_nhop_upd
             case (cmd.cmd_data.opcode)
               OP_NH_WRITE: state <= S_NH_WRITE;
               OP_ECMP_BUCKET, OP_ECMP_ADD, OP_ECMP_REMOVE, OP_ECMP_REPLACE: begin
-                state <= S_COUNT_READ;
+                state <= S_COUNT_WAIT;
               end
               default: state <= S_COMPLETE;
             endcase
@@ -167,7 +194,11 @@ module gr_nhop_upd
 
         S_NH_WRITE: state <= S_COMPLETE;
 
-        S_COUNT_READ: state <= S_DISPATCH;
+        S_COUNT_WAIT: begin
+          if (count_arrive) begin
+            state <= S_DISPATCH;
+          end
+        end
 
         S_DISPATCH: begin
           if (empty) begin
@@ -192,7 +223,11 @@ module gr_nhop_upd
 
         S_SCAN_START: state <= S_SCAN_LOAD;
 
-        S_SCAN_LOAD: state <= S_SCAN;
+        S_SCAN_LOAD: begin
+          if (row_arrive) begin
+            state <= S_SCAN;
+          end
+        end
 
         S_SCAN: begin
           if (step == STEP_W'(BUCKETS - 1)) begin
@@ -242,10 +277,14 @@ module gr_nhop_upd
           end
         end
 
-        S_COUNT_WRITE: state <= S_COMPLETE;
+        S_COUNT_WRITE: begin
+          if (settled) begin
+            state <= S_COMPLETE;
+          end
+        end
 
         S_COMPLETE: begin
-          if (cmd.cpl_ready) begin
+          if (settled && cmd.cpl_ready) begin
             state <= S_IDLE;
           end
         end
@@ -317,21 +356,34 @@ module gr_nhop_upd
     endcase
   end
 
-  // Latch each row of the control copy
+  // Track control copy reads until their row returns
   always_ff @(posedge clk) begin
-    if (state == S_SCAN_LOAD
-        || (state == S_SCAN && step[RUN_BANK_W-1:0] == RUN_BANK_W'(RUN_BANKS - 1))) begin
+    if (rst) begin
+      row_pending <= '0;
+    end else begin
+      row_pending[0] <= wr.bkt_re;
+      for (int stage = 1; stage < ROW_LAT; stage++) begin
+        row_pending[stage] <= row_pending[stage-1];
+      end
+    end
+  end
+
+  assign row_arrive = row_pending[ROW_LAT-1];
+
+  // Latch each row of the control copy as it returns
+  always_ff @(posedge clk) begin
+    if (row_arrive) begin
       row_buf <= wr.bkt_rdata;
     end
   end
 
-  // Read the next row while the current one drains
+  // Read the next row so that it returns with the last bucket of this one
   always_comb begin
     wr.bkt_re  = 1'b0;
     wr.bkt_row = {cmd_q.group, ROW_W'(0)};
     if (state == S_SCAN_START) begin
       wr.bkt_re = 1'b1;
-    end else if (state == S_SCAN && step[RUN_BANK_W-1:0] == RUN_BANK_W'(RUN_BANKS - 2)
+    end else if (state == S_SCAN && step[RUN_BANK_W-1:0] == RUN_BANK_W'(RUN_BANKS - 1 - ROW_LAT)
                  && step[BUCKET_W-1:RUN_BANK_W] != ROW_W'(ROWS - 1)) begin
       wr.bkt_re  = 1'b1;
       wr.bkt_row = {cmd_q.group, step[BUCKET_W-1:RUN_BANK_W] + 1'b1};
@@ -373,16 +425,16 @@ module gr_nhop_upd
     end
   end
 
-  // Pass pipeline, read at step s and process bucket s - 1
+  // Pass pipeline, read at step s and process bucket s - SLOT_LAT
   always_comb begin
     case (state)
       S_TAKE_ABOVE, S_TAKE_AT, S_GIVE, S_RENAME: pass_active = 1'b1;
       default: pass_active = 1'b0;
     endcase
-    pass_process = pass_active && (step != '0);
-    pass_bucket  = bucket - 1'b1;
+    pass_process = pass_active && (step >= STEP_W'(SLOT_LAT));
+    pass_bucket  = bucket - BUCKET_W'(SLOT_LAT);
     if (pass_active) begin
-      pass_last = (step == STEP_W'(BUCKETS));
+      pass_last = (step == STEP_W'(BUCKETS + SLOT_LAT - 1));
     end else begin
       pass_last = (step == STEP_W'(BUCKETS - 1));
     end
@@ -443,7 +495,7 @@ module gr_nhop_upd
 
   // Member index of every bucket
   always_comb begin
-    slot_re = pass_active && (step != STEP_W'(BUCKETS));
+    slot_re = pass_active && (step < STEP_W'(BUCKETS));
     slot_raddr = bucket;
     slot_we = 1'b0;
     slot_waddr = bucket;
@@ -460,8 +512,8 @@ module gr_nhop_upd
   gr_ram_1r1w #(
       .WIDTH(BUCKET_W),
       .DEPTH(BUCKETS),
-      .WR_LAT(1),
-      .RD_LAT(1)
+      .WR_LAT(SLOT_LAT),
+      .RD_LAT(SLOT_LAT)
   ) u_slot_ram (
       .clk  (clk),
       .rst  (rst),
@@ -501,10 +553,13 @@ module gr_nhop_upd
         count_addr = init_group;
         count_wdata = '0;
       end
-      S_COUNT_READ: count_en = 1'b1;
+      S_IDLE: begin
+        count_en = cmd_fire;
+        count_addr = cmd.cmd_data.group;
+      end
       S_COUNT_WRITE: begin
-        count_en = 1'b1;
-        count_we = 1'b1;
+        count_en = settled;
+        count_we = settled;
       end
       default: ;
     endcase
@@ -513,8 +568,8 @@ module gr_nhop_upd
   gr_ram_sp #(
       .WIDTH(COUNT_W),
       .DEPTH(GROUPS),
-      .WR_LAT(1),
-      .RD_LAT(1)
+      .WR_LAT(COUNT_LAT),
+      .RD_LAT(COUNT_LAT)
   ) u_count_ram (
       .clk  (clk),
       .rst  (rst),
@@ -524,6 +579,20 @@ module gr_nhop_upd
       .wdata(count_wdata),
       .rdata(count_rdata)
   );
+
+  // Track the count read until its data returns
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      count_pending <= '0;
+    end else begin
+      count_pending[0] <= count_en && !count_we;
+      for (int stage = 1; stage < COUNT_LAT; stage++) begin
+        count_pending[stage] <= count_pending[stage-1];
+      end
+    end
+  end
+
+  assign count_arrive = count_pending[COUNT_LAT-1];
 
   // Hold the fill value
   always_ff @(posedge clk) begin
@@ -566,11 +635,29 @@ module gr_nhop_upd
     endcase
   end
 
-  // Mark groups with members
+  // Count the cycles until the last presented write reaches its array
+  // A write presented in cycle t lands at the end of cycle t + LAND_LAT - 1.
+  assign write_now = bkt_we_q || nh_we_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      land_wait <= '0;
+    end else if ((LAND_LAT > 1) && write_now) begin
+      land_wait <= LAND_W'(LAND_LAT - 2);
+    end else if (land_wait != '0) begin
+      land_wait <= land_wait - 1'b1;
+    end
+  end
+
+  assign settled = (land_wait == '0) && !((LAND_LAT > 1) && write_now);
+
+  // Mark groups with members once their buckets are in the arrays
+  // Lookups take the live bit with the bucket tile's sample, so setting it
+  // before the last bucket write lands would pair it with a stale bucket.
   always_ff @(posedge clk) begin
     if (rst) begin
       group_live_q <= '0;
-    end else if (state == S_COUNT_WRITE) begin
+    end else if ((state == S_COUNT_WRITE) && settled) begin
       group_live_q[cmd_q.group] <= (count_q != '0);
     end
   end

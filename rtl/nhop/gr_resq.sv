@@ -18,6 +18,9 @@ module gr_resq
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned HEAD_SLOTS = 2;
 
+  // The prefetch below counts on data one cycle after the read
+  localparam int unsigned RAM_LAT = ram_1r1w_lat(RESULT_W, DEPTH);
+
   // Head slots in front of the RAM
   logic [HEAD_SLOTS-1:0][RESULT_W-1:0] head_data;
   logic [           1:0]               head_count;
@@ -61,9 +64,9 @@ module gr_resq
 
   gr_ram_1r1w #(
       .WIDTH(RESULT_W),
-      .DEPTH(DEPTH),
-      .WR_LAT(1),
-      .RD_LAT(1)
+      .DEPTH (DEPTH),
+      .WR_LAT(RAM_LAT),
+      .RD_LAT(RAM_LAT)
   ) u_ram (
       .clk  (clk),
       .rst  (rst),

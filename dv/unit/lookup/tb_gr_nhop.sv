@@ -12,12 +12,47 @@ module tb_gr_nhop;
   localparam int unsigned GROUPS_LIVE = 12;
   localparam int unsigned GROUPS_USED = 16;
   localparam int unsigned NHOP_LATENCY = RESOLVE_CYCLES + OUTPUT_CYCLES;
-  localparam int unsigned RELEASE_DELAY = 2;
+  localparam int unsigned GUARD_GROUP = GROUPS_USED;
+  localparam int unsigned GUARD_GAP = 24;
 
+  // Table latencies, worked out from the geometry apart from the unit
+  // A lookup presents its bucket read on arrival and samples the bucket tile
+  // and the live bit BKT_WR_LAT - 1 cycles later. It presents the next-hop
+  // read two cycles after arrival and is released when the tile samples it.
+  localparam int unsigned BKT_WR_LAT = max_lat(
+      ram_pack_lat(NH_W, GROUPS * BUCKETS / 4, 4), ram_sp_lat(NH_W, GROUPS * BUCKETS / RUN_BANKS)
+  );
+  localparam int unsigned NH_WR_LAT = ram_1r1w_lat(NH_DATA_W, NEXT_HOPS);
+  localparam int unsigned SAMPLE_DELAY = BKT_WR_LAT - 1;
+  localparam int unsigned RELEASE_DELAY = 2 + NH_WR_LAT - 1;
+
+  // A guard-group token may give the old or the new answer of the command
+  // in flight, and it must give what the tables held at its bucket sample.
   typedef struct {
     result_t     result;
+    bit          guard;
+    result_t     old_result;
+    result_t     new_result;
+    bit          old_ok;
+    bit          new_ok;
+    bit          window;
     int unsigned cycle;
   } expect_t;
+
+  // Token between its arrival and its bucket sample
+  typedef struct {
+    lookup_t     token;
+    acl_res_t    acl;
+    expect_t     entry;
+    int unsigned sample;
+  } arrival_t;
+
+  // Bucket write between its presentation and its array update
+  typedef struct {
+    logic [BUCKET_AW-1:0] addr;
+    logic [NH_W-1:0]      data;
+    int unsigned          land;
+  } landing_t;
 
   // Stimulus starts from a known value and the clocked process moves it on
   /* verilator lint_off PROCASSINIT */
@@ -88,6 +123,20 @@ module tb_gr_nhop;
   bit                          stall         [           LANES];
   bit                          acl_random;
 
+  // Member guard phase
+  bit                          guard_phase;
+  bit                          window_open;
+  bit                          guard_live;
+  logic        [     NH_W-1:0] guard_member;
+  bit                          guard_live_new;
+  logic        [     NH_W-1:0] guard_member_new;
+  logic        [     NH_W-1:0] guard_shadow  [           LANES] [         BUCKETS];
+  arrival_t                    arrivals      [           LANES] [              $];
+  landing_t                    landings      [              $];
+  int unsigned                 window_old;
+  int unsigned                 window_new;
+  int unsigned                 guard_results;
+
   task automatic check(input bit ok, input string what);
     if (ok) begin
       passed++;
@@ -104,9 +153,13 @@ module tb_gr_nhop;
     while (running) #1 clk = ~clk;
   end
 
-  // Reference resolve
-  function automatic result_t model_result(input lookup_t token, input acl_res_t acl);
+  // Reference resolve, with the guard group's state given by the caller
+  function automatic result_t resolve_with(input lookup_t token, input acl_res_t acl,
+                                           input bit override, input bit live,
+                                           input logic [NH_W-1:0] member);
     result_t result;
+    bit target_live;
+    bit guarded;
     logic found;
     logic is_default;
     logic [LEN_W-1:0] len;
@@ -130,7 +183,9 @@ module tb_gr_nhop;
       found  = 1'b1;
       target = acl.target;
     end
-    if (found && target.ecmp && !group_live[target.index[GROUP_W-1:0]]) begin
+    guarded = override && target.ecmp && (int'(target.index[GROUP_W-1:0]) == GUARD_GROUP);
+    target_live = guarded ? live : group_live[target.index[GROUP_W-1:0]];
+    if (found && target.ecmp && !target_live) begin
       found = 1'b0;
     end
 
@@ -149,13 +204,18 @@ module tb_gr_nhop;
       result.len = len;
       if (target.ecmp) begin
         result.group = target.index[GROUP_W-1:0];
-        result.nh_index = bucket_table[{target.index[GROUP_W-1:0], token.bucket}];
+        result.nh_index =
+            guarded ? member : bucket_table[{target.index[GROUP_W-1:0], token.bucket}];
       end else begin
         result.nh_index = target.index;
       end
       result.nh_data = nh_table[result.nh_index];
     end
     return result;
+  endfunction
+
+  function automatic result_t model_result(input lookup_t token, input acl_res_t acl);
+    return resolve_with(token, acl, 1'b0, 1'b0, '0);
   endfunction
 
   // Random targets over the loaded part of the tables
@@ -188,6 +248,14 @@ module tb_gr_nhop;
     return token;
   endfunction
 
+  // Token through the guard group, without an ACL result
+  function automatic lookup_t guard_token();
+    lookup_t token;
+    token = random_token();
+    token.run = run_leaf(LEN_W'($urandom_range(128, 1)), '{ecmp: 1'b1, index: NH_W'(GUARD_GROUP)});
+    return token;
+  endfunction
+
   function automatic acl_res_t random_acl();
     acl_res_t acl;
     acl = '0;
@@ -206,6 +274,21 @@ module tb_gr_nhop;
     forever begin
       @(posedge clk);
       cycle <= cycle + 1;
+
+      // Open the answer window at the command's acceptance and close it at
+      // its completion. A token that arrives from the completion on must
+      // give the new answer.
+      if (guard_phase && !rst) begin
+        if (cmd_if.cmd_valid && cmd_if.cmd_ready) begin
+          window_open = 1'b1;
+        end
+        if (window_open && cmd_if.cpl_valid) begin
+          window_open  = 1'b0;
+          guard_live   = guard_live_new;
+          guard_member = guard_member_new;
+        end
+      end
+
       for (int lane = 0; lane < LANES; lane++) begin
         result_t result;
         expect_t head;
@@ -228,6 +311,8 @@ module tb_gr_nhop;
           check(!res_valid[lane] && !credit_if.credit[lane], $sformatf(
                 "lane %0d active in reset", lane));
           expected[lane].delete();
+          arrivals[lane].delete();
+          landings.delete();
           credits[lane]   = RESULT_QUEUE_DEPTH;
           head_seen[lane] = 1'b0;
           last_take[lane] = 0;
@@ -236,7 +321,7 @@ module tb_gr_nhop;
           end
           // Keep offering so that a token lands in the first cycle after reset
           in_valid[lane]  <= 1'b1;
-          in_token[lane]  <= random_token();
+          in_token[lane]  <= guard_phase ? guard_token() : random_token();
           acl_res[lane]   <= random_acl();
           res_ready[lane] <= 1'b1;
           continue;
@@ -244,9 +329,41 @@ module tb_gr_nhop;
 
         // Record the token that entered in this cycle
         if (in_valid[lane]) begin
-          expected[lane].push_back('{result: model_result(in_token[lane], acl_res[lane]),
-                                   cycle: cycle});
+          arrival_t arrival;
+          arrival.token = in_token[lane];
+          arrival.acl = acl_res[lane];
+          arrival.sample = cycle + SAMPLE_DELAY;
+          arrival.entry = '{default: '0};
+          arrival.entry.cycle = cycle;
+          arrival.entry.result = model_result(in_token[lane], acl_res[lane]);
+          if (guard_phase) begin
+            arrival.entry.guard = 1'b1;
+            arrival.entry.window = window_open;
+            arrival.entry.old_ok = 1'b1;
+            arrival.entry.new_ok = window_open;
+            arrival.entry.old_result =
+                resolve_with(in_token[lane], acl_res[lane], 1'b1, guard_live, guard_member);
+            arrival.entry.new_result = resolve_with(
+                in_token[lane], acl_res[lane], 1'b1, guard_live_new, guard_member_new);
+          end
+          arrivals[lane].push_back(arrival);
           sent_count[lane]++;
+        end
+
+        // Resolve guard-group tokens with the tables as their bucket sample saw them
+        while (arrivals[lane].size() != 0 && arrivals[lane][0].sample == cycle) begin
+          arrival_t arrival;
+          arrival = arrivals[lane].pop_front();
+          if (arrival.entry.guard) begin
+            arrival.entry.result = resolve_with(
+                arrival.token,
+                arrival.acl,
+                1'b1,
+                dut.wr_if.group_live[GUARD_GROUP],
+                guard_shadow[lane][arrival.token.bucket]
+            );
+          end
+          expected[lane].push_back(arrival.entry);
         end
 
         // First presentation and handshake of each result
@@ -277,6 +394,24 @@ module tb_gr_nhop;
           result = result_t'(res_data[lane]);
           check(result == head.result, $sformatf(
                 "lane %0d result %0h, expected %0h", lane, result, head.result));
+          if (head.guard) begin
+            check((head.old_ok && result == head.old_result)
+                  || (head.new_ok && result == head.new_result), $sformatf(
+                  "lane %0d guard group result %0h, old %0h%0s, new %0h%0s",
+                  lane,
+                  result,
+                  head.old_result,
+                  head.old_ok ? "" : " (too late)",
+                  head.new_result,
+                  head.new_ok ? "" : " (too early)"
+                  ));
+            guard_results++;
+            if (head.window && result == head.old_result) begin
+              window_old++;
+            end else if (head.window && result == head.new_result) begin
+              window_new++;
+            end
+          end
           head_seen[lane] = 1'b0;
           last_take[lane] = cycle;
           taken_count[lane]++;
@@ -296,14 +431,29 @@ module tb_gr_nhop;
         // Offer the next token while a credit is free
         if (credits[lane] > 0 && $urandom_range(99) < offer_percent) begin
           in_valid[lane] <= 1'b1;
-          in_token[lane] <= random_token();
-          acl_res[lane]  <= random_acl();
         end else begin
           in_valid[lane] <= 1'b0;
-          in_token[lane] <= random_token();
-          acl_res[lane]  <= random_acl();
         end
+        in_token[lane] <= guard_phase ? guard_token() : random_token();
+        acl_res[lane]  <= random_acl();
         res_ready[lane] <= !stall[lane] && ($urandom_range(99) < ready_percent);
+      end
+
+      // Land bucket writes of the guard group after this cycle's samples
+      if (rst) begin
+        landings.delete();
+      end else if (dut.wr_if.bkt_we) begin
+        landings.push_back('{addr: dut.wr_if.bkt_addr, data: dut.wr_if.bkt_wdata,
+                             land: cycle + BKT_WR_LAT - 1});
+      end
+      while (landings.size() != 0 && landings[0].land == cycle) begin
+        landing_t landing;
+        landing = landings.pop_front();
+        if (int'(landing.addr[BUCKET_AW-1:BUCKET_W]) == GUARD_GROUP) begin
+          for (int lane = 0; lane < LANES; lane++) begin
+            guard_shadow[lane][landing.addr[BUCKET_W-1:0]] = landing.data;
+          end
+        end
       end
 
       if (cycle > WATCHDOG_CYCLES || cycle > last_progress + IDLE_LIMIT) begin
@@ -379,6 +529,21 @@ module tb_gr_nhop;
     endcase
   endtask
 
+  // Read one bucket of a lane copy
+  function automatic logic [NH_W-1:0] read_lane_bucket(input int lane,
+                                                        input logic [BUCKET_AW-1:0] addr);
+    logic [NH_W-1:0] value[LANES][4];
+    value[0][0] = dut.g_lane[0].u_bkt_ram.g_banks.g_bank[0].u_ram.g_flops.mem[addr[BUCKET_AW-1:2]];
+    value[0][1] = dut.g_lane[0].u_bkt_ram.g_banks.g_bank[1].u_ram.g_flops.mem[addr[BUCKET_AW-1:2]];
+    value[0][2] = dut.g_lane[0].u_bkt_ram.g_banks.g_bank[2].u_ram.g_flops.mem[addr[BUCKET_AW-1:2]];
+    value[0][3] = dut.g_lane[0].u_bkt_ram.g_banks.g_bank[3].u_ram.g_flops.mem[addr[BUCKET_AW-1:2]];
+    value[1][0] = dut.g_lane[1].u_bkt_ram.g_banks.g_bank[0].u_ram.g_flops.mem[addr[BUCKET_AW-1:2]];
+    value[1][1] = dut.g_lane[1].u_bkt_ram.g_banks.g_bank[1].u_ram.g_flops.mem[addr[BUCKET_AW-1:2]];
+    value[1][2] = dut.g_lane[1].u_bkt_ram.g_banks.g_bank[2].u_ram.g_flops.mem[addr[BUCKET_AW-1:2]];
+    value[1][3] = dut.g_lane[1].u_bkt_ram.g_banks.g_bank[3].u_ram.g_flops.mem[addr[BUCKET_AW-1:2]];
+    return value[lane][addr[1:0]];
+  endfunction
+
   // Spread the buckets of a live group over random next hops in the lane copies
   task automatic scatter_buckets(input int unsigned group);
     logic [BUCKET_AW-1:0] addr;
@@ -398,6 +563,60 @@ module tb_gr_nhop;
         scatter_buckets(group);
       end
     end
+  endtask
+
+  // Run one member command on the guard group while every cycle of both
+  // lanes looks it up, and see both answers inside the command's window
+  task automatic guard_command(input opcode_e opcode, input int unsigned member,
+                               input bit live_after, input string what);
+    cmd_t command;
+    command = '0;
+    command.opcode = opcode;
+    command.group = GROUP_W'(GUARD_GROUP);
+    command.member = NH_W'(member);
+    window_old = 0;
+    window_new = 0;
+    guard_live_new = live_after;
+    guard_member_new = live_after ? NH_W'(member) : guard_member;
+    send_command(command);
+    wait_cycles(GUARD_GAP);
+    check(!window_open && guard_live == live_after, $sformatf("%s: window still open", what));
+    check(window_old != 0 && window_new != 0, $sformatf(
+          "%s: %0d old and %0d new answers inside the window", what, window_old, window_new));
+    $display("%s: %0d old and %0d new answers inside the window", what, window_old, window_new);
+  endtask
+
+  task automatic guard_phase_run();
+    int unsigned first;
+    int unsigned second;
+    first = nh_pool[0];
+    second = nh_pool[1];
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int unsigned bucket = 0; bucket < BUCKETS; bucket++) begin
+        guard_shadow[lane][bucket] =
+            read_lane_bucket(lane, {GROUP_W'(GUARD_GROUP), BUCKET_W'(bucket)});
+      end
+    end
+    guard_live = 1'b0;
+    guard_member = '0;
+    window_open = 1'b0;
+    guard_results = 0;
+    guard_phase = 1'b1;
+    offer_percent = 100;
+    ready_percent = 100;
+    wait_cycles(GUARD_GAP);
+
+    // The second add finds the first member's buckets left in the group
+    guard_command(OP_ECMP_ADD, first, 1'b1, "add to an empty group");
+    guard_command(OP_ECMP_REMOVE, first, 1'b0, "remove the last member");
+    guard_command(OP_ECMP_ADD, second, 1'b1, "add over stale buckets");
+    guard_command(OP_ECMP_REMOVE, second, 1'b0, "remove the last member again");
+
+    offer_percent = 0;
+    wait_cycles(2 * RESULT_QUEUE_DEPTH + 20);
+    guard_phase = 1'b0;
+    check(guard_results > 8 * GUARD_GAP, $sformatf("%0d guard group results", guard_results));
+    $display("guard group: %0d results checked", guard_results);
   endtask
 
   task automatic drain_all();
@@ -422,6 +641,15 @@ module tb_gr_nhop;
     stall[0] = 1'b0;
     stall[1] = 1'b0;
     acl_random = 1'b0;
+    guard_phase = 1'b0;
+    window_open = 1'b0;
+    guard_live = 1'b0;
+    guard_member = '0;
+    guard_live_new = 1'b0;
+    guard_member_new = '0;
+    window_old = 0;
+    window_new = 0;
+    guard_results = 0;
     cmd_if.cmd_valid = 1'b0;
     cmd_if.cmd_data = '0;
     cmd_if.cpl_ready = 1'b1;
@@ -446,14 +674,18 @@ module tb_gr_nhop;
     wait_cycles(4000);
     drain_all();
 
-    $display("phase 3: ACL merge and random sink");
+    $display("phase 3: member guard, lookups through the group on both lanes every cycle");
+    guard_phase_run();
+    drain_all();
+
+    $display("phase 4: ACL merge and random sink");
     acl_random = 1'b1;
     offer_percent = 90;
     ready_percent = 60;
     wait_cycles(6000);
     drain_all();
 
-    $display("phase 4: long result stalls");
+    $display("phase 5: long result stalls");
     for (int round = 0; round < 6; round++) begin
       offer_percent = 100;
       ready_percent = 20 + 15 * round;
@@ -467,7 +699,7 @@ module tb_gr_nhop;
     end
     drain_all();
 
-    $display("phase 5: reset under traffic");
+    $display("phase 6: reset under traffic");
     for (int round = 0; round < 3; round++) begin
       offer_percent = 95;
       ready_percent = 40 + 20 * round;

@@ -12,11 +12,28 @@ module gr_nhop_upd_tb;
   localparam int unsigned RESET_TRIALS = 8;
   localparam int unsigned ERROR_PRINTS = 40;
 
+  // Table latencies, worked out from the geometry apart from the engine
+  // The lane copies hold four buckets to a tile word and the control copy
+  // RUN_BANKS to a row. Every copy shares the larger write latency.
+  localparam int unsigned BKT_WR_LAT = max_lat(
+      ram_pack_lat(NH_W, GROUPS * BUCKETS / 4, 4), ram_sp_lat(NH_W, GROUPS * BUCKETS / RUN_BANKS)
+  );
+  localparam int unsigned NH_WR_LAT = ram_1r1w_lat(NH_DATA_W, NEXT_HOPS);
+  localparam int unsigned COUNT_LAT = ram_sp_lat(BUCKET_W + 1, GROUPS);
+  localparam int unsigned SLOT_LAT = ram_1r1w_lat(BUCKET_W, BUCKETS);
+
   // Cycles from acceptance to completion valid
-  localparam int unsigned BOUND_NH_WRITE = 2;
-  localparam int unsigned BOUND_BUCKET = BUCKETS + 8;
-  localparam int unsigned BOUND_ADD = 3 * BUCKETS + 11;
-  localparam int unsigned BOUND_REMOVE = 2 * BUCKETS + 10;
+  // Each bound is the single-cycle figure plus the cycles that the longer
+  // count read, row read, slot read and wait for the bucket writes add.
+  localparam int unsigned EXTRA_COUNT = COUNT_LAT - 1;
+  localparam int unsigned EXTRA_ROW = BKT_WR_LAT - 1;
+  localparam int unsigned EXTRA_LAND = BKT_WR_LAT - 1;
+  localparam int unsigned BOUND_NH_WRITE = 2 + ((NH_WR_LAT > 2) ? NH_WR_LAT - 2 : 0);
+  localparam int unsigned BOUND_BUCKET = BUCKETS + 8 + EXTRA_COUNT + EXTRA_ROW;
+  localparam int unsigned BOUND_ADD =
+      3 * BUCKETS + 11 + EXTRA_COUNT + EXTRA_ROW + EXTRA_LAND + 2 * (SLOT_LAT - 1);
+  localparam int unsigned BOUND_REMOVE =
+      2 * BUCKETS + 10 + EXTRA_COUNT + EXTRA_ROW + EXTRA_LAND + SLOT_LAT - 1;
   localparam int unsigned BOUND_OTHER = 1;
   localparam int unsigned INIT_CYCLES_MAX = GROUPS + 8;
 
@@ -27,7 +44,10 @@ module gr_nhop_upd_tb;
   gr_nhop_wr_if wr_if ();
   gr_csr_if csr_if ();
 
-  gr_nhop_upd u_dut (
+  gr_nhop_upd #(
+      .BKT_WR_LAT(BKT_WR_LAT),
+      .NH_WR_LAT (NH_WR_LAT)
+  ) u_dut (
       .clk(clk),
       .rst(rst),
       .cmd(cmd_if.engine),
@@ -35,7 +55,10 @@ module gr_nhop_upd_tb;
       .csr(csr_if.nhop)
   );
 
-  gr_nhop_upd_tables u_tables (
+  gr_nhop_upd_tables #(
+      .BKT_WR_LAT(BKT_WR_LAT),
+      .NH_WR_LAT (NH_WR_LAT)
+  ) u_tables (
       .clk(clk),
       .wr (wr_if.tables)
   );
@@ -68,6 +91,8 @@ module gr_nhop_upd_tb;
   int unsigned                  max_latency         [string];
   int unsigned                  outcome_seen        [string];
   int unsigned                  size_seen           [string];
+  logic             [GROUPS-1:0] live_before;
+  int unsigned                  guard_checks;
 
   // Clock
   initial begin
@@ -363,8 +388,11 @@ module gr_nhop_upd_tb;
         ok = 1'b0;
       end
     end else if (command.opcode == OP_NH_WRITE) begin
-      if (u_tables.nh_lane0[command.nh_index] !== command.nh_data
-          || u_tables.nh_lane1[command.nh_index] !== command.nh_data) begin
+      // The write may land at the end of the completion's first cycle
+      if ((u_tables.nh_lane0[command.nh_index] !== command.nh_data
+           || u_tables.nh_lane1[command.nh_index] !== command.nh_data)
+          && !(u_tables.nh_land.valid && u_tables.nh_land.addr == command.nh_index
+               && u_tables.nh_land.data == command.nh_data)) begin
         error($sformatf("nh_write %0h: lane copies not written", command.nh_index));
         ok = 1'b0;
       end
@@ -398,6 +426,7 @@ module gr_nhop_upd_tb;
       completion_seen <= 1'b0;
       resync <= 1'b1;
       reset_cycle <= cycle;
+      live_before <= wr_if.group_live;
     end else begin
       // Restart the model from the tables as the reset left them
       if (resync) begin
@@ -435,6 +464,30 @@ module gr_nhop_upd_tb;
         error($sformatf("stray next-hop write to %0h", wr_if.nh_addr));
         failed++;
       end
+      // A guard changes only once its group's bucket writes are in the arrays
+      if (wr_if.group_live != live_before) begin
+        foreach (TRACKED_GROUP[index]) begin
+          if (wr_if.group_live[TRACKED_GROUP[index]] != live_before[TRACKED_GROUP[index]]) begin
+            guard_checks++;
+            if (u_tables.bucket_writes_pending(TRACKED_GROUP[index]) != 0) begin
+              error($sformatf(
+                    "group_live[%0d] changed with %0d bucket writes still on their way",
+                    TRACKED_GROUP[index],
+                    u_tables.bucket_writes_pending(TRACKED_GROUP[index])
+                    ));
+              failed++;
+            end
+          end
+        end
+      end
+      live_before <= wr_if.group_live;
+
+      // A completion waits for the last table write to land
+      if (cmd_if.cpl_valid && u_tables.writes_after_now() != 0) begin
+        error("completion offered before the last table write landed");
+        failed++;
+      end
+
       if (u_tables.port_conflicts != 0) begin
         error("control copy read and written in one cycle");
         failed++;
@@ -648,6 +701,13 @@ module gr_nhop_upd_tb;
             ));
       failed++;
     end
+    $display("table latencies: bucket write %0d, next-hop write %0d, count %0d, slot %0d",
+             BKT_WR_LAT, NH_WR_LAT, COUNT_LAT, SLOT_LAT);
+    $display("guard changes checked against bucket writes in flight: %0d", guard_checks);
+    if (guard_checks == 0) begin
+      error("no guard change was checked");
+      failed++;
+    end
     foreach (max_latency[name]) begin
       $display("latency %-8s max %0d cycles", name, max_latency[name]);
     end
@@ -677,6 +737,8 @@ module gr_nhop_upd_tb;
     gap_max = 0;
     resync = 1'b1;
     completion_seen = 1'b0;
+    live_before = '0;
+    guard_checks = 0;
     foreach (balanced[index]) begin
       balanced[index] = 1'b0;
     end
