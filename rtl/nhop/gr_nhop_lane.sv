@@ -84,6 +84,7 @@ module gr_nhop_lane
   resolve_t                 bucket_next;
   logic                     nh_valid;
   resolve_t                 nh_stage;
+  logic     [     NH_W-1:0] bucket_word;
   logic     [     NH_W-1:0] nh_pick;
   logic                     format_valid;
   resolve_t                 format_stage;
@@ -171,9 +172,6 @@ module gr_nhop_lane
   // Drop a hit through a group that was not live at the bucket sample
   always_comb begin
     bucket_next = bucket_stage;
-    if (BUCKET_HELD && bucket_stage.ecmp) begin
-      bucket_next.nh_index = bkt_rdata;
-    end
     if (!GUARD_AT_MERGE && (bucket_stage.status == STATUS_HIT) && bucket_stage.ecmp
         && !group_live[bucket_stage.group]) begin
       bucket_next.status     = STATUS_MISS;
@@ -186,12 +184,15 @@ module gr_nhop_lane
   end
 
   // Take the bucket's next hop as it returns from the tile
-  always_comb begin
-    nh_pick = nh_stage.nh_index;
-    if (!BUCKET_HELD && nh_stage.ecmp) begin
-      nh_pick = bkt_rdata;
+  if (BUCKET_HELD) begin : g_bucket_held
+    always_ff @(posedge clk) begin
+      bucket_word <= bkt_rdata;
     end
+  end else begin : g_bucket_direct
+    assign bucket_word = bkt_rdata;
   end
+
+  assign nh_pick = nh_stage.ecmp ? bucket_word : nh_stage.nh_index;
 
   always_ff @(posedge clk) begin
     bucket_stage <= pick;

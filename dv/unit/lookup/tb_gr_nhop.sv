@@ -249,10 +249,16 @@ module tb_gr_nhop;
   endfunction
 
   // Token through the guard group, without an ACL result
-  function automatic lookup_t guard_token();
+  // A fill writes bucket BUCKETS - 1 last, so only a lookup of that bucket
+  // can meet a stale word next to a live bit set too early. Lane 0 always
+  // reads it and lane 1 in half of its lookups.
+  function automatic lookup_t guard_token(input int lane);
     lookup_t token;
     token = random_token();
     token.run = run_leaf(LEN_W'($urandom_range(128, 1)), '{ecmp: 1'b1, index: NH_W'(GUARD_GROUP)});
+    if (lane == 0 || $urandom_range(1) == 0) begin
+      token.bucket = BUCKET_W'(BUCKETS - 1);
+    end
     return token;
   endfunction
 
@@ -321,7 +327,7 @@ module tb_gr_nhop;
           end
           // Keep offering so that a token lands in the first cycle after reset
           in_valid[lane]  <= 1'b1;
-          in_token[lane]  <= guard_phase ? guard_token() : random_token();
+          in_token[lane]  <= guard_phase ? guard_token(lane) : random_token();
           acl_res[lane]   <= random_acl();
           res_ready[lane] <= 1'b1;
           continue;
@@ -434,7 +440,7 @@ module tb_gr_nhop;
         end else begin
           in_valid[lane] <= 1'b0;
         end
-        in_token[lane] <= guard_phase ? guard_token() : random_token();
+        in_token[lane] <= guard_phase ? guard_token(lane) : random_token();
         acl_res[lane]  <= random_acl();
         res_ready[lane] <= !stall[lane] && ($urandom_range(99) < ready_percent);
       end
