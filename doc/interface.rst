@@ -619,6 +619,14 @@ value of each entry it reads. It can see the old bucket and the new data
 of the next hop in it, which is why reuse of a next hop should wait for
 the completion of the command that stopped referring to it.
 
+Whether a group has members is decided in the cycle in which the lookup
+reads the bucket, and a group gains its first member only after all of
+its buckets hold that member. A lookup through a group that is being
+filled by its first member therefore misses or returns the new member,
+and never a next hop that the group's buckets held before. A lookup
+through a group whose last member is being removed returns that member or
+misses.
+
 In the route-ACL build a lookup reads the two buckets of every table, the
 stash and the committed generation in one cycle. It therefore sees every
 rule either before or after any single write, and the rules of a commit

@@ -186,7 +186,7 @@ A run word is 26 bits wide, so ``gr_ram_1r1w`` would leave 38 bits of every 64-b
 Two units use it for their lane copies:
 
 * ``gr_pool`` places the eight run banks of each lane copy in four pairs of 26-bit banks. A pair is read when the lane addresses either of its banks, and the bank register of the lane picks the word it asked for, so the pool behaves as before.
-* ``gr_nhop`` places four 16-bit buckets in each tile word, and the two low bits of the bucket address choose the bank. A register of these bits picks the bucket one cycle later.
+* ``gr_nhop`` places four 16-bit buckets in each tile word, and the two low bits of the bucket address choose the bank. These bits are carried along with the read and pick the bucket when its data returns.
 
 The control copies use single-port tiles, which have no write mask, and stay as they are. The packing changes the tile count of the full-size route build as follows.
 
@@ -233,6 +233,52 @@ The deepest pool is the level-2 run pool, with 1,638,400 words in eight banks of
 The read path meets setup and leaves 30% of the cycle to the walk. The write side cannot be judged from the synthesized netlist. Each bank's write enable drives the write mask of every tile of its column, so one net reaches 41,602 pins, and the repair without placement leaves it unbuffered. The negative slack only shows that net unbuffered. The read address reaches the 1,600 tiles in the same way. A buffer tree of fan-out 16 over 41,600 pins is four levels deep, about 100 ps at the slow corner before wire delay, so both trees are expected to fit after placement, but this has not been shown. The walk drives ``run_addr`` 1,543 ps into the cycle (slack +1,011 ps against the tile setup), which leaves about 1.0 ns for the address tree and the tile setup. The choice between the head and the tail block of a dense node is made on this path, and it took 392 ps of the slack that the walk had with one run block per node (+1,403 ps, 23 cells).
 
 No cycle has been added to the lookup. If the placed address tree misses, the walk can register a copy of ``run_addr`` for each group of tile rows in the stage that computes it, so that the latency stays the same.
+
+RAM latencies
+-------------
+
+A wrapper's write latency is the number of cycles from a write presented at its ports to the array update, counted so that a latency of 1 updates the array at the end of the presenting cycle. Its read latency is the number of cycles from a read presented to its data on ``rdata``. A wrapper of more than 32 tiles is a tree of tile groups and has a write latency of 2. Every copy of one table has the same write latency. The latencies below are those of the full-size build, worked out from the wrapper geometry in ``gr_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Wrapper and shape
+     - Tiles per copy
+     - Write latency
+     - Read latency
+   * - Next-hop table, one copy per lane
+     - ``gr_ram_1r1w``, 65,536 x 64
+     - 512
+     - 2
+     - 2
+   * - ECMP buckets, one lane copy per lane
+     - ``gr_ram_1r1w_pack``, 131,072 x 4 x 16
+     - 1,024
+     - 2
+     - 2
+   * - ECMP buckets, control copy
+     - ``gr_ram_sp``, eight banks of 65,536 x 16
+     - 32 per bank
+     - 2 (that of the lane copies)
+     - 2
+   * - Result queue, one per lane
+     - ``gr_ram_1r1w``, 128 x 128
+     - 2
+     - 1
+     - 1
+   * - ECMP member counts (next-hop engine)
+     - ``gr_ram_sp``, 4,096 x 8
+     - 2
+     - 1
+     - 1
+   * - Bucket member indexes (next-hop engine)
+     - ``gr_ram_1r1w``, 128 x 7
+     - Flops
+     - 1
+     - 1
+
+The resolve stage keeps its four cycles with these latencies. The bucket read is presented from the ACL merge and the next-hop read from the bucket data as it leaves the read tree, so the tile-group registers of both tables stand where the stage registers stood. The next hop's data passes the result format into the result queue in the cycle it returns. Two paths are therefore longer than before: from a bucket tile through its 1,024-row read tree and the four-bucket select to the group registers of the next-hop table, and from a next-hop tile through its 512-row read tree to the head of the result queue and its RAM. Neither has been timed yet.
 
 Node and run pools
 ------------------
