@@ -198,7 +198,7 @@ uses, against its own address for every dense lookup.
 
 The cover task reaches a head read, a tail read, a read from a one-word
 tail block, a sparse node, a child at the last level and a tail read
-directly behind a head read, all by step 7.
+directly behind a head read, all by step 9.
 
 A copy of the stage with one of the faults below fails both proof tasks.
 The faults were applied by hand to copies, because the mutant runner runs
@@ -212,6 +212,10 @@ Tail chosen one run early (``>=`` for ``>``)        FAIL, ``token_run``
 Order ignored (head size taken as 4)               FAIL, ``token_run``
 Order ignored (head size taken as 1)               FAIL, ``token_run``
 =================================================  =========================
+
+A copy of the stage that presents the level-1 node read with the token
+instead of one cycle ahead of it fails ``level1`` on ``token_run`` and
+``token_whole``, with the latencies of ``GR_FORMAL_LAT``.
 
 Lookup during a publish
 -----------------------

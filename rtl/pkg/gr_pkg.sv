@@ -119,8 +119,7 @@ package gr_pkg;
   localparam int unsigned CNT_BYTE_W = 48;
 
   // Pipeline timing
-  // The level stages follow the pool latencies, see the level stage timing
-  // below the RAM tile geometry.
+  // The level stage lengths and the latency follow the pool latencies below.
   localparam int unsigned INTAKE_CYCLES = 1;
   localparam int unsigned LEVEL_CYCLES_MIN = 5;
   localparam int unsigned RESOLVE_CYCLES = 4;
@@ -317,12 +316,10 @@ package gr_pkg;
   localparam level_table_t RUN_CTL_RD_LAT = RUN_WR_LAT;
 
   // Level stage timing
-  // Levels 1 and up present their node read one cycle ahead of the token,
-  // from the previous stage's output register inputs. The first popcount
-  // part is taken in the cycle the node word arrives, the run read is
-  // presented one cycle later, and the decoded run word is registered as
-  // the stage output. A stage shorter than LEVEL_CYCLES_MIN holds the node
-  // word in pad registers, and the token is always registered at least
+  // Levels 1 and up present their node read one cycle ahead of the token.
+  // The first popcount part is taken on the node word in the cycle it
+  // arrives, unless the stage would be shorter than LEVEL_CYCLES_MIN. The
+  // word then waits in pad registers. The token is registered at least
   // once before the popcount.
   function automatic int unsigned node_lead(input int unsigned level);
     return (level == 0) ? 0 : 1;
@@ -352,7 +349,7 @@ package gr_pkg;
     return part_cycle(level) + 2 + RUN_RD_LAT[level];
   endfunction
 
-  // Cycles of the stages below a level
+  // Cycles of the stages before a level
   function automatic int unsigned level_start(input int unsigned level);
     int unsigned cycles;
     cycles = 0;
