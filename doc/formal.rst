@@ -38,27 +38,29 @@ Set ``TMPDIR=/tmp`` before you run the ``abc`` engines.
 =================  ==========  ====================================  =============================  =================  ========
 File               Task        Checks                                Engine and depth               Result             Run time
 =================  ==========  ====================================  =============================  =================  ========
-gr_order.sby       lane0       Order, loss, duplication, latency     smtbmc yices, k-induction 6    PASS, unbounded    9 s
-gr_order.sby       lane1       As lane0, on lane 1                   smtbmc yices, k-induction 6    PASS, unbounded    9 s
-gr_order.sby       cover       Watched key returns through the RAM   smtbmc yices, cover 32         PASS               2 s
-gr_credit.sby      lane0       Queue bounds and credit balance       smtbmc yices, k-induction 6    PASS, unbounded    2 s
-gr_credit.sby      lane1       As lane0, on lane 1                   smtbmc yices, k-induction 6    PASS, unbounded    1 s
-gr_credit.sby      ready       Key ready only with intake room       smtbmc yices, k-induction 6    PASS, unbounded    1 s
-gr_epoch.sby       (none)      Epoch counters match the tags         smtbmc yices, k-induction 6    PASS, unbounded    8 s
+gr_order.sby       lane0       Order, loss, duplication, latency     smtbmc yices, k-induction 6    PASS, unbounded    56 s
+gr_order.sby       lane1       As lane0, on lane 1                   smtbmc yices, k-induction 6    PASS, unbounded    63 s
+gr_order.sby       cover       Watched key returns through the RAM   smtbmc yices, cover 32         PASS               9 s
+gr_credit.sby      lane0       Queue bounds and credit balance       smtbmc yices, k-induction 6    PASS, unbounded    3 s
+gr_credit.sby      lane1       As lane0, on lane 1                   smtbmc yices, k-induction 6    PASS, unbounded    3 s
+gr_credit.sby      ready       Key ready only with intake room       smtbmc yices, k-induction 6    PASS, unbounded    2 s
+gr_epoch.sby       (none)      Epoch counters match the tags         smtbmc yices, k-induction 6    PASS, unbounded    56 s
 gr_alloc.sby       prove       Publish rule and block ownership      smtbmc bitwuzla, BMC 34        PASS, 34 cycles    356 s
 gr_alloc.sby       cover       Block reclaimed and handed out again  smtbmc bitwuzla, cover 40      PASS               217 s
-gr_overlap.sby     prove       Old or new longest match              smtbmc yices, BMC 32           PASS, 32 cycles    108 s
-gr_overlap.sby     cover       Both answers seen across the write    smtbmc yices, cover 32         PASS               63 s
+gr_overlap.sby     prove       Old or new longest match              smtbmc yices, BMC 32           PASS, 32 cycles    44 s
+gr_overlap.sby     cover       Both answers seen across the write    smtbmc yices, cover 32         PASS               84 s
 gr_cuckoo.sby      prove       Rules stay reachable, from reset      smtbmc yices, BMC 20           PASS, 20 cycles    377 s
 gr_cuckoo.sby      moves       As prove, through a cuckoo insert     smtbmc yices, BMC 140          PASS, 140 cycles   342 s
 gr_cuckoo.sby      cover       Committed rule moved                  smtbmc yices, cover 120        PASS               465 s
 gr_walk_addr.sby   level0      Level stage tokens at level 0         smtbmc yices, k-induction 8    PASS, unbounded    3 s
-gr_walk_addr.sby   level1      As level0, at level 1                 smtbmc yices, k-induction 8    PASS, unbounded    3 s
+gr_walk_addr.sby   level1      As level0, at level 1                 smtbmc yices, k-induction 8    PASS, unbounded    2 s
 gr_walk_addr.sby   cover       Head, tail and sparse reads           smtbmc yices, cover 12         PASS               3 s
 =================  ==========  ====================================  =============================  =================  ========
 
-The overlap times were measured with the machine fully loaded by other
-jobs. A k-induction proof holds for every reachable state. A BMC result holds
+The times of the proofs that contain the level stages or the pools were
+measured with ``GR_FORMAL_LAT`` on a machine loaded by other jobs (load
+average about 30 on 8 cores). The same proofs without ``GR_FORMAL_LAT``
+also pass. A k-induction proof holds for every reachable state. A BMC result holds
 only for the stated number of cycles after reset. A cover task passes when
 every cover statement is reached, which shows that the assumptions of its
 proof still leave the interesting cases open.
