@@ -165,8 +165,8 @@ alone, at level 0 in the task ``level0`` and at level 1 in ``level1``. The
 harness holds the node table, with the root extensions at level 0, and the
 run pool. Their contents are free in the first cycle and held from then
 on. Every read returns its word after the read latency of its pool, as the
-RAM wrappers do, and a cycle whose read latency ago no read was presented
-returns free data. The tokens are free in every cycle, so they arrive back
+RAM wrappers do, and the read data is free in every cycle in which no read
+is due. The tokens are free in every cycle, so they arrive back
 to back, and each is shown on the ahead signals one cycle before it
 arrives, as a previous stage shows it. Resets after the first cycle are
 free as well.
