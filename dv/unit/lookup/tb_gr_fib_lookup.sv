@@ -35,8 +35,9 @@ module tb_gr_fib_lookup;
     int unsigned        cycle;
   } admit_t;
 
-  // Admission to the next-hop read
-  localparam int unsigned RELEASE_DELAY = LEVELS * LEVEL_CYCLES + 2;
+  // Admission to the next-hop tile's sample of the read
+  localparam int unsigned RELEASE_DELAY =
+      LEVELS * LEVEL_CYCLES + 2 + ram_1r1w_lat(NH_DATA_W, NEXT_HOPS) - 1;
 
   /* verilator lint_off PROCASSINIT */
   logic clk = 1'b0;
