@@ -13,7 +13,7 @@ interface gr_nhop_wr_if;
   logic [BUCKET_AW-1:0]       bkt_addr;
   logic [NH_W-1:0]            bkt_wdata;
 
-  // Control copy read of one row of RUN_BANKS buckets, data one cycle later
+  // Control copy read of one row of RUN_BANKS buckets, data after the read latency
   logic                       bkt_re;
   logic [BUCKET_AW-RUN_BANK_W-1:0] bkt_row;
   logic [RUN_BANKS-1:0][NH_W-1:0]  bkt_rdata;
