@@ -45,7 +45,10 @@ module gr_build_chk
   logic   [1:0] outstanding;
   int           live_writes;
   longint       cycle;
-  longint       dflt_write_cycle;
+  longint       dflt_update_cycle;
+  longint       write_update;
+  longint       last_update;
+  logic         cpl_valid_q;
   bit           fresh_node       [longint];
   int           fresh_run        [longint];
   bit           covered_word     [longint];
@@ -57,6 +60,16 @@ module gr_build_chk
   assign any_read   = (node_en && !node_we) || (run_en && !run_we);
   assign cmd_accept = cmd_valid && cmd_ready;
   assign cpl_accept = cpl_valid && cpl_ready;
+
+  // Cycle in which the array takes a write presented now
+  always_comb begin
+    write_update = cycle;
+    if (node_write) begin
+      write_update = cycle + longint'(NODE_WR_LAT[wr_level]) - 1;
+    end else if (run_write) begin
+      write_update = cycle + longint'(RUN_WR_LAT[wr_level]) - 1;
+    end
+  end
 
   // Command and completion handshakes hold until taken
   a_cmd_stable :
@@ -103,10 +116,12 @@ module gr_build_chk
   // Track the command, the blocks it owns and its live writes
   always_ff @(posedge clk) begin
     cycle <= cycle + 1;
+    cpl_valid_q <= cpl_valid;
     if (rst) begin
       outstanding <= '0;
       live_writes <= 0;
-      dflt_write_cycle <= -longint'(DRAIN_CYCLES);
+      last_update <= cycle;
+      dflt_update_cycle <= cycle - longint'(DRAIN_CYCLES);
       fresh_node.delete();
       fresh_run.delete();
       covered_word.delete();
@@ -133,6 +148,14 @@ module gr_build_chk
         fresh_run[(longint'(run_level)<<32)|longint'(run_base)] = int'(run_order);
       end
       /* verilator lint_on BLKSEQ */
+      // A completion waits for the array update of every write before it
+      a_cpl_after_update :
+      assert (!(cpl_valid && !cpl_valid_q) || cycle > last_update)
+      else
+        $error("completion %0d cycles before a write reaches its array", last_update - cycle + 1);
+      if ((node_write || run_write) && write_update > last_update) begin
+        last_update <= write_update;
+      end
       // Every block of the shadow path is allocated before the first write in place
       a_alloc_before_cover :
       assert (!((node_ack || run_ack) && cover_writes != 0))
@@ -152,8 +175,10 @@ module gr_build_chk
     assert (int'(wr_level) > cmd_depth)
     else $error("write in place at level %0d, depth %0d", wr_level, cmd_depth);
     a_cover_drain :
-    assert (cycle - dflt_write_cycle >= longint'(DRAIN_CYCLES))
-    else $error("write in place %0d cycles after a default write", cycle - dflt_write_cycle);
+    assert (cycle - dflt_update_cycle >= longint'(DRAIN_CYCLES))
+    else
+      $error("write in place %0d cycles after a default write reached its array",
+             cycle - dflt_update_cycle);
     a_cover_not_fresh :
     assert (!(node_write && fresh_node.exists((longint'(wr_level) << 32) | longint'(node_addr))))
     else $error("write in place to a node of this command");
@@ -211,7 +236,7 @@ module gr_build_chk
       assert (live_writes == 0)
       else $error("second write to live memory in one command");
       if (dflt_cmd) begin
-        dflt_write_cycle <= cycle;
+        dflt_update_cycle <= write_update;
         a_default_root :
         assert (node_write && wr_level == '0)
         else $error("default command wrote outside the root table");
@@ -219,9 +244,15 @@ module gr_build_chk
         a_publish_grant :
         assert (publish_req && publish_grant)
         else $error("live write outside the publish grant cycle");
+        a_publish_update :
+        assert (cycle > last_update)
+        else $error("publish %0d cycles before an earlier write reaches its array",
+                    last_update - cycle + 1);
         a_default_drain :
-        assert (cycle - dflt_write_cycle >= longint'(DRAIN_CYCLES))
-        else $error("publish %0d cycles after a default write", cycle - dflt_write_cycle);
+        assert (cycle - dflt_update_cycle >= longint'(DRAIN_CYCLES))
+        else
+          $error("publish %0d cycles after a default write reached its array",
+                 cycle - dflt_update_cycle);
       end
     end
   endtask

@@ -14,8 +14,24 @@ module gr_build
   localparam int unsigned CNT_W = STRIDE + 1;
   localparam int unsigned ROW_W = STRIDE - RUN_BANK_W;
   localparam int unsigned STRIDE_SHIFT = $clog2(STRIDE);
-  localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
   localparam int unsigned LEN_EXT_W = LEN_W + LEVEL_W + 1;
+
+  // Largest latency of a pool table over the levels
+  function automatic int unsigned level_max(input level_table_t lat_table);
+    int unsigned most;
+    most = 1;
+    for (int unsigned level = 0; level < LEVELS; level++) begin
+      most = max_lat(most, lat_table[level]);
+    end
+    return most;
+  endfunction
+
+  localparam int unsigned LAT_MAX = max_lat(
+      max_lat(level_max(NODE_CTL_RD_LAT), level_max(RUN_CTL_RD_LAT)),
+      max_lat(level_max(NODE_WR_LAT), level_max(RUN_WR_LAT))
+  );
+  localparam int unsigned LAT_W = $clog2(LAT_MAX + 1);
+  localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + LAT_MAX + 1);
 
   typedef enum logic [5:0] {
     ST_IDLE,
@@ -263,6 +279,18 @@ module gr_build
   node_t                                     node_rdata;
   run_t      [ RUN_BANKS-1:0]                run_rdata;
 
+  // Control-copy latencies less one cycle, per level
+  logic      [     LAT_W-1:0]                node_rd_extra   [LEVELS];
+  logic      [     LAT_W-1:0]                run_rd_extra    [LEVELS];
+  logic      [     LAT_W-1:0]                node_wr_extra   [LEVELS];
+  logic      [     LAT_W-1:0]                run_wr_extra    [LEVELS];
+  logic      [     LAT_W-1:0]                rd_left;
+  logic                                      rd_ready;
+  logic      [     LAT_W-1:0]                wr_extra;
+  logic      [     LAT_W-1:0]                wr_left;
+  logic      [     LAT_W-1:0]                wr_left_next;
+  logic                                      wr_done;
+
   // Keep dense heads at least a row wide
   // A group of RUN_BANKS runs must lie in one block. Dense nodes hold more
   // than SPARSE_RUNS runs, so this holds while SPARSE_RUNS >= RUN_BANKS.
@@ -284,6 +312,10 @@ module gr_build
     assign ctl[level].run_wdata = drv_run_wdata;
     assign node_rdata_all[level] = ctl[level].node_rdata;
     assign run_rdata_all[level] = ctl[level].run_rdata;
+    assign node_rd_extra[level] = LAT_W'(NODE_CTL_RD_LAT[level] - 1);
+    assign run_rd_extra[level] = LAT_W'(RUN_CTL_RD_LAT[level] - 1);
+    assign node_wr_extra[level] = LAT_W'(NODE_WR_LAT[level] - 1);
+    assign run_wr_extra[level] = LAT_W'(RUN_WR_LAT[level] - 1);
   end
 
   assign node_rdata = node_rdata_all[cur];
@@ -309,7 +341,7 @@ module gr_build
 
   // Command handshakes
   assign cmd.cmd_ready = (state == ST_IDLE) && csr.init_done && !rst;
-  assign cmd.cpl_valid = cpl_valid_q;
+  assign cmd.cpl_valid = cpl_valid_q && wr_done;
   always_comb begin
     cmd.cpl_data = '0;
     cmd.cpl_data.tag = cmd_tag;
@@ -426,11 +458,15 @@ module gr_build
   );
 
   // Expand a dense node a row of entries at a time
-  gr_build_lanes u_lanes (
+  gr_build_lanes #(
+      .LAT_MAX(LAT_MAX),
+      .LAT_W  (LAT_W)
+  ) u_lanes (
       .clk     (clk),
       .rst     (rst),
       .load    (state == ST_STREAM_START),
       .node    (lv_node[cur]),
+      .rd_extra(run_rd_extra[cur]),
       .go      ((state == ST_STREAM) && stream_wide),
       .rd_en   (lanes_rd_en),
       .rd_row  (lanes_rd_row),
@@ -712,6 +748,50 @@ module gr_build
     endcase
   end
 
+  // Wait for the data of a single control read
+  // The level is known only at run time, so the wait is loaded from its
+  // latency when the read is presented. Row streams time themselves in
+  // gr_build_lanes.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rd_left <= '0;
+    end else if (drv_node_en && !drv_node_we) begin
+      rd_left <= node_rd_extra[drv_level];
+    end else if (drv_run_en && !drv_run_we && (state != ST_STREAM)) begin
+      rd_left <= run_rd_extra[drv_level];
+    end else if (rd_left != '0) begin
+      rd_left <= rd_left - 1'b1;
+    end
+  end
+
+  assign rd_ready = (rd_left == '0);
+
+  // Count down to the array update of the latest write
+  // A publish and a completion wait for it, because the tables of other
+  // levels can land their writes later than the parent's.
+  always_comb begin
+    wr_extra = '0;
+    if (drv_node_en && drv_node_we) begin
+      wr_extra = node_wr_extra[drv_level];
+    end else if (drv_run_en && drv_run_we) begin
+      wr_extra = run_wr_extra[drv_level];
+    end
+    wr_left_next = (wr_left != '0) ? wr_left - 1'b1 : '0;
+    if (wr_extra > wr_left_next) begin
+      wr_left_next = wr_extra;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      wr_left <= '0;
+    end else begin
+      wr_left <= wr_left_next;
+    end
+  end
+
+  assign wr_done = (wr_left == '0);
+
   // Control state
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -757,16 +837,20 @@ module gr_build
         // Change the VRF default
         ST_DFLT_READ: state <= ST_DFLT_DATA;
         ST_DFLT_DATA: begin
-          if (!is_add && !root_rdata.dflt_valid) begin
-            cpl_no_change_q <= 1'b1;
-            cpl_valid_q <= 1'b1;
-            state <= ST_CPL;
-          end else begin
-            state <= ST_DFLT_WRITE;
+          if (rd_ready) begin
+            if (!is_add && !root_rdata.dflt_valid) begin
+              cpl_no_change_q <= 1'b1;
+              cpl_valid_q <= 1'b1;
+              state <= ST_CPL;
+            end else begin
+              state <= ST_DFLT_WRITE;
+            end
           end
         end
+
+        // Hold the next writes from the cycle in which the root entry is updated
         ST_DFLT_WRITE: begin
-          drain_count <= DRAIN_W'(DRAIN_CYCLES);
+          drain_count <= DRAIN_W'(DRAIN_CYCLES + NODE_WR_LAT[0] - 1);
           cpl_valid_q <= 1'b1;
           state <= ST_CPL;
         end
@@ -774,13 +858,15 @@ module gr_build
         // Read a node on the path or below it
         ST_NODE_READ: state <= ST_NODE_DATA;
         ST_NODE_DATA: begin
-          if (cur == '0 && !root_rdata.node_valid) begin
-            walk_old_q <= run_leaf('0, '0);
-            state <= (depth_q == '0) ? ST_NODE_INIT : ST_WALK_STEP;
-          end else if (cur < depth_q) begin
-            state <= ST_WALK_INDEX;
-          end else begin
-            state <= ST_NODE_INIT;
+          if (rd_ready) begin
+            if (cur == '0 && !root_rdata.node_valid) begin
+              walk_old_q <= run_leaf('0, '0);
+              state <= (depth_q == '0) ? ST_NODE_INIT : ST_WALK_STEP;
+            end else if (cur < depth_q) begin
+              state <= ST_WALK_INDEX;
+            end else begin
+              state <= ST_NODE_INIT;
+            end
           end
         end
 
@@ -799,8 +885,10 @@ module gr_build
           end
         end
         ST_WALK_RUN_DATA: begin
-          walk_old_q <= run_rdata[walk_bank_q];
-          state <= ST_WALK_STEP;
+          if (rd_ready) begin
+            walk_old_q <= run_rdata[walk_bank_q];
+            state <= ST_WALK_STEP;
+          end
         end
         ST_WALK_STEP: begin
           if (walk_old_q.child) begin
@@ -915,7 +1003,11 @@ module gr_build
           end
         end
         ST_COVER_ROW: state <= ST_COVER_DATA;
-        ST_COVER_DATA: state <= ST_COVER_WRITE;
+        ST_COVER_DATA: begin
+          if (rd_ready) begin
+            state <= ST_COVER_WRITE;
+          end
+        end
         ST_COVER_WRITE: begin
           if (cover_write_mask != '0) begin
             cover_changed_q <= 1'b1;
@@ -939,7 +1031,11 @@ module gr_build
           end
         end
         ST_COVER_READ: state <= ST_COVER_NODE;
-        ST_COVER_NODE: state <= ST_COVER_COUNT;
+        ST_COVER_NODE: begin
+          if (rd_ready) begin
+            state <= ST_COVER_COUNT;
+          end
+        end
         ST_COVER_COUNT: begin
           if (walk_wait_q) begin
             state <= ST_COVER_LAST;
@@ -955,7 +1051,7 @@ module gr_build
               cpl_valid_q <= 1'b1;
               state <= ST_CPL;
             end
-          end else if (drain_count == '0) begin
+          end else if ((drain_count == '0) && wr_done) begin
             pub_req_q <= 1'b1;
           end
         end
@@ -970,7 +1066,7 @@ module gr_build
         end
 
         ST_CPL: begin
-          if (cmd.cpl_ready) begin
+          if (cmd.cpl_valid && cmd.cpl_ready) begin
             cpl_valid_q <= 1'b0;
             state <= ST_IDLE;
           end
@@ -1016,31 +1112,37 @@ module gr_build
 
     unique case (state)
       ST_DFLT_DATA: begin
-        lv_node[0] <= node_rdata_all[0];
-        root_ext_q <= root_rdata;
-        if (is_add) begin
-          root_ext_q.dflt_valid  <= 1'b1;
-          root_ext_q.dflt_target <= cmd_target;
-        end else begin
-          root_ext_q.dflt_valid  <= 1'b0;
-          root_ext_q.dflt_target <= '0;
+        if (rd_ready) begin
+          lv_node[0] <= node_rdata_all[0];
+          root_ext_q <= root_rdata;
+          if (is_add) begin
+            root_ext_q.dflt_valid  <= 1'b1;
+            root_ext_q.dflt_target <= cmd_target;
+          end else begin
+            root_ext_q.dflt_valid  <= 1'b0;
+            root_ext_q.dflt_target <= '0;
+          end
         end
       end
       ST_NODE_DATA: begin
-        lv_node[cur] <= node_rdata;
-        walk_node_q <= node_rdata;
-        walk_entry_q <= key_byte_q[cur];
-        lv_virtual[cur] <= 1'b0;
-        if (cur == '0) begin
-          root_ext_q <= root_rdata;
-          lv_virtual[0] <= !root_rdata.node_valid;
-          lv_fill[0] <= run_leaf('0, '0);
+        if (rd_ready) begin
+          lv_node[cur] <= node_rdata;
+          walk_node_q <= node_rdata;
+          walk_entry_q <= key_byte_q[cur];
+          lv_virtual[cur] <= 1'b0;
+          if (cur == '0) begin
+            root_ext_q <= root_rdata;
+            lv_virtual[0] <= !root_rdata.node_valid;
+            lv_fill[0] <= run_leaf('0, '0);
+          end
         end
       end
       ST_COVER_NODE: begin
-        lv_node[cur] <= node_rdata;
-        walk_node_q <= node_rdata;
-        walk_entry_q <= '1;
+        if (rd_ready) begin
+          lv_node[cur] <= node_rdata;
+          walk_node_q <= node_rdata;
+          walk_entry_q <= '1;
+        end
       end
       ST_COVER_NEXT: begin
         if (cover_pending[cur] != '0) begin
@@ -1169,9 +1271,11 @@ module gr_build
         cover_last[depth_q] <= cover_high_q;
       end
       ST_COVER_DATA: begin
-        cover_words[cur]   <= cover_new;
-        cover_pending[cur] <= cover_child;
-        cover_write_mask   <= cover_change & {RUN_BANKS{cur != depth_q}};
+        if (rd_ready) begin
+          cover_words[cur]   <= cover_new;
+          cover_pending[cur] <= cover_child;
+          cover_write_mask   <= cover_change & {RUN_BANKS{cur != depth_q}};
+        end
       end
       ST_COVER_WRITE: begin
         if (cover_pending[cur] == '0 && cover_more) begin

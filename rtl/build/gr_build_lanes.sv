@@ -2,11 +2,15 @@
 
 module gr_build_lanes
   import gr_pkg::*;
-(
+#(
+    parameter int unsigned LAT_MAX = 1,
+    parameter int unsigned LAT_W   = 1
+) (
     input  logic                                  clk,
     input  logic                                  rst,
     input  logic                                  load,
     input  node_t                                 node,
+    input  logic  [                LAT_W-1:0]     rd_extra,
     input  logic                                  go,
     output logic                                  rd_en,
     output logic  [           RUN_ROW_AW-1:0]     rd_row,
@@ -30,13 +34,18 @@ module gr_build_lanes
   logic [            ROW_W-1:0]             rd_group;
   logic [       RUN_BANK_W-1:0]             rd_swap;
 
-  logic                                     valid1_q;
-  logic [            ROW_W-1:0]             group1_q;
-  logic [        RUN_BANKS-1:0][STRIDE-1:0] idx1_q;
+  logic [            LAT_W-1:0]             extra_q;
+  logic [          LAT_MAX-1:0]             line_valid_q;
+  logic [          LAT_MAX-1:0][ROW_W-1:0]  line_group_q;
+  logic [          LAT_MAX-1:0][RUN_BANKS-1:0][STRIDE-1:0] line_idx_q;
+  logic [          LAT_MAX-1:0][RUN_BANK_W-1:0] line_swap_q;
+  logic                                     valid1;
+  logic [            ROW_W-1:0]             group1;
+  logic [        RUN_BANKS-1:0][STRIDE-1:0] idx1;
+  logic [       RUN_BANK_W-1:0]             swap1;
   logic                                     valid2_q;
   logic [            ROW_W-1:0]             group2_q;
   logic [        RUN_BANKS-1:0][STRIDE-1:0] idx2_q;
-  logic [       RUN_BANK_W-1:0]             swap1_q;
   run_t [        RUN_BANKS-1:0]             row_q;
   run_t [        RUN_BANKS-1:0]             prev_row_q;
   logic [       RUN_BANK_W-1:0]             row_swap_q;
@@ -78,10 +87,51 @@ module gr_build_lanes
     if (load) begin
       bits_q <= dense_bitmap(node) & ~FANOUT'(1);
       node_q <= node;
+      extra_q <= rd_extra;
       count_q <= '0;
     end else if (fetch) begin
       bits_q  <= bits_q >> RUN_BANKS;
       count_q <= lane_idx[LAST_LANE];
+    end
+  end
+
+  // Delay each fetch until its row arrives
+  // The read latency of the level is taken on load, and the tap of the delay
+  // line marks the cycle in which each row arrives.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      line_valid_q <= '0;
+    end else begin
+      line_valid_q[0] <= fetch;
+      for (int stage = 1; stage < LAT_MAX; stage++) begin
+        line_valid_q[stage] <= line_valid_q[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    line_group_q[0] <= group_q[ROW_W-1:0];
+    line_idx_q[0]   <= lane_idx;
+    line_swap_q[0]  <= rd_swap;
+    for (int stage = 1; stage < LAT_MAX; stage++) begin
+      line_group_q[stage] <= line_group_q[stage-1];
+      line_idx_q[stage]   <= line_idx_q[stage-1];
+      line_swap_q[stage]  <= line_swap_q[stage-1];
+    end
+  end
+
+  always_comb begin
+    valid1 = 1'b0;
+    group1 = '0;
+    idx1   = '0;
+    swap1  = '0;
+    for (int stage = 0; stage < LAT_MAX; stage++) begin
+      if (extra_q == LAT_W'(stage)) begin
+        valid1 = line_valid_q[stage];
+        group1 = line_group_q[stage];
+        idx1   = line_idx_q[stage];
+        swap1  = line_swap_q[stage];
+      end
     end
   end
 
@@ -90,26 +140,21 @@ module gr_build_lanes
   // the row read for it or in the row read for the group before.
   always_ff @(posedge clk) begin
     if (rst) begin
-      valid1_q <= 1'b0;
       valid2_q <= 1'b0;
       valid <= 1'b0;
     end else begin
-      valid1_q <= fetch;
-      valid2_q <= valid1_q;
+      valid2_q <= valid1;
       valid <= valid2_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    group1_q <= group_q[ROW_W-1:0];
-    idx1_q <= lane_idx;
-    swap1_q <= rd_swap;
-    group2_q <= group1_q;
-    idx2_q <= idx1_q;
-    if (valid1_q) begin
+    group2_q <= group1;
+    idx2_q <= idx1;
+    if (valid1) begin
       row_q <= rd_data;
       prev_row_q <= row_q;
-      row_swap_q <= swap1_q;
+      row_swap_q <= swap1;
       prev_swap_q <= row_swap_q;
     end
   end

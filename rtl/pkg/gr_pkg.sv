@@ -308,6 +308,13 @@ package gr_pkg;
   localparam level_table_t NODE_RD_LAT = '{1, 3};
   localparam level_table_t RUN_WR_LAT = '{2, 1};
   localparam level_table_t RUN_RD_LAT = '{3, 1};
+`elsif GR_TB_LAT
+  // Unequal latencies at full size for the rebuilder's testbench only. Some
+  // write latencies exceed the gaps between the rebuilder's own steps.
+  localparam level_table_t NODE_WR_LAT = '{1, 9, 2, 1, 3, 1, 2, 1, 1, 2, 1, 3, 1, 2, 1, 9};
+  localparam level_table_t NODE_RD_LAT = NODE_WR_LAT;
+  localparam level_table_t RUN_WR_LAT = '{9, 1, 3, 2, 1, 9, 1, 2, 3, 1, 2, 1, 9, 1, 2, 1};
+  localparam level_table_t RUN_RD_LAT = RUN_WR_LAT;
 `else
   localparam level_table_t NODE_WR_LAT = node_lat_table();
   localparam level_table_t NODE_RD_LAT = NODE_WR_LAT;

@@ -73,8 +73,11 @@ module tb_build;
 `endif
 
   tb_build_pool u_pool (
-      .clk(clk),
-      .ctl(ctl_if)
+      .clk      (clk),
+      .rst      (rst),
+      .publish  (alloc_if.publish_grant),
+      .cpl_valid(cmd_if.cpl_valid),
+      .ctl      (ctl_if)
   );
 
   // Reference model
@@ -764,6 +767,10 @@ module tb_build;
   endtask
 
   task automatic end_test(input string name);
+    if (u_pool.errors != 0) begin
+      test_errors += u_pool.errors;
+      u_pool.errors = 0;
+    end
 `ifdef GR_TB_ALLOC_MODEL
     if (u_alloc.errors != 0) begin
       test_errors += u_alloc.errors;
