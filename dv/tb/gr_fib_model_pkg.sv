@@ -51,6 +51,9 @@ package gr_fib_model_pkg;
     longint      cycle;
     logic [31:0] seed;
     logic [4:0]  rotate;
+    bit          other_valid;
+    logic [31:0] other_seed;
+    logic [4:0]  other_rotate;
   } key_entry_t;
 
   typedef struct {
@@ -133,6 +136,11 @@ package gr_fib_model_pkg;
     // Registers
     logic [31:0] hash_seed;
     logic [4:0] hash_rotate;
+
+    // Hash register write taken by the port but not yet answered
+    bit hash_open;
+    logic [31:0] open_seed;
+    logic [4:0] open_rotate;
     logic [31:0] err_log;
     logic [31:0] err_count;
     logic [1:0] irq_status;
@@ -189,6 +197,7 @@ package gr_fib_model_pkg;
     bit no_change_of_tag[logic [15:0]];
     logic [79:0] data_of_tag[logic [15:0]];
     longint acl_hits_seen;
+    longint other_hash_answers;
     longint acl_ambiguous;
     longint acl_old_answers;
     longint acl_new_answers;
@@ -196,6 +205,7 @@ package gr_fib_model_pkg;
 
     function new();
       error_print_limit = 40;
+      other_hash_answers = 0;
       passed = 0;
       failed = 0;
       allow_capacity_errors = 0;
@@ -225,6 +235,7 @@ package gr_fib_model_pkg;
       for (int g = 0; g < GROUP_COUNT; g++) member_count[g] = 0;
       hash_seed = '0;
       hash_rotate = '0;
+      hash_open = 0;
       err_log = '0;
       err_count = '0;
       irq_status = '0;
@@ -389,6 +400,9 @@ package gr_fib_model_pkg;
       entry.cycle = cycle;
       entry.seed = hash_seed;
       entry.rotate = hash_rotate;
+      entry.other_valid = hash_open;
+      entry.other_seed = open_seed;
+      entry.other_rotate = open_rotate;
       lane_queue[lane].push_back(entry);
       lookups[lane]++;
     endfunction
@@ -574,21 +588,31 @@ package gr_fib_model_pkg;
       if (commits.size() != 0) acl_ambiguous++;
 
       ok = 0;
-      foreach (views[v]) begin
-        foreach (candidates[i]) begin
-          if (!ok && result_matches(
-                  entry,
-                  candidates[i],
-                  data,
-                  deadlines[i] < view_deadlines[v] ? deadlines[i] : view_deadlines[v],
-                  views[v]
-              )) begin
-            ok = 1;
-            if (uncertain.size() != 0 && candidates[i] != candidates[0]) old_answers++;
-            else if (uncertain.size() != 0 && candidates[candidates.size()-1] != candidates[0])
-              new_answers++;
-            if (commits.size() != 0 && views[v] != views[0]) acl_old_answers++;
-            else if (commits.size() != 0 && views[views.size()-1] != views[0]) acl_new_answers++;
+      // Try the hash registers before and after a write in flight
+      for (int state = 0; state < (entry.other_valid ? 2 : 1); state++) begin
+        key_entry_t tried;
+        tried = entry;
+        if (state == 1) begin
+          tried.seed   = entry.other_seed;
+          tried.rotate = entry.other_rotate;
+        end
+        foreach (views[v]) begin
+          foreach (candidates[i]) begin
+            if (!ok && result_matches(
+                    tried,
+                    candidates[i],
+                    data,
+                    deadlines[i] < view_deadlines[v] ? deadlines[i] : view_deadlines[v],
+                    views[v]
+                )) begin
+              ok = 1;
+              if (uncertain.size() != 0 && candidates[i] != candidates[0]) old_answers++;
+              else if (uncertain.size() != 0 && candidates[candidates.size()-1] != candidates[0])
+                new_answers++;
+              if (commits.size() != 0 && views[v] != views[0]) acl_old_answers++;
+              else if (commits.size() != 0 && views[views.size()-1] != views[0]) acl_new_answers++;
+              if (state == 1) other_hash_answers++;
+            end
           end
         end
       end
@@ -1416,9 +1440,32 @@ package gr_fib_model_pkg;
       prune();
     endfunction
 
+    // Hash register write taken on the AW and W channels
+    // The new value is certain only for keys that leave the intake buffer
+    // after the write response, so until then every key may use either value.
+    // The two youngest keys of each lane may still wait in the intake buffer.
+    function void hash_write_taken(logic [11:0] address, logic [31:0] data, logic [3:0] strobe);
+      if (!(address inside {REG_HASH_SEED, REG_HASH_ROTATE})) return;
+      if (!hash_open) begin
+        open_seed   = hash_seed;
+        open_rotate = hash_rotate;
+      end
+      if (address == REG_HASH_SEED) begin
+        for (int i = 0; i < 4; i++) if (strobe[i]) open_seed[8*i+:8] = data[8*i+:8];
+      end else if (strobe[0]) open_rotate = data[4:0];
+      hash_open = 1;
+      for (int lane = 0; lane < 2; lane++) begin
+        for (int i = lane_queue[lane].size() - 1; i >= 0 && i >= lane_queue[lane].size() - 2; i--) begin
+          lane_queue[lane][i].other_valid  = 1;
+          lane_queue[lane][i].other_seed   = open_seed;
+          lane_queue[lane][i].other_rotate = open_rotate;
+        end
+      end
+    endfunction
+
     // Register write seen at the write response
     function void register_write(logic [11:0] address, logic [31:0] data, logic [3:0] strobe);
-
+      if (address inside {REG_HASH_SEED, REG_HASH_ROTATE}) hash_open = 0;
       case (address)
         REG_HASH_SEED: begin
           for (int i = 0; i < 4; i++) if (strobe[i]) hash_seed[8*i+:8] = data[8*i+:8];
@@ -1478,6 +1525,8 @@ package gr_fib_model_pkg;
       text = "";
       foreach (codes_seen[code]) text = {text, $sformatf(" code %0d: %0d", code, codes_seen[code])};
       $display("cover: completions by code:%s", text);
+      $display("cover: %0d results used the hash value of a write still in flight",
+               other_hash_answers);
       text = "";
       foreach (no_change_seen[opcode])
       text = {text, $sformatf(" opcode %02h: %0d", opcode, no_change_seen[opcode])};

@@ -133,10 +133,33 @@ module gr_fib_tb;
   logic [11:0] write_address;
   logic [31:0] write_data;
   logic [3:0] write_strobe;
+  bit write_address_taken;
+  bit write_data_taken;
 
   // Port monitors feed the model in port order
   always @(posedge clk) begin
+    if (rst) begin
+      write_address_taken = 0;
+      write_data_taken = 0;
+    end
     if (!rst && monitor_enable) begin
+      // Tell the model about a hash register write before the keys of this cycle
+      if (axil_if.awvalid && axil_if.awready) begin
+        write_address = axil_if.awaddr;
+        write_address_taken = 1;
+      end
+      if (axil_if.wvalid && axil_if.wready) begin
+        write_data   = axil_if.wdata;
+        write_strobe = axil_if.wstrb;
+        write_data_taken = 1;
+      end
+      if (write_address_taken && write_data_taken &&
+          ((axil_if.awvalid && axil_if.awready) || (axil_if.wvalid && axil_if.wready)))
+        model.hash_write_taken(write_address, write_data, write_strobe);
+      if (axil_if.bvalid && axil_if.bready) begin
+        write_address_taken = 0;
+        write_data_taken = 0;
+      end
       for (int lane = 0; lane < 2; lane++) begin
         if (lane == 0 ? (key_if[0].tvalid && key_if[0].tready) :
                         (key_if[1].tvalid && key_if[1].tready)) begin
@@ -164,11 +187,6 @@ module gr_fib_tb;
         void'(model.command_beat(command_if.tdata, command_if.tlast, cycle));
       if (completion_if.tvalid && completion_if.tready) begin
         model.completion_seen(completion_if.tdata, cycle);
-      end
-      if (axil_if.awvalid && axil_if.awready) write_address = axil_if.awaddr;
-      if (axil_if.wvalid && axil_if.wready) begin
-        write_data   = axil_if.wdata;
-        write_strobe = axil_if.wstrb;
       end
       if (axil_if.bvalid && axil_if.bready && axil_if.bresp == RESP_OKAY)
         model.register_write(write_address, write_data, write_strobe);
@@ -292,6 +310,7 @@ module gr_fib_tb;
   `include "gr_fib_load_tests.svh"
   `include "gr_fib_cover_tests.svh"
   `include "gr_fib_block_tests.svh"
+  `include "gr_fib_port_tests.svh"
 `endif
 
   initial begin
