@@ -212,6 +212,64 @@ module gr_fib_chk #(
     end
   end
 
+
+  // Key ready never depends on key valid in the same cycle
+  // Every input moves on the falling edge and the design moves on the rising
+  // edge, so ready is sampled 2 ns after each edge. A cycle is checked when a
+  // lane's valid changed on the falling edge and no other input moved, apart
+  // from the lane's data where valid rose (data is meaningless while valid is
+  // low). A ready that differs between the two samples then follows valid
+  // through logic, and the check fails. Cycles in which another input moved
+  // are not checked, because ready may follow those inputs.
+  logic [1:0] ready_rise;
+  logic [1:0] valid_rise;
+  logic [KEY_W-1:0] data_rise[2];
+  logic [1023:0] others_rise;
+  int unsigned ready_checks[2];
+  int unsigned ready_low_checks[2];
+
+  function automatic logic [1023:0] other_inputs();
+    return 1024'({rst, res0_tready, res1_tready, cmd_tvalid, cmd_tdata, cmd_tlast, cpl_tready,
+                  s_axil_awvalid, s_axil_awaddr, s_axil_wvalid, s_axil_wdata, s_axil_wstrb,
+                  s_axil_bready, s_axil_arvalid, s_axil_araddr, s_axil_rready});
+  endfunction
+
+  always @(posedge clk) begin
+    #2;
+    ready_rise   = {key1_tready, key0_tready};
+    valid_rise   = {key1_tvalid, key0_tvalid};
+    data_rise[0] = key0_tdata;
+    data_rise[1] = key1_tdata;
+    others_rise  = other_inputs();
+  end
+
+  always @(negedge clk) begin
+    logic [1:0] ready_fall;
+    logic [1:0] valid_fall;
+    logic [1:0] data_kept;
+    #2;
+    ready_fall   = {key1_tready, key0_tready};
+    valid_fall   = {key1_tvalid, key0_tvalid};
+    data_kept[0] = data_rise[0] === key0_tdata;
+    data_kept[1] = data_rise[1] === key1_tdata;
+    if (!rst && others_rise === other_inputs()) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (valid_rise[lane] !== valid_fall[lane] && valid_rise[1-lane] === valid_fall[1-lane] &&
+            data_kept[1-lane] && (data_kept[lane] || valid_fall[lane] === 1'b1)) begin
+          if (ready_fall[lane] !== ready_rise[lane])
+            fail($sformatf("key%0d ready went from %b to %b when only its valid went from %b to %b",
+                           lane, ready_rise[lane], ready_fall[lane], valid_rise[lane],
+                           valid_fall[lane]));
+          else begin
+            passes++;
+            ready_checks[lane]++;
+            if (ready_rise[lane] === 1'b0) ready_low_checks[lane]++;
+          end
+        end
+      end
+    end
+  end
+
 endmodule
 
 bind gr_fib gr_fib_chk chk (.*);
