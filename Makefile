@@ -11,7 +11,7 @@ RUMUR_CFLAGS := -O2 -mcx16
 RESULTS := $(BUILD)/results
 UNIT_TESTS := cmd nhop_upd lookup walk alloc build build_model ram cnt aclupd_smoke acl aclupd
 TOP_TESTS := registers smoke lookup route errors ecmp barrier reset random1 random2 random3 fill fanout dense \
-	blocks_v4 blocks_v6 blocks_cover
+	blocks_v4 blocks_v6 blocks_cover ecmp_race hash_change ipv4_upper ready_valid init_time unsupported
 ACL_TOP_TESTS := smoke lookup random1 reset registers actions priority ranges tuple stash commit \
 	discard generation stage counters reset_traffic fill edges
 ALL_TESTS := $(UNIT_TESTS) $(addprefix top_,$(TOP_TESTS)) perf
@@ -215,6 +215,12 @@ TOP_ARGS_dense := +test=dense +seed=1
 TOP_ARGS_blocks_v4 := +test=blocks_v4 +seed=1 +run_blocks=2
 TOP_ARGS_blocks_v6 := +test=blocks_v6 +seed=1 +run_blocks=2
 TOP_ARGS_blocks_cover := +test=blocks_cover +seed=1 +run_blocks=2
+TOP_ARGS_ecmp_race := +test=ecmp_race +seed=1
+TOP_ARGS_hash_change := +test=hash_change +seed=1
+TOP_ARGS_ipv4_upper := +test=ipv4_upper +seed=1
+TOP_ARGS_ready_valid := +test=ready_valid +seed=1
+TOP_ARGS_init_time := +test=init_time +seed=1
+TOP_ARGS_unsupported := +test=unsupported +seed=1
 $(foreach name,$(COVER_TOP_TESTS),$(eval TOP_ARGS_$(name) := +test=$(name) +seed=1))
 
 # Route-ACL top-level tests and their summary

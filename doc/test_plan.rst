@@ -101,7 +101,11 @@ data, the old and the new value of each entry are both accepted, except
 that a result which returns a route as it was before a completed change
 must carry data and buckets written before that completion. A change is
 certain for a key accepted in or after the cycle in which its completion left
-the port. Capacity errors (Too large, Pool full) cannot be predicted. Where
+the port. A key may use the old or the new value of HASH_SEED and
+HASH_ROTATE when it is taken between the cycle in which the write's address
+and data have both been taken and the write response, and so may the two
+youngest keys of each lane at the start of that window, which can still wait
+in the intake buffer. Capacity errors (Too large, Pool full) cannot be predicted. Where
 a test allows them, the model withdraws the change when the completion
 arrives, and otherwise they fail the run.
 
@@ -131,6 +135,10 @@ Port checker
   results have all left, never earlier, and never without a key in flight.
 * At most 130 keys are in flight per lane, the 128 entries of the result
   queue and the two of the intake buffer.
+* A key port's ``tready`` does not follow its ``tvalid``. The checker samples
+  ``tready`` 2 ns after each rising and each falling edge. When the lane's
+  ``tvalid`` changed on the falling edge and no other input moved (the lane's
+  data may change where ``tvalid`` rises), the two samples must be equal.
 
 Tests
 -----
@@ -196,6 +204,56 @@ Test           What it checks                                        Stimulus
 ``replay``     A command file in the churn trace format, sent one    Any trace, used to shrink
                command at a time, then every route probed            failing cases
 =============  ====================================================  ================================
+
+Port rule tests
+~~~~~~~~~~~~~~~
+
+These tests check rules of the interface specification at the ports. Besides
+the model, each test keeps its own record of the keys, results, commands and
+register writes seen at the ports and checks the results against answers it
+computes from its own routes and the flow hash rule.
+
+================  ===================================================  ================================
+Test              What it checks                                       Stimulus
+================  ===================================================  ================================
+``ecmp_race``     Member add to an empty group and remove of its last  Keys for the group on both lanes
+                  member while lookups hit the group. Every result is  at two per clock, six changes,
+                  the answer before or after the change it overlaps    four of them with one result
+                  (a miss for the empty group), and keys taken in or   port paused from before the
+                  after the completion cycle get only the new one.     command until 400 cycles after
+                  Each add names a new next hop, so a stale bucket     its completion
+                  shows. Both lanes take a key in every cycle around
+                  an unstalled change
+``hash_change``   HASH_SEED and HASH_ROTATE writes, some with partial  Keys on both lanes at two per
+                  strobes, while keys flow. A group with a distinct    clock through one /8, eight
+                  next hop in every bucket shows the bucket of each    writes at random gaps
+                  result. Keys taken from two cycles before a write
+                  until its response may use either value, all
+                  others only the value in force
+``ipv4_upper``    IPv4 keys with random upper bits in the              Directed addresses, then group
+                  destination, the source or both. The match uses      keys whose bucket the upper bits
+                  bits 31:0 only (/32, /24, group /8, default and a    move, with a nonzero seed and
+                  miss), and the bucket comes from the hash of every   rotation
+                  address bit as presented
+``ready_valid``   Exercises the checker's rule on ``tready`` and       One lane at a time, result port
+                  ``tvalid`` with the result queue full, and requires  paused, keys at 30 percent, one
+                  at least 50 such checks with ``tready`` low per      or two results released every 7
+                  lane                                                 to 26 cycles
+``init_time``     Initialization within 6,500 cycles after the first   Two resets in traffic at random
+                  reset and after two resets raised while keys and     points, with the result port of
+                  commands are offered. A key on each lane and a       lane 1 throttled
+                  command are offered from the first cycle after
+                  reset, and a STATUS read is offered in the cycle in
+                  which the first reset's initialization ended. The
+                  keys must be taken in that cycle and the read must
+                  show initialization done
+``unsupported``   Every ACL and counter opcode, with its own beat      Directed, keys streaming at the
+                  count and with others, completes as unsupported in   installed routes
+                  the route build. ERR_LOG, ERR_COUNT, IRQ_STATUS and
+                  COMMANDS follow the errors, every other register
+                  reads as before, lookups are unchanged, and route
+                  and member commands sent after them complete
+================  ===================================================  ================================
 
 Measured targets
 ~~~~~~~~~~~~~~~~
@@ -351,14 +409,10 @@ Not covered
   A run-splitting delete that needs a block of 32 words or more, a refused
   delete at level 2 and a pool-full IPv6 path are not run.
 * Codes 7, 8 and 9 belong to the route-ACL build.
-* A hash seed or rotation change while keys flow. The tests change them
-  only with no key in flight.
-* The ``tready`` of a key port not depending on its ``tvalid`` is not
-  checked.
-* The initialization time is printed but not checked against the bound of
-  6,500 cycles that the specification now gives.
-* IPv4 keys carry zero in the upper 96 bits of both addresses, so whether
-  those bits enter the flow hash is not tested.
+* The initialization time is checked against the bound of 6,500 cycles
+  only. The 4,104 cycles that the specification gives for the shipped pool
+  sizes are printed, because it does not say from which cycle to which they
+  count.
 * A backdoor-loaded table takes no route commands, so the route tests build
   their tables by command.
 
