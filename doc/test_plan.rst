@@ -377,6 +377,28 @@ Test           What it checks                                        Stimulus
                as they were
 =============  ====================================================  ================================
 
+Two more small-pool tests read nothing inside the design. They take the pool
+depths from the paragraph above and check only completions, lookups and
+registers.
+
+================  ===================================================  ================================
+Test              What it checks                                       Stimulus
+================  ===================================================  ================================
+``v6_path``       IPv6 adds of a /40, a /32 and a /24 in a VRF with    One IPv4 /24 under each /16 of
+                  a /16, and a /48 in an empty VRF, are refused with   1/8 until level 2 refuses, then
+                  Pool full at level 2 once IPv4 routes hold every     the IPv6 adds with keys at the
+                  level-2 node. Every occupancy register, RESERVE[1]   IPv6 prefixes. An IPv6 /8 add
+                  and RESERVE[2] read as before (both reserves full),  follows
+                  and every lookup is unchanged
+``split32``       A delete that splits a run of a 30-run node into     The 30-run node under 90/8,
+                  32 runs, which needs one 32-word block, is refused   sparse nodes of eight runs under
+                  with Pool full at level 1 once the reserve holds     100 to 153, the level-1 run pool
+                  less than 32 words, and leaves every occupancy       filled, then deletes of x.2/16
+                  register, RESERVE[1], RESERVE[2] and every lookup    under the sparse nodes until
+                  as they were                                         RESERVE[1] holds less than 32
+                                                                       words
+================  ===================================================  ================================
+
 Cover points
 ------------
 
@@ -406,8 +428,9 @@ Not covered
 
 * Pool full on the shipped pool sizes, and Too large. Pool full is reached
   only in the small-pool build, and only at levels 1 and 2 of IPv4 routes.
-  A run-splitting delete that needs a block of 32 words or more, a refused
-  delete at level 2 and a pool-full IPv6 path are not run.
+  A delete refused at level 2 is not run. Level 2 of the small-pool build has
+  32 nodes, while draining its reserve with deletes that turn sparse nodes
+  dense takes about 51 of them.
 * Codes 7, 8 and 9 belong to the route-ACL build.
 * The initialization time is checked against the bound of 6,500 cycles
   only. The 4,104 cycles that the specification gives for the shipped pool

@@ -665,9 +665,193 @@ task automatic test_pool_drain();
   pool_watch_on = 0;
 endtask
 
+// Refused route commands that leave every lookup and register as they were
+// Pool depths of the small-pool build: level 1 has 64 nodes and level 2 has
+// 32 nodes, each level 1,024 run words.
+localparam int unsigned SMALL_LEVEL2_NODES = 32;
+
+task automatic refused_setup();
+  for (int hop = 0; hop < 64; hop++) void'(write_hop(16'(hop), {32'hB0B0_0000 + hop, 32'(hop)}));
+  void'(barrier());
+  wait_commands();
+  pool_watch_on = 1;
+  model.allow_capacity_errors = 1;
+endtask
+
+// Compare the reserve of levels 1 and 2 with the values read before
+task automatic check_reserves_kept(logic [31:0] kept[2], string what);
+  for (int level = 1; level <= 2; level++) begin
+    logic [31:0] value;
+    logic [1:0] resp;
+    registers.read(REG_RESERVE + 12'(4 * level), value, resp);
+    model.check(value == kept[level-1] && resp == RESP_OKAY, $sformatf(
+                "%s: RESERVE[%0d] %08h before, %08h after, resp %0d",
+                what,
+                level,
+                kept[level-1],
+                value,
+                resp
+                ));
+  end
+endtask
+
+// IPv6 adds refused at level 2 after IPv4 routes took every level-2 node
+task automatic test_pool_v6_path();
+  logic [127:0] v6_prefix[3] = '{
+      {40'h2001_0db8_aa, 88'd0},
+      {32'h2001_0db8, 96'd0},
+      {24'h2001_0d, 104'd0}
+  };
+  int unsigned v6_length[3] = '{40, 32, 24};
+  logic [15:0] tag;
+  occupancy_t earlier;
+  occupancy_t later;
+  logic [31:0] kept[2];
+  logic [1:0] resp;
+  bit full;
+  refused_setup();
+  start_feeder();
+
+  step("fill the level-2 node pool with one IPv4 /24 under each /16");
+  full = 0;
+  for (int second = 1; second < 1 + SMALL_LEVEL2_NODES && !full; second++) begin
+    add_and_wait(1, second, 1, 24, second % 64, tag);
+    if (pool_full(tag)) full = 1;
+    else expect_code(tag, CODE_NONE, 0, $sformatf("fill: add 1.%0d.1.0/24", second));
+  end
+  expect_code(tag, CODE_POOL_FULL, 2, "fill: last add");
+  void'(add_route(1, FAMILY_IPV6, 16, {16'h2001, 112'd0}, hop_target(3)));
+  wait_commands();
+  wait_limbo();
+  read_occupancy(earlier);
+  registers.read(REG_RESERVE + 12'(4), kept[0], resp);
+  registers.read(REG_RESERVE + 12'(8), kept[1], resp);
+  check_reserve_register(1, POOL_NODE_RESERVE, POOL_RUN_RESERVE);
+  check_reserve_register(2, POOL_NODE_RESERVE, POOL_RUN_RESERVE);
+
+  step("IPv6 adds whose paths need a level-2 node");
+  feeder_focus = '{'{1, FAMILY_IPV6, 16, {16'h2001, 112'd0}}, '{1, FAMILY_IPV6, 40, v6_prefix[0]}};
+  feeder_focus_percent = 90;
+  foreach (v6_prefix[i]) begin
+    tag = add_route(1, FAMILY_IPV6, v6_length[i], v6_prefix[i], hop_target(40 + i));
+    wait_commands();
+    expect_code(tag, CODE_POOL_FULL, 2, $sformatf("add %h/%0d", v6_prefix[i], v6_length[i]));
+  end
+  tag = add_route(7, FAMILY_IPV6, 48, {48'h2001_0db8_0007, 80'd0}, hop_target(44));
+  wait_commands();
+  expect_code(tag, CODE_POOL_FULL, 2, "add 2001:db8:7::/48 in an empty VRF");
+  repeat (500) @(negedge clk);
+  stop_feeder();
+  probe_routes();
+  wait_limbo();
+  read_occupancy(later);
+  compare_occupancy(earlier, later, "after the refused IPv6 adds");
+  check_reserves_kept(kept, "after the refused IPv6 adds");
+  check_reserve_register(2, POOL_NODE_RESERVE, POOL_RUN_RESERVE);
+
+  step("an IPv6 add that needs no level-2 node still succeeds");
+  tag = add_route(1, FAMILY_IPV6, 8, {8'h30, 120'd0}, hop_target(45));
+  wait_commands();
+  expect_code(tag, CODE_NONE, 0, "add 3000::/8");
+  probe_routes();
+  feeder_focus.delete();
+  feeder_focus_percent = 70;
+  model.allow_capacity_errors = 0;
+  pool_watch_on = 0;
+endtask
+
+// A run-splitting delete that needs a 32-word head, refused once the reserve
+// holds less than 32 words
+// The node under 90.0.0.0/8 holds x.1/16 to x.27/16 on odd second bytes and
+// x.28/16 to x.30/16 on one next hop, 30 runs in a 16-word head and a 16-word
+// tail. Deleting x.29/16 splits the last run and gives 32 runs, one block of
+// 32 words. Sparse nodes of eight runs turned dense by deletes drain the
+// reserve first, because the sparse nodes they replace return no run block.
+task automatic test_pool_split32();
+  localparam int unsigned SPLIT_NODES = 54;
+  logic [15:0] tag;
+  occupancy_t earlier;
+  occupancy_t later;
+  logic [31:0] kept[2];
+  logic [31:0] value;
+  logic [1:0] resp;
+  int unsigned converted;
+  bit full;
+  refused_setup();
+  start_feeder();
+
+  step("a dense node of 30 runs under 90.0.0.0/8");
+  for (int second = 1; second <= 27; second += 2) begin
+    add_and_wait(90, second, 0, 16, 1 + second / 2, tag);
+    expect_code(tag, CODE_NONE, 0, $sformatf("add 90.%0d.0.0/16", second));
+  end
+  for (int second = 28; second <= 30; second++) begin
+    add_and_wait(90, second, 0, 16, 50, tag);
+    expect_code(tag, CODE_NONE, 0, $sformatf("add 90.%0d.0.0/16", second));
+  end
+
+  step($sformatf("sparse nodes of eight runs under 100 to %0d", 100 + SPLIT_NODES - 1));
+  for (int first = 100; first < 100 + SPLIT_NODES; first++) add_split_node(first);
+
+  step("fill the level-1 run pool with nodes of up to 256 runs");
+  full = 0;
+  for (int first = 160; first < 176 && !full; first++) begin
+    bit refused;
+    refused = 0;
+    for (int route = 0; route < 128 && !refused; route++) begin
+      add_and_wait(first, 2 * route + 1, 0, 16, (first + route) % 64, tag);
+      if (pool_full(tag)) begin
+        refused = 1;
+        full = (route <= 4);
+        expect_code(tag, CODE_POOL_FULL, 1, $sformatf("fill: add %0d.%0d/16", first, 2 * route + 1));
+      end else
+        expect_code(tag, CODE_NONE, 0, $sformatf("fill: add %0d.%0d/16", first, 2 * route + 1));
+    end
+  end
+  model.check(full, "fill: the level-1 run pool did not fill");
+  wait_limbo();
+  check_reserve_register(1, POOL_NODE_RESERVE, POOL_RUN_RESERVE);
+
+  step("deletes that turn sparse nodes dense until the reserve holds less than 32 words");
+  converted = 0;
+  value = {16'(POOL_RUN_RESERVE), 16'(POOL_NODE_RESERVE)};
+  for (int first = 100; first < 100 + SPLIT_NODES && value[31:16] >= 32; first++) begin
+    delete_and_wait(first, 2, 0, 16, tag);
+    wait_limbo();
+    expect_code(tag, CODE_NONE, 0, $sformatf("delete %0d.2.0.0/16", first));
+    registers.read(REG_RESERVE + 12'(4), value, resp);
+    converted++;
+  end
+  step($sformatf("%0d conversions, RESERVE[1] reads %0d words", converted, value[31:16]));
+  model.check(value[31:16] < 32, $sformatf(
+              "RESERVE[1] still holds %0d words after %0d conversions", value[31:16], converted));
+
+  step("delete 90.29.0.0/16, which needs a 32-word block");
+  read_occupancy(earlier);
+  registers.read(REG_RESERVE + 12'(4), kept[0], resp);
+  registers.read(REG_RESERVE + 12'(8), kept[1], resp);
+  feeder_focus = '{'{1, FAMILY_IPV4, 8, ipv4(90, 0, 0, 0)}};
+  feeder_focus_percent = 90;
+  delete_and_wait(90, 29, 0, 16, tag);
+  expect_code(tag, CODE_POOL_FULL, 1, "delete 90.29.0.0/16");
+  repeat (500) @(negedge clk);
+  stop_feeder();
+  probe_routes();
+  wait_limbo();
+  read_occupancy(later);
+  compare_occupancy(earlier, later, "after the refused delete 90.29.0.0/16");
+  check_reserves_kept(kept, "after the refused delete 90.29.0.0/16");
+  feeder_focus.delete();
+  feeder_focus_percent = 70;
+  model.allow_capacity_errors = 0;
+  pool_watch_on = 0;
+endtask
+
 // Small-pool tests
 `GR_TEST("pool_exhaust", test_pool_exhaust())
 `GR_TEST("pool_limbo", test_pool_limbo())
 `GR_TEST("pool_churn", test_pool_churn())
 `GR_TEST("pool_refill", test_pool_refill())
 `GR_TEST("pool_drain", test_pool_drain())
+`GR_TEST("pool_v6_path", test_pool_v6_path())
+`GR_TEST("pool_split32", test_pool_split32())
