@@ -116,6 +116,7 @@ module gr_cmd_decode
   logic      [              7:0] opcode_raw;
   kind_e                         kind;
   cmd_t                          beat0_cmd;
+  error_e                        discard_code;
   logic                          field_error;
   logic                          emit;
   logic                          take;
@@ -444,10 +445,20 @@ module gr_cmd_decode
         end
       end
 
+      // Complete a long frame's error at its last beat
       default: begin
+        dec_cmd = head_cmd;
+        dec_code = discard_code;
+        emit = beat_last;
         state_next = beat_last ? ST_HEAD : ST_DISCARD;
       end
     endcase
+
+    // Hold an error found before the last beat until that beat
+    // A completion never leaves while its command still has beats to come.
+    if ((state != ST_DISCARD) && emit && !beat_last) begin
+      emit = 1'b0;
+    end
   end
 
   assign dec_valid = beat_valid && emit;
@@ -460,6 +471,13 @@ module gr_cmd_decode
       state <= ST_HEAD;
     end else if (take) begin
       state <= state_next;
+    end
+  end
+
+  // Keep the error of a frame that is being discarded
+  always_ff @(posedge clk) begin
+    if (take && (state != ST_DISCARD)) begin
+      discard_code <= dec_code;
     end
   end
 
