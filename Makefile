@@ -162,30 +162,45 @@ test-acl:
 test-build:
 	$(call run_test,build,build,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) --Mdir $(BUILD)/build/obj --top-module tb_build -Idv/unit/build -f dv/unit/build/tb_build.f -o tb_build && $(BUILD)/build/obj/tb_build +verilator+rand+reset+2)
 
-# Top-level testbench with every bound checker
+# Top-level testbench with every bound checker and cover point
 # The testbench build does not stop on warnings: the backdoor narrows the
 # image words on purpose, and the RTL is linted on its own by make lint.
+# It is built with line and user coverage, so that each test run also gives
+# the coverage data of make coverage and no test runs twice. Coverage adds
+# counters and cover properties only. The assertions, checkers and the exit
+# status of every run are those of a build without it.
 TOP_DIR := $(BUILD)/top
 ACL_CHECKERS := $(wildcard dv/chk/gr_acl*.sv dv/chk/gr_cnt*.sv)
 ROUTE_CHECKERS := $(filter-out $(ACL_CHECKERS),$(wildcard dv/chk/*.sv))
+ACL_COVERS := $(wildcard dv/cover/gr_acl*.sv dv/cover/gr_cnt*.sv)
+ROUTE_COVERS := $(filter-out $(ACL_COVERS),$(wildcard dv/cover/*.sv))
 TOP_TB := $(TOP_DIR)/obj/Vgr_fib_tb
 TOP_SOURCES := -f $(ROUTE_F) dv/tb/gr_fib_tb_pkg.sv dv/tb/gr_fib_model_pkg.sv \
 	dv/tb/gr_fib_tb_if.sv dv/tb/gr_fib_bfm_pkg.sv dv/tb/gr_backdoor.sv $(ROUTE_CHECKERS) \
 	formal/gr_lookup_sva.sv formal/gr_epoch_sva.sv formal/gr_alloc_sva.sv dv/tb/gr_fib_tb.sv
+COVERAGE_FLAGS := --coverage-line --coverage-user dv/cover/coverage.vlt
 TABLES := $(TOP_DIR)/tables
 RUN_TOP = $(TOP_TB) +verilator+rand+reset+2
 
+# Run a test with its own coverage data file
+# A passing run ends through $finish (+finish) to write the file. A failing
+# run exits without it, so an old file is removed first.
+cover_run = mkdir -p $(dir $(2)) && rm -f $(2) && $(1) +finish +verilator+coverage+file+$(2)
+
 # Rebuild a testbench whenever a source it may read has changed
 TB_DEPENDS := $(wildcard rtl/*.f rtl/*/*.sv rtl/*.vlt dv/tb/*.sv dv/tests/*.svh dv/chk/*.sv \
-	dv/cover/*.sv formal/*_sva.sv)
+	dv/cover/*.sv dv/cover/*.vlt formal/*_sva.sv)
 GEN_DEPENDS := $(wildcard dv/gen/*.py)
 
 $(TOP_TB): $(TB_DEPENDS)
 	@mkdir -p $(TOP_DIR)
-	@echo "top: building the testbench"
-	$(VERILATOR) --binary --timing --timescale 1ns/1ps --assert --x-assign unique --x-initial unique \
-	  -j $(JOBS) -Wno-fatal rtl/lint.vlt +incdir+dv/tests --top-module gr_fib_tb --Mdir $(TOP_DIR)/obj \
-	  $(TOP_SOURCES) > $(TOP_DIR)/build.log 2>&1 || { tail -n 40 $(TOP_DIR)/build.log; exit 1; }
+	@echo "top: building the testbench with coverage"
+	@start=$$(date +%s); \
+	  $(VERILATOR) --binary --timing --timescale 1ns/1ps --assert --x-assign unique --x-initial unique \
+	  $(COVERAGE_FLAGS) -j $(JOBS) -Wno-fatal rtl/lint.vlt +incdir+dv/tests --top-module gr_fib_tb \
+	  --Mdir $(TOP_DIR)/obj $(TOP_SOURCES) $(ROUTE_COVERS) > $(TOP_DIR)/build.log 2>&1 || \
+	  { tail -n 40 $(TOP_DIR)/build.log; exit 1; }; \
+	  echo "top: testbench built in $$(( $$(date +%s) - start )) s"
 
 $(TABLES)/done: $(GEN_DEPENDS)
 	@mkdir -p $(TABLES)
@@ -196,7 +211,7 @@ $(TABLES)/done: $(GEN_DEPENDS)
 	@touch $@
 
 test-top_%: $(TOP_TB) $(TABLES)/done
-	$(call run_test,top_$*,top,$(RUN_TOP) $(TOP_ARGS_$*))
+	$(call run_test,top_$*,top,$(call cover_run,$(RUN_TOP),$(TOP_DIR)/cov/top_$*.dat) $(TOP_ARGS_$*))
 
 TOP_ARGS_registers := +test=registers +seed=1
 TOP_ARGS_smoke := +test=smoke +seed=1
@@ -232,7 +247,7 @@ perf:
 	@python3 dv/summary.py $(RESULTS) dv/known_failures.txt $(PERF_TESTS)
 
 test-perf: $(TOP_TB) $(TABLES)/done
-	$(call run_test,perf,top,$(RUN_TOP) +test=perf +seed=1 +table=$(TABLES)/small.routes +churn_file=$(TABLES)/small_churn.cmds)
+	$(call run_test,perf,top,$(call cover_run,$(RUN_TOP),$(TOP_DIR)/cov/perf.dat) +test=perf +seed=1 +table=$(TABLES)/small.routes +churn_file=$(TABLES)/small_churn.cmds)
 
 # Command time on the generated full-size table, the one make encoding reports
 LOADED := $(TOP_DIR)/loaded
@@ -269,18 +284,22 @@ RUN_ACL_TOP = $(ACL_TOP_TB) +verilator+rand+reset+2
 # The classifier and the rule engine give single model functions of up to
 # 10 MB of C++, so the model is compiled one C++ file at a time, and its
 # rarely run code without optimization. Its evaluation code keeps -O1,
-# under which its tests run about ten times faster than without.
+# under which its tests run about ten times faster than without. Like the
+# route testbench it is built with coverage, and with the cover points of
+# both builds.
 $(ACL_TOP_TB): $(TB_DEPENDS)
 	@mkdir -p $(ACL_TOP_DIR)
-	@echo "top: building the route-ACL testbench"
-	VERILATOR_OPT_FAST=-O1 $(VERILATOR) --binary --timing --timescale 1ns/1ps --assert \
-	  --x-assign unique --x-initial unique -j $(JOBS) --output-groups 0 -MAKEFLAGS "OPT_SLOW=-O0" \
-	  -Wno-fatal -DGR_TB_ACL rtl/lint.vlt +incdir+dv/tests --top-module gr_fib_tb \
-	  --Mdir $(ACL_TOP_DIR)/obj $(ACL_TOP_SOURCES) > $(ACL_TOP_DIR)/build.log 2>&1 || \
-	  { tail -n 40 $(ACL_TOP_DIR)/build.log; exit 1; }
+	@echo "top: building the route-ACL testbench with coverage"
+	@start=$$(date +%s); \
+	  VERILATOR_OPT_FAST=-O1 $(VERILATOR) --binary --timing --timescale 1ns/1ps --assert \
+	  --x-assign unique --x-initial unique $(COVERAGE_FLAGS) -j $(JOBS) --output-groups 0 \
+	  -MAKEFLAGS "OPT_SLOW=-O0" -Wno-fatal -DGR_TB_ACL rtl/lint.vlt +incdir+dv/tests \
+	  --top-module gr_fib_tb --Mdir $(ACL_TOP_DIR)/obj $(ACL_TOP_SOURCES) $(ROUTE_COVERS) $(ACL_COVERS) \
+	  > $(ACL_TOP_DIR)/build.log 2>&1 || { tail -n 40 $(ACL_TOP_DIR)/build.log; exit 1; }; \
+	  echo "top: route-ACL testbench built in $$(( $$(date +%s) - start )) s"
 
 test-top_acl_%: $(ACL_TOP_TB) $(TABLES)/done
-	$(call run_test,top_acl_$*,top_acl,$(RUN_ACL_TOP) $(ACL_TOP_ARGS_$*))
+	$(call run_test,top_acl_$*,top_acl,$(call cover_run,$(RUN_ACL_TOP),$(ACL_TOP_DIR)/cov/top_acl_$*.dat) $(ACL_TOP_ARGS_$*))
 
 ACL_TOP_ARGS_smoke := $(TOP_ARGS_smoke)
 ACL_TOP_ARGS_lookup := $(TOP_ARGS_lookup)
@@ -302,7 +321,7 @@ ACL_TOP_ARGS_fill := +test=acl_fill +seed=1
 ACL_TOP_ARGS_edges := +test=acl_edges +seed=1
 
 test-perf_acl: $(ACL_TOP_TB) $(TABLES)/done
-	$(call run_test,perf_acl,top_acl,$(RUN_ACL_TOP) +test=perf_acl +seed=1 +table=$(TABLES)/small.routes +churn_file=$(TABLES)/small_churn.cmds)
+	$(call run_test,perf_acl,top_acl,$(call cover_run,$(RUN_ACL_TOP),$(ACL_TOP_DIR)/cov/perf_acl.dat) +test=perf_acl +seed=1 +table=$(TABLES)/small.routes +churn_file=$(TABLES)/small_churn.cmds)
 
 # Rules at 90% of every tuple table, outside CI
 acl_load: TEST_TIMEOUT := 14400
@@ -428,92 +447,37 @@ encoding:
 clean:
 	rm -rf $(BUILD)
 
-# Code coverage of the route build
-# Each test writes its own data file, so make -j runs the tests in parallel.
-# The totals are counted after the exclusions in dv/coverage_exclusions.txt.
-COV_DIR := $(BUILD)/cov
-COV_TB := $(COV_DIR)/obj/Vgr_fib_tb
-# The short-prefix tests are left out by default. The longest of them ran for
-# 34 minutes, and together they reached no line, branch or cover point that
-# the other tests missed.
-COV_TESTS ?= $(TOP_TESTS)
+# Code coverage of both builds
+# The top-level tests of both builds write the data files as they run, so
+# that make coverage only merges them, and in make ci it waits for those test
+# steps instead of running the tests again. The figures count every file
+# under rtl/ after the exclusions of each build, merged per file over both
+# builds. Lines and branches must each reach COV_MIN percent in every unit
+# folder, and every cover point must be hit. A test that failed leaves no
+# data file and fails the target.
 COV_MIN ?= 90
+COV_TESTS := $(addprefix top_,$(TOP_TESTS) $(COVER_TOP_TESTS)) perf
+ACL_COV_TESTS := $(ACL_TOP_ALL)
+COV_ROUTE = --build route $(TOP_DIR) dv/coverage_exclusions.txt "$(COV_TESTS)"
+COV_ACL = --build acl $(ACL_TOP_DIR) dv/coverage_acl_exclusions.txt "$(ACL_COV_TESTS)"
+COV_REPORT = python3 dv/coverage.py --results $(RESULTS) --out $(BUILD)/cov --min $(COV_MIN)
 
-.PHONY: coverage coverage-runs ci-coverage
+.PHONY: coverage coverage_acl ci-coverage
 
-$(COV_TB): $(TB_DEPENDS)
-	@mkdir -p $(COV_DIR)
-	@echo "coverage: building the route testbench with coverage"
-	$(VERILATOR) --binary --timing --timescale 1ns/1ps --assert --x-assign unique --x-initial unique \
-	  --coverage-line --coverage-user -j $(JOBS) -Wno-fatal rtl/lint.vlt +incdir+dv/tests \
-	  --top-module gr_fib_tb --Mdir $(COV_DIR)/obj $(TOP_SOURCES) $(wildcard dv/cover/*.sv) \
-	  > $(COV_DIR)/build.log 2>&1 || { tail -n 40 $(COV_DIR)/build.log; exit 1; }
-
-# Run one test, keeping its log, status, time and data file
-# A failing test exits without writing its data file.
-$(COV_DIR)/run/%.status: $(COV_TB) $(TABLES)/done
-	@mkdir -p $(COV_DIR)/run
-	@rm -f $(COV_DIR)/run/$*.dat
-	@echo "coverage $*: started"
-	@start=$$(date +%s); \
-	  timeout -k 30 $(TEST_TIMEOUT) $(COV_TB) +verilator+rand+reset+2 +finish \
-	    +verilator+coverage+file+$(COV_DIR)/run/$*.dat $(TOP_ARGS_$*) > $(COV_DIR)/run/$*.log 2>&1; \
-	  status=$$?; echo $$(( $$(date +%s) - start )) > $(COV_DIR)/run/$*.time; echo $$status > $@; \
-	  echo "coverage $*: $$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(COV_DIR)/run/$*.log | tail -n 1), exit $$status, $$(cat $(COV_DIR)/run/$*.time) s"
-
-coverage-runs: $(foreach name,$(COV_TESTS),$(COV_DIR)/run/$(name).status)
-
-coverage: $(COV_TB) $(TABLES)/done
-	@rm -rf $(COV_DIR)/run
-	@start=$$(date +%s); $(MAKE) --no-print-directory coverage-runs; \
+coverage:
+	@mkdir -p $(RESULTS)
+	@rm -f $(foreach name,$(COV_TESTS) $(ACL_COV_TESTS),$(RESULTS)/$(name).status)
+	@start=$$(date +%s); $(MAKE) --no-print-directory -k $(addprefix test-,$(ACL_COV_TESTS) $(COV_TESTS)) || true; \
 	  echo "coverage: tests ended after $$(( $$(date +%s) - start )) s"
-	python3 dv/coverage.py --dir $(COV_DIR) --exclusions dv/coverage_exclusions.txt \
-	  --min $(COV_MIN) $(COV_TESTS)
+	$(COV_REPORT) $(COV_ROUTE) $(COV_ACL)
 
-# Coverage as one step of make ci
-ci-coverage:
-	$(call run_step,coverage,$(MAKE) --no-print-directory coverage)
+# The route-ACL build on its own
+coverage_acl:
+	@mkdir -p $(RESULTS)
+	@rm -f $(foreach name,$(ACL_COV_TESTS),$(RESULTS)/$(name).status)
+	@$(MAKE) --no-print-directory -k $(addprefix test-,$(ACL_COV_TESTS)) || true
+	$(COV_REPORT) $(COV_ACL)
 
-# Code coverage of the route-ACL build
-# The totals count rtl/acl, rtl/cnt and every other RTL file of this build,
-# after the exclusions in dv/coverage_acl_exclusions.txt. The route cover
-# properties are left out, because make coverage counts them.
-ACL_COV_DIR := $(BUILD)/cov_acl
-ACL_COV_TB := $(ACL_COV_DIR)/obj/Vgr_fib_tb
-# perf_acl runs for about 20 minutes with coverage, so it is started first.
-ACL_COV_TESTS ?= perf_acl $(addprefix top_acl_,$(ACL_TOP_TESTS))
-$(foreach name,$(ACL_TOP_TESTS),$(eval ACL_COV_ARGS_top_acl_$(name) := $(ACL_TOP_ARGS_$(name))))
-ACL_COV_ARGS_perf_acl := +test=perf_acl +seed=1 +table=$(TABLES)/small.routes +churn_file=$(TABLES)/small_churn.cmds
-
-.PHONY: coverage_acl coverage_acl-runs
-
-$(ACL_COV_TB): $(TB_DEPENDS)
-	@mkdir -p $(ACL_COV_DIR)
-	@echo "coverage_acl: building the route-ACL testbench with coverage"
-	@start=$$(date +%s); \
-	  VERILATOR_OPT_FAST=-O1 $(VERILATOR) --binary --timing --timescale 1ns/1ps --assert \
-	  --x-assign unique --x-initial unique --coverage-line --coverage-user -j $(JOBS) --output-groups 0 \
-	  -MAKEFLAGS "OPT_SLOW=-O0" -Wno-fatal -DGR_TB_ACL rtl/lint.vlt +incdir+dv/tests \
-	  --top-module gr_fib_tb --Mdir $(ACL_COV_DIR)/obj $(ACL_TOP_SOURCES) \
-	  > $(ACL_COV_DIR)/build.log 2>&1 || { tail -n 40 $(ACL_COV_DIR)/build.log; exit 1; }; \
-	  echo "coverage_acl: testbench built in $$(( $$(date +%s) - start )) s"
-
-# Run one test, keeping its log, status, time and data file
-$(ACL_COV_DIR)/run/%.status: $(ACL_COV_TB) $(TABLES)/done
-	@mkdir -p $(ACL_COV_DIR)/run
-	@rm -f $(ACL_COV_DIR)/run/$*.dat
-	@echo "coverage_acl $*: started"
-	@start=$$(date +%s); \
-	  timeout -k 30 $(TEST_TIMEOUT) $(ACL_COV_TB) +verilator+rand+reset+2 +finish \
-	    +verilator+coverage+file+$(ACL_COV_DIR)/run/$*.dat $(ACL_COV_ARGS_$*) > $(ACL_COV_DIR)/run/$*.log 2>&1; \
-	  status=$$?; echo $$(( $$(date +%s) - start )) > $(ACL_COV_DIR)/run/$*.time; echo $$status > $@; \
-	  echo "coverage_acl $*: $$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(ACL_COV_DIR)/run/$*.log | tail -n 1), exit $$status, $$(cat $(ACL_COV_DIR)/run/$*.time) s"
-
-coverage_acl-runs: $(foreach name,$(ACL_COV_TESTS),$(ACL_COV_DIR)/run/$(name).status)
-
-coverage_acl: $(ACL_COV_TB) $(TABLES)/done
-	@rm -rf $(ACL_COV_DIR)/run
-	@start=$$(date +%s); $(MAKE) --no-print-directory coverage_acl-runs; \
-	  echo "coverage_acl: tests ended after $$(( $$(date +%s) - start )) s"
-	python3 dv/coverage.py --dir $(ACL_COV_DIR) --exclusions dv/coverage_acl_exclusions.txt \
-	  --points acl --min $(COV_MIN) $(ACL_COV_TESTS)
+# Coverage as one step of make ci, after the test steps that give its data
+ci-coverage: $(addprefix test-,$(COV_TESTS) $(ACL_COV_TESTS))
+	$(call run_step,coverage,$(COV_REPORT) $(COV_ROUTE) $(COV_ACL))

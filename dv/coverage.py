@@ -1,9 +1,8 @@
 #!/usr/bin/env python3
-"""Code and cover-point coverage of the top-level tests"""
+"""Code and cover-point coverage of the top-level tests of both builds"""
 
 import argparse
 import collections
-import glob
 import os
 import re
 import subprocess
@@ -38,13 +37,25 @@ PLAN_POINTS = [
     ("Reset inside a multi-beat command", ["reset_in_frame"]),
 ]
 
-# Cover points of the route-ACL build, all taken from the model's cover: lines
+# Cover points of the route-ACL build
 ACL_POINTS = [
-    ("Code 7 (Not found)", ["log:code_7"]),
-    ("Code 8 (Table full)", ["log:code_8"]),
-    ("Code 9 (Stage full)", ["log:code_9"]),
+    ("Code 7 (Not found)", ["code_not_found"]),
+    ("Code 8 (Table full)", ["code_table_full"]),
+    ("Code 9 (Stage full)", ["code_stage_full"]),
     ("Code 13 (Rule exists)", ["log:code_13"]),
     ("Code 14 (Table busy)", ["log:code_14"]),
+    ("Displacement path of three moves or more", ["path_several_moves"]),
+    ("Displacement path ending in the stash", ["path_to_stash"]),
+    ("Table full", ["table_full"]),
+    ("Commit while lookups run", ["commit_with_lookups"]),
+    ("Discard", ["discard"]),
+    ("Normalization after a commit", ["normalize_after_commit"]),
+    ("Rule hit from the stash", ["hit_from_stash"]),
+    ("Rule hit from way 0", ["hit_from_way0"]),
+    ("Rule hit from way 1", ["hit_from_way1"]),
+    ("Rank tie broken by identifier across two tables", ["rank_tie_by_id"]),
+    ("Two increments of one rule in one cycle", ["double_increment"]),
+    ("Counter read while both lanes increment it", ["read_during_increments"]),
     ("Result with a rule hit", ["log:rule_hits"]),
     ("Result with a commit in flight", ["log:commit_in_flight"]),
     ("Commit in flight, old view", ["log:old_views"]),
@@ -62,19 +73,30 @@ LOG_ACL = re.compile(
     r"(\d+) old and (\d+) new views where they differ, (\d+) optional table full")
 RESULT_LINE = re.compile(r"^(\d+) passed, (\d+) failed", re.M)
 
+# One exclusion: the file, the code it names, then the reason
+# The code is a quoted piece of exactly one source line, which names the
+# statement that begins there, or line and a quoted piece, which names that
+# line alone, or "function <name>" or "task <name>". It may be followed by
+# "in" and a second such selector, inside whose code the first is looked up.
+SELECTOR = r'(?:(?:function|task)\s+\w+|(?:line\s+)?"[^"]+")'
+EXCLUSION = re.compile(
+    rf'^(?P<file>\S+)\s+(?P<code>{SELECTOR})(?:\s+in\s+(?P<scope>{SELECTOR}))?(?:\s+(?P<reason>.*))?$')
+OPENS = {"begin", "case", "casez", "casex", "function", "task", "fork"}
+CLOSES = {"end", "endcase", "endfunction", "endtask", "join", "join_any", "join_none"}
+KEYWORD = re.compile(r"\b(" + "|".join(sorted(OPENS | CLOSES)) + r")\b")
+
 
 def parse_arguments():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--dir", required=True, help="coverage build folder")
-    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--results", required=True, help="folder of the test logs and statuses")
+    parser.add_argument("--out", required=True, help="folder of the merged data and annotation")
+    parser.add_argument("--build", nargs=4, action="append", required=True,
+                        metavar=("NAME", "DIR", "EXCLUSIONS", "TESTS"),
+                        help="a build: its name (route or acl), its testbench folder with "
+                             "the data files in cov/, its exclusions and its tests")
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("--root", default="rtl/", help="source folder that counts")
     parser.add_argument("--holes", type=int, default=15, help="largest holes to list")
-    parser.add_argument("--points", choices=sorted(POINT_SETS), default="route",
-                        help="cover points of the build")
-    parser.add_argument("--groups", nargs="*", default=["rtl/acl/", "rtl/cnt/"],
-                        help="folders with their own subtotal")
-    parser.add_argument("tests", nargs="+")
     return parser.parse_args()
 
 
@@ -88,7 +110,56 @@ def line_set(text):
     return lines
 
 
+def code_of(line):
+    return " ".join(line.split("//", 1)[0].split())
+
+
+def block_end(lines, start):
+    """Last line of the code that begins on line index start.
+
+    A line runs on while its parentheses are open. If it opens begin, case,
+    function or task, the code runs to the matching end, but an end that
+    starts another arm ("end else begin") is left to that arm.
+    """
+    index = start
+    text = code_of(lines[index])
+    while text.count("(") > text.count(")") and index + 1 < len(lines):
+        index += 1
+        text += " " + code_of(lines[index])
+    words = KEYWORD.findall(text)
+    if words and words[0] in CLOSES:
+        words = words[1:]
+    depth = sum(1 if word in OPENS else -1 for word in words)
+    while depth > 0 and index + 1 < len(lines):
+        index += 1
+        for word in KEYWORD.findall(code_of(lines[index])):
+            depth += 1 if word in OPENS else -1
+            if depth == 0:
+                break
+    if index > start and re.match(r"end\s+else\b", code_of(lines[index])):
+        index -= 1
+    return index
+
+
+def find(lines, selector, ranges):
+    """Spans of the code that a selector names inside the given line ranges."""
+    whole = not selector.startswith("line ")
+    if not whole:
+        selector = selector[len("line "):].strip()
+    if selector.startswith('"'):
+        text = " ".join(selector[1:-1].split())
+        matches = lambda line: text in code_of(line)
+    else:
+        kind, name = selector.split()
+        header = re.compile(rf"\b{kind}\b.*\b{re.escape(name)}\s*[(;]")
+        matches = lambda line: header.search(code_of(line))
+    found = sorted({index for first, last in ranges for index in range(first, last + 1)
+                    if matches(lines[index])})
+    return [(index, block_end(lines, index) if whole else index) for index in found]
+
+
 def read_exclusions(path):
+    """Line ranges of every exclusion, with the problems found."""
     exclusions = []
     problems = []
     with open(path) as handle:
@@ -96,24 +167,35 @@ def read_exclusions(path):
             text = raw.strip()
             if not text or text.startswith("#"):
                 continue
-            fields = text.split(None, 1)
-            where = fields[0]
-            reason = fields[1].strip() if len(fields) > 1 else ""
-            name, _, span = where.partition(":")
-            if not reason:
-                problems.append(f"{path}:{number}: exclusion without a reason")
+            where = f"{path}:{number}"
+            match = EXCLUSION.match(text)
+            if not match:
+                problems.append(f"{where}: cannot read the exclusion")
+                continue
+            name = match["file"]
+            label = match["code"] + (f" in {match['scope']}" if match["scope"] else "")
+            if not (match["reason"] or "").strip():
+                problems.append(f"{where}: {label} has no reason")
             if not os.path.isfile(name):
-                problems.append(f"{path}:{number}: no file {name}")
-            lines = line_set(span) if span else None
-            exclusions.append((name, lines, reason))
+                problems.append(f"{where}: no file {name}")
+                continue
+            lines = open(name, errors="replace").read().split("\n")
+
+            # Find the scope, then the code inside it
+            # A scope may name several blocks, but the code must be unique in them.
+            ranges = [(0, len(lines) - 1)]
+            if match["scope"]:
+                ranges = find(lines, match["scope"], ranges)
+            spans = find(lines, match["code"], ranges)
+            if not spans:
+                problems.append(f"{where}: the code is gone, no line of {name} matches {label}")
+                continue
+            if len(spans) > 1:
+                problems.append(f"{where}: {label} matches {len(spans)} lines of {name}")
+                continue
+            span = spans[0]
+            exclusions.append((name, set(range(span[0] + 1, span[1] + 2)), label, where))
     return exclusions, problems
-
-
-def excluded(exclusions, name, lines):
-    for file_name, span, _ in exclusions:
-        if file_name == name and (span is None or lines <= span):
-            return True
-    return False
 
 
 def read_points(path):
@@ -130,29 +212,24 @@ def read_points(path):
     return points
 
 
-def main():
-    arguments = parse_arguments()
-    run_dir = os.path.join(arguments.dir, "run")
-    failed = False
-
-    # Check every run
-    print(f"coverage: {len(arguments.tests)} tests")
+def read_runs(results, data_dir, tests, log_counts):
+    """Data files of the passing runs, adding their log counts, and the failed runs."""
     data_files = []
-    missing = 0
-    log_counts = collections.Counter()
-    for test in arguments.tests:
-        status_path = os.path.join(run_dir, f"{test}.status")
-        data_path = os.path.join(run_dir, f"{test}.dat")
-        log_path = os.path.join(run_dir, f"{test}.log")
+    failed = []
+    for test in tests:
+        status_path = os.path.join(results, f"{test}.status")
+        log_path = os.path.join(results, f"{test}.log")
+        data_path = os.path.join(data_dir, f"{test}.dat")
         status = open(status_path).read().strip() if os.path.exists(status_path) else "none"
         log = open(log_path, errors="replace").read() if os.path.exists(log_path) else ""
-        results = RESULT_LINE.findall(log)
-        summary = f"{results[-1][0]} passed, {results[-1][1]} failed" if results else "no result"
+        results_found = RESULT_LINE.findall(log)
+        summary = (f"{results_found[-1][0]} passed, {results_found[-1][1]} failed"
+                   if results_found else "no result")
         if status != "0" or not os.path.exists(data_path):
             print(f"coverage: {test} FAILED ({summary}, exit {status}), its data is missing")
-            missing += 1
-            failed = True
+            failed.append(test)
             continue
+        print(f"coverage: {test} passed ({summary})")
         data_files.append(data_path)
         for match in LOG_COVER.finditer(log):
             log_counts["log:old_answers"] += int(match.group(2))
@@ -165,69 +242,140 @@ def main():
                      "table_full_optional"]
             for name, count in zip(names, match.groups()):
                 log_counts[f"log:{name}"] += int(count)
-    if not data_files:
-        print("coverage: FAILED, no data file")
-        return 1
+    return data_files, failed
 
-    # Merge with verilator_coverage
-    merged = os.path.join(arguments.dir, "merged.dat")
-    print(f"coverage: merging {len(data_files)} data files into {merged}")
-    subprocess.run(["verilator_coverage", "--write", merged] + data_files, check=True)
-    annotate = os.path.join(arguments.dir, "annotate")
-    subprocess.run(["verilator_coverage", "--annotate", annotate, "--annotate-min", "1", merged],
-                   check=True, stdout=subprocess.DEVNULL)
-    points = read_points(merged)
 
-    exclusions, problems = read_exclusions(arguments.exclusions)
-    for problem in problems:
-        print(f"coverage: {problem}")
-    failed = failed or bool(problems)
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
 
-    # Fold instances into source points and source lines
+
+def figure(counts):
+    return (f"lines {counts[0]}/{counts[1]} ({percent(counts[0], counts[1]):.1f}%), "
+            f"branches {counts[2]}/{counts[3]} ({percent(counts[2], counts[3]):.1f}%)")
+
+
+def fold(points, root, by_file, used):
+    """Line and branch hits per source file, leaving out the excluded code."""
     line_hits = collections.defaultdict(dict)
     branch_hits = collections.defaultdict(dict)
-    user_counts = collections.Counter()
+    excluded_hits = set()
     for point in points:
         page = point.get("page", "")
         name = point.get("f", "")
-        if page.startswith("v_user/"):
-            user_counts[point.get("o", "")] += point["count"]
-            continue
-        if not name.startswith(arguments.root):
+        if not name.startswith(root) or page.startswith("v_user/"):
             continue
         lines = line_set(point.get("S", "") or point.get("l", "0"))
-        if excluded(exclusions, name, lines):
-            continue
         if page.startswith("v_line/"):
             for line in lines:
-                if excluded(exclusions, name, {line}):
+                spans = [label for span, label in by_file.get(name, []) if line in span]
+                if spans:
+                    used.update(spans)
+                    if point["count"]:
+                        excluded_hits.add((name, line))
                     continue
                 line_hits[name][line] = line_hits[name].get(line, False) or point["count"] > 0
         elif page.startswith("v_branch/"):
+            spans = [label for span, label in by_file.get(name, []) if lines <= span]
+            if spans:
+                used.update(spans)
+                continue
             source = (point.get("l"), point.get("n"), point.get("o"))
             branch_hits[name][source] = branch_hits[name].get(source, False) or point["count"] > 0
+    return line_hits, branch_hits, excluded_hits
 
-    # Report per file
-    totals = [0, 0, 0, 0]
-    group_totals = {group: [0, 0, 0, 0] for group in arguments.groups}
+
+def totals_of(line_hits, branch_hits, select=lambda name: True):
+    counts = [0, 0, 0, 0]
+    for name in set(line_hits) | set(branch_hits):
+        if select(name):
+            lines = line_hits.get(name, {})
+            branches = branch_hits.get(name, {})
+            counts[0] += sum(lines.values())
+            counts[1] += len(lines)
+            counts[2] += sum(branches.values())
+            counts[3] += len(branches)
+    return counts
+
+
+def main():
+    arguments = parse_arguments()
+    os.makedirs(arguments.out, exist_ok=True)
+    failed = False
+    log_counts = collections.Counter()
+    user_counts = collections.Counter()
+    merged_lines = collections.defaultdict(dict)
+    merged_branches = collections.defaultdict(dict)
+    merged_files = []
+    builds = [name for name, _, _, _ in arguments.build]
+
+    for name, folder, exclusion_path, test_text in arguments.build:
+        tests = test_text.split()
+        print(f"coverage: {name} build, {len(tests)} tests")
+
+        # Check every run of the build
+        data_files, failed_runs = read_runs(arguments.results, os.path.join(folder, "cov"),
+                                            tests, log_counts)
+        if failed_runs:
+            print(f"coverage: FAILED, {len(failed_runs)} of {len(tests)} {name} tests "
+                  "failed or left no data file")
+            failed = True
+        if not data_files:
+            print(f"coverage: FAILED, no data file of the {name} build")
+            failed = True
+            continue
+
+        # Merge the runs with verilator_coverage
+        merged = os.path.join(arguments.out, f"{name}.dat")
+        print(f"coverage: merging {len(data_files)} data files into {merged}")
+        subprocess.run(["verilator_coverage", "--write", merged] + data_files, check=True)
+        merged_files.append(merged)
+        points = read_points(merged)
+
+        # Place the exclusions on today's sources
+        exclusions, problems = read_exclusions(exclusion_path)
+        for problem in problems:
+            print(f"coverage: {problem}")
+        failed = failed or bool(problems)
+        by_file = collections.defaultdict(list)
+        for file_name, span, label, where in exclusions:
+            by_file[file_name].append((span, where))
+
+        used = set()
+        line_hits, branch_hits, excluded_hits = fold(points, arguments.root, by_file, used)
+        for file_name, span, label, where in exclusions:
+            if where not in used:
+                print(f"coverage: note, {where} ({file_name} {label}) excludes no counted point")
+        for file_name, line in sorted(excluded_hits):
+            print(f"coverage: note, excluded line {file_name}:{line} was hit in the {name} build")
+        print(f"coverage: {name} build, {figure(totals_of(line_hits, branch_hits))}, "
+              f"{len(exclusions)} exclusions")
+
+        # Merge per file: counted where any build counts it, hit where any build hit it
+        for point in points:
+            if point.get("page", "").startswith("v_user/"):
+                user_counts[point.get("o", "")] += point["count"]
+        for file_name, lines in line_hits.items():
+            for line, hit in lines.items():
+                merged_lines[file_name][line] = merged_lines[file_name].get(line, False) or hit
+        for file_name, branches in branch_hits.items():
+            for source, hit in branches.items():
+                merged_branches[file_name][source] = (merged_branches[file_name].get(source, False)
+                                                      or hit)
+
+    if not merged_files:
+        return 1
+    annotate = os.path.join(arguments.out, "annotate")
+    subprocess.run(["verilator_coverage", "--annotate", annotate, "--annotate-min", "1"]
+                   + merged_files, check=True, stdout=subprocess.DEVNULL)
+
+    # Report per file and collect the holes
     holes = []
     print(f"{'file':44} {'lines':>13} {'branches':>13}")
-    for name in sorted(set(line_hits) | set(branch_hits)):
-        lines = line_hits[name]
-        branches = branch_hits[name]
-        line_hit = sum(lines.values())
-        branch_hit = sum(branches.values())
-        totals[0] += line_hit
-        totals[1] += len(lines)
-        totals[2] += branch_hit
-        totals[3] += len(branches)
-        for group, counts in group_totals.items():
-            if name.startswith(group):
-                for index, value in enumerate((line_hit, len(lines), branch_hit, len(branches))):
-                    counts[index] += value
-        print(f"{name:44} {line_hit:6}/{len(lines):<6} {branch_hit:6}/{len(branches):<6}")
-
-        # Group missed lines into ranges
+    for name in sorted(set(merged_lines) | set(merged_branches)):
+        lines = merged_lines.get(name, {})
+        branches = merged_branches.get(name, {})
+        print(f"{name:44} {sum(lines.values()):6}/{len(lines):<6} "
+              f"{sum(branches.values()):6}/{len(branches):<6}")
         missed = sorted(line for line, hit in lines.items() if not hit)
         start = previous = None
         for line in missed + [None]:
@@ -238,53 +386,52 @@ def main():
                 start = line
             previous = line
 
-    def percent(hit, total):
-        return 100.0 * hit / total if total else 100.0
-
-    # Subtotals of the listed folders
-    for group, counts in group_totals.items():
-        if counts[1] or counts[3]:
-            print(f"coverage: {group:12} lines {counts[0]}/{counts[1]} "
-                  f"({percent(counts[0], counts[1]):.1f}%), branches {counts[2]}/{counts[3]} "
-                  f"({percent(counts[2], counts[3]):.1f}%)")
-
-    line_percent = percent(totals[0], totals[1])
-    branch_percent = percent(totals[2], totals[3])
-    print(f"coverage: lines {totals[0]}/{totals[1]} ({line_percent:.1f}%), "
-          f"branches {totals[2]}/{totals[3]} ({branch_percent:.1f}%), "
-          f"{len(exclusions)} exclusions, minimum {arguments.min:.0f}%")
+    # Every unit folder must reach the minimum on its own
+    units = sorted({"/".join(name.split("/")[:2]) + "/"
+                    for name in set(merged_lines) | set(merged_branches)})
+    low_units = []
+    for unit in units:
+        counts = totals_of(merged_lines, merged_branches, lambda name: name.startswith(unit))
+        low = (percent(counts[0], counts[1]) < arguments.min
+               or percent(counts[2], counts[3]) < arguments.min)
+        if low:
+            low_units.append(unit)
+        print(f"coverage: {unit:12} {figure(counts)}" + (" BELOW MINIMUM" if low else ""))
+    print(f"coverage: {' and '.join(builds)} merged, "
+          f"{figure(totals_of(merged_lines, merged_branches))}, minimum {arguments.min:.0f}% "
+          "in every unit folder")
 
     # List the largest holes
     print(f"coverage: largest unhit line ranges (annotated sources in {annotate})")
     for size, name, first, last in sorted(holes, reverse=True)[:arguments.holes]:
         print(f"  {name}:{first}-{last} ({size} lines)")
 
-    # Report the cover points of the test plan
+    # Report the cover points of each build
     counts = dict(user_counts)
     counts.update(log_counts)
     missed_points = 0
-    plan_points = POINT_SETS[arguments.points]
-    for label, sources in plan_points:
-        count = sum(counts.get(source, 0) for source in sources)
-        known = all(source in user_counts or source.startswith("log:") for source in sources)
-        if not known:
-            state = "NOT MEASURED"
-            missed_points += 1
-        elif count:
-            state = f"hit {count}"
-        else:
-            state = "MISSED"
-            missed_points += 1
-        print(f"cover: {label:40} {state}")
+    total_points = 0
+    for build in builds:
+        for label, sources in POINT_SETS[build]:
+            total_points += 1
+            count = sum(counts.get(source, 0) for source in sources)
+            known = all(source in user_counts or source.startswith("log:") for source in sources)
+            if not known:
+                state = "NOT MEASURED"
+                missed_points += 1
+            elif count:
+                state = f"hit {count}"
+            else:
+                state = "MISSED"
+                missed_points += 1
+            print(f"cover: {label:48} {state}")
 
-    if line_percent < arguments.min or branch_percent < arguments.min:
-        print(f"coverage: FAILED, below {arguments.min:.0f}%")
+    if low_units:
+        print(f"coverage: FAILED, {' '.join(low_units)} below {arguments.min:.0f}%")
         failed = True
     if missed_points:
-        print(f"coverage: FAILED, {missed_points} of {len(plan_points)} cover points missed")
+        print(f"coverage: FAILED, {missed_points} of {total_points} cover points missed")
         failed = True
-    if missing:
-        print(f"coverage: FAILED, {missing} of {len(arguments.tests)} tests left no data file")
     if not failed:
         print("coverage: passed")
     return 1 if failed else 0
