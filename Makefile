@@ -62,12 +62,14 @@ endef
 # Tests, proofs and mutants share one job pool. A step that cannot start
 # because what it needs failed to build has no status and counts as failed.
 # Make starts the goals in the order given, so the longest chains come
-# first: the top-level builds with their longest tests, the rebuilder test
-# with its mutants, and the allocator proofs. The short steps fill the cores
-# that remain.
-CI_FIRST = test-perf_acl test-top_acl_counters test-top_acl_commit test-top_acl_random1 test-top_cover_v6 test-top_pool_churn mutants-build ci-coverage formal-gr_alloc.prove formal-gr_alloc.cover \
+# first: the two coverage testbench builds with their longest tests, the
+# small-pool build, the rebuilder test with its mutants, and the allocator
+# proofs. The short steps fill the cores that remain, and the coverage step
+# only merges the data of the test steps, so it comes last.
+CI_FIRST = test-perf_acl test-top_cover_v6 test-top_acl_counters test-top_acl_commit test-top_acl_random1 \
+	test-top_pool_churn mutants-build formal-gr_alloc.prove formal-gr_alloc.cover \
 	$(filter-out mutants-build,$(MUTANT_STEPS)) test-build_model elab test-top_cover_v4 test-top_cover_stall test-perf
-CI_STEPS = $(CI_FIRST) $(filter-out $(CI_FIRST),$(addprefix test-,$(ALL_TESTS)) $(FORMAL_STEPS)) lint
+CI_STEPS = $(CI_FIRST) $(filter-out $(CI_FIRST),$(addprefix test-,$(ALL_TESTS)) $(FORMAL_STEPS)) lint ci-coverage
 CI_NAMES = lint elab $(ALL_TESTS) $(FORMAL_STEPS) $(MUTANT_STEPS) coverage
 
 ci:

@@ -341,7 +341,8 @@ completions by opcode) on lines that begin with ``cover:``.
 * A reset while a multi-beat command is half sent.
 
 ``make coverage`` counts every one of them over the route tests and
-reports it as hit or missed (see Code coverage below).
+reports it as hit or missed (see Code coverage below). The cover points of
+the route-ACL build are listed with that build's coverage.
 
 Not covered
 -----------
@@ -365,15 +366,28 @@ Not covered
 Code coverage
 -------------
 
-``make coverage`` builds the route testbench a second time, with Verilator
-line and user coverage (``--coverage-line --coverage-user``), into
-``$(BUILD)/cov``. It then runs every test of ``COV_TESTS`` (by default
-``TOP_TESTS``) with its ``TOP_ARGS`` and ``+finish``, merges the data
-files with ``verilator_coverage`` and prints the line and branch coverage of
-each file under ``rtl/``. The testbench, the checkers and the proofs are not
-counted. Each test writes its own data file, so you can run the tests in
-parallel with ``make -j4 coverage``. A test that fails ends without
-``$finish``, leaves no data file and fails the target.
+The route and route-ACL testbenches are built once, with Verilator line and
+user coverage (``--coverage-line --coverage-user``) and the cover properties
+of ``dv/cover``, and that build serves both ``make test`` and ``make
+coverage``. Coverage adds counters and cover properties only, so every test
+runs with the same assertions and checkers and ends with the same status as
+on a build without it. ``dv/cover/coverage.vlt`` turns line coverage off in
+the testbench, the checkers and the proofs, which are not counted, because
+their counters slowed the runs several times over.
+
+Each top-level test passes ``+finish``, so that a passing run ends through
+``$finish`` and writes its data file to ``$(BUILD)/top/cov/<test>.dat`` or
+``$(BUILD)/top_acl/cov/<test>.dat``. A test that fails ends without
+``$finish``, leaves no data file and fails the target. ``make coverage`` runs
+the tests of ``COV_TESTS`` (``TOP_TESTS``, ``COVER_TOP_TESTS`` and ``perf``)
+and of ``ACL_COV_TESTS`` (``ACL_TOP_TESTS`` and ``perf_acl``), which you can
+run in parallel with ``make -j4 coverage``. In ``make ci`` the coverage step
+waits for those test steps and runs no test itself. ``dv/coverage.py`` then
+merges the data files of each build with ``verilator_coverage``, places the
+exclusions of each build, and merges the two builds per source file. A line
+or branch counts when one build counts it after its exclusions, and it is
+hit when either build hit it. The script prints the figures of each build,
+of each file under ``rtl/`` and of each unit folder (``rtl/<unit>/``).
 
 =============  ================================================================
 Measure        Counted as
@@ -386,10 +400,11 @@ Cover point    One of the cover points above. It is hit when its cover
                property or the model counted it at least once
 =============  ================================================================
 
-The target passes when lines and branches each reach 90% (``COV_MIN``)
-after exclusions, every exclusion has a reason and every cover point was
-hit. It then lists the largest unhit line ranges, and
-``$(BUILD)/cov/annotate`` holds the sources annotated with their counts.
+The target passes when lines and branches each reach 90% (``COV_MIN``) in
+every unit folder after exclusions, every test passed, every exclusion has a
+reason and finds its code, and every cover point of both builds was hit. It
+also lists the largest unhit line ranges, and ``$(BUILD)/cov/annotate``
+holds the sources annotated with the counts of both builds.
 
 Most cover points are cover properties in ``dv/cover``, bound to
 ``gr_fib`` (port events), ``gr_cmd`` (the completion queue) and
@@ -402,8 +417,33 @@ Exclusions
 ~~~~~~~~~~
 
 ``dv/coverage_exclusions.txt`` lists the code that the route build cannot
-reach, one file or line range a line, each with its reason. The
-following kinds of code are listed:
+reach, and ``dv/coverage_acl_exclusions.txt`` the code that the route-ACL
+build cannot reach. Each line gives the file, the code and the reason. The
+code is named by its source text, so that an exclusion follows the code when
+the lines around it move:
+
+===================================  ==========================================
+Code                                 Lines excluded
+===================================  ==========================================
+``"<text>"``                         The one line that contains the text
+                                     (spaces collapsed, comments ignored), and
+                                     if that line opens ``begin``, ``case``,
+                                     ``function`` or ``task``, everything up to
+                                     the matching end. An ``end else`` line is
+                                     left to the arm that it begins
+``line "<text>"``                    The one line that contains the text
+``function <name>``, ``task <name>``  The whole function or task
+``<code> in <code>``                 The first code, looked up only inside the
+                                     second, when its text is not unique
+===================================  ==========================================
+
+The text must match exactly one line of the file (or of the blocks that the
+``in`` part names). An exclusion whose text matches no line, or several,
+fails the target, as does one without a reason. The script notes an
+exclusion that removes no counted point and an excluded line that a test
+hit, without failing.
+
+The following kinds of code are listed:
 
 * functions that only set a localparam at elaboration,
 * ACL and counter logic that remains when ``ACL_EN`` is 0,
@@ -412,14 +452,16 @@ following kinds of code are listed:
   states.
 
 Code that a test could reach is never excluded, even when no test reaches
-it yet. The ranges are line numbers, so you must update them when the
-source around them changes.
+it yet. The route build's exclusions of ACL code do not remove that code
+from the merged figures, because the route-ACL build counts it.
 
 Results
 ~~~~~~~
 
-``make coverage`` in CI gave the figures below on the 17 tests of
-``TOP_TESTS``, with head and tail blocks. The build and run times in the
+The figures below are from the earlier route-only target, before the two
+builds were merged and before the exclusions named their code. ``make
+coverage`` in CI gave them on the 17 tests of ``TOP_TESTS``, with head and
+tail blocks. The build and run times in the
 table are from an earlier run of 14 tests. An earlier run of all route
 tests, with the four tests of ``COVER_TOP_TESTS`` added, reached exactly
 the same lines and branches, so the target runs only ``TOP_TESTS`` unless
@@ -472,25 +514,51 @@ Code                                               Test that would reach it
 Coverage of the route-ACL build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make coverage_acl`` does the same for the route-ACL build. It builds the
-route-ACL testbench (``-DGR_TB_ACL``, with the ACL and counter checkers) with
-line and user coverage into ``$(BUILD)/cov_acl`` and runs every test of
-``ACL_COV_TESTS`` with ``+finish``. By default these are the ``top_acl_*``
-tests and ``perf_acl``, with the arguments that ``make test`` gives them.
-Every file under ``rtl/`` that the build contains is counted, after the
-exclusions in ``dv/coverage_acl_exclusions.txt``. The script prints the
-figures per file, a subtotal for ``rtl/acl`` and one for ``rtl/cnt``, and the
-total of the build, which must reach 90% (``COV_MIN``) for lines and for
-branches. The cover properties of ``dv/cover`` are not built in, because
-``make coverage`` counts them on the route build. ``make coverage`` itself
-is unchanged.
+The route-ACL testbench (``-DGR_TB_ACL``, with the ACL and counter checkers)
+is built with coverage into ``$(BUILD)/top_acl``, and its tests are the
+``top_acl_*`` tests and ``perf_acl`` with the arguments of ``make test``.
+``make coverage`` counts them together with the route tests. ``make
+coverage_acl`` runs and reports this build alone, with the same rules: every
+test passed, 90% (``COV_MIN``) of lines and of branches in every unit folder
+of the build after the exclusions in ``dv/coverage_acl_exclusions.txt``, and
+every cover point below hit.
 
-The cover points of this build are taken from the model's ``cover:`` lines:
+This build binds the route cover properties as well as its own, which are in
+``dv/cover/gr_acl_cover.sv`` and ``dv/cover/gr_cnt_cover.sv`` and are counted
+like the route cover points:
 
-* each ACL error code 7, 8, 9, 13 and 14,
-* a result with a rule hit,
-* a result with a commit in flight, with the old view and with the new view
-  where the two differ.
+=========================================  ===========================================
+Cover point (label)                        Hit when
+=========================================  ===========================================
+Code 7, 8 and 9 (``code_not_found``,       A completion with that code leaves the
+``code_table_full``, ``code_stage_full``)  completion port
+``path_several_moves``                     The rule engine ends a displacement path of
+                                           three moves or more at a free slot or in the
+                                           stash
+``path_to_stash``                          A displacement path ends in a free stash
+                                           entry
+``table_full``                             A displacement path ends with the stash of
+                                           the table full
+``commit_with_lookups``                    The committed generation changes while a key
+                                           is in the classifier pipeline of the lane
+``discard``                                A discard starts on a non-empty staged list
+``normalize_after_commit``                 A commit rewrites a staged slot
+``hit_from_stash``, ``hit_from_way0``,     The winning rule of a key comes from a stash
+``hit_from_way1``                          entry, from way 0 or from way 1
+``rank_tie_by_id``                         A key matches rules of equal rank in two
+                                           tables, and the lower identifier wins
+``double_increment``                       Both lanes increment the same rule counter in
+                                           one cycle
+``read_during_increments``                 Both lanes increment the rule that a counter
+                                           read is reading, between its dispatch and
+                                           the load of its replicas
+=========================================  ===========================================
+
+The winner's origin and the tie are found in the cover module from the
+candidates that the tables hand to the lane's pick tree. Codes 13 and 14, a
+result with a rule hit, and a result with a commit in flight, with the old
+view and with the new view where the two differ, are still taken from the
+model's ``cover:`` lines.
 
 The exclusion list has the same rules as that of the route build. It names
 elaboration-time functions, package functions that no unit of the build
@@ -519,7 +587,8 @@ Test              What it checks                                        Stimulus
                   all complete and add up to the keys sent
 ================  ====================================================  ==============================
 
-``make -j4 coverage_acl`` gave the figures below on the 19 tests of
+An earlier ``make -j4 coverage_acl``, on its own coverage build and before
+the cover points above were bound, gave the figures below on the 19 tests of
 ``ACL_COV_TESTS``. ``top_acl_lookup`` failed in that run, because the
 generated table image still gave dense nodes the layout from before the
 head and tail run blocks, so its data file is missing and the target failed.
@@ -691,15 +760,19 @@ check is a make target of its own, and ``make ci`` runs all of them in one
 ``make -k -j8``: lint, elab, every unit and top-level test, every SymbiYosys
 task (``formal-<file>.<task>``, for example ``formal-gr_alloc.prove``), the
 mutants of each catching test (``mutants-<test>``, for example
-``mutants-build``) and ``make coverage``. Make starts the goals in the order
-given, so the longest chains are named first: the top-level builds with their
-longest tests,
-the rebuilder test with its mutants, and the allocator proofs. The mutant
+``mutants-build``) and the coverage report. Make starts the goals in the
+order given, so the longest chains are named first: the two coverage
+testbench builds with their longest tests (``perf_acl`` and ``cover_v6``),
+the small-pool build, the rebuilder test with its mutants, and the allocator
+proofs. The coverage step comes last, because it only waits for the
+top-level test steps and merges their data files. The mutant
 runner takes further jobs from the make jobserver as they come free. Without
 a jobserver it runs ``MUTANT_JOBS`` at a time.
 
 Each top-level testbench variant (route, route-ACL and small pools) is built
-once and shared by all of its tests. A unit testbench is built once by its
+once and shared by all of its tests. The route and route-ACL variants are
+built with coverage, so their test runs are also the coverage runs and no
+top-level test runs twice. A unit testbench is built once by its
 test target and reused by the seeds and parameter sets of that target. A
 mutant step starts when the test step of the same name has ended, and takes
 that result as its baseline, so no unit test runs twice on the unmodified

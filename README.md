@@ -76,14 +76,14 @@ and encoding model in `doc/table_model.rst`, the verification plan in
 | Command | What it runs |
 |---|---|
 | `bash .ci/run` | The test command: installs what is missing, then `make ci` |
-| `make ci` | Every step of `lint`, `elab`, `test`, `formal`, `mutants` and `coverage` in one parallel make (8 jobs), longest chains first, with one line per step and a closing summary line |
+| `make ci` | Every step of `lint`, `elab`, `test`, `formal`, `mutants` and `coverage` in one parallel make (8 jobs), longest chains first, with one line per step and a closing summary line. Each test runs once, and the coverage step merges the data files that the top-level test steps wrote |
 | `make lint` | Verilator `-Wall` and slang on both builds, and slang on the formal parameter set |
 | `make elab` | Yosys reads both builds through read_slang and checks for latches, loops, undriven and multiply driven nets |
-| `make test` | Every unit and top-level test and both performance runs, with a summary line |
+| `make test` | Every unit and top-level test and both performance runs, with a summary line. The route and route-ACL top-level tests run on testbenches built with coverage, which also give `make coverage` its data |
 | `make test-<name>` | One test, for example `make test-aclupd` or `make test-top_route` |
 | `make perf` | The performance runs alone: keys at two per clock while commands run, on a small table in both builds and on the loaded full-size table (perf_loaded, outside CI) |
-| `make coverage` | The route tests on a testbench built with line and cover-point coverage, and the coverage of the RTL against 90% after the exclusions in `dv/coverage_exclusions.txt` |
-| `make coverage_acl` | The route-ACL tests on a coverage build, against 90% after the exclusions in `dv/coverage_acl_exclusions.txt` (outside CI) |
+| `make coverage` | The route and route-ACL top-level tests on their coverage builds, merged per file over both builds, against 90% of lines and of branches in every unit folder after the exclusions in `dv/coverage_exclusions.txt` and `dv/coverage_acl_exclusions.txt`, with every cover point of both builds hit |
+| `make coverage_acl` | The same for the route-ACL build alone |
 | `make formal` | The SymbiYosys proofs at the small parameter set (doc/formal.rst); `make formal-<file>.<task>` runs one |
 | `make mutants` | The mutation table's one-line faults, one step per catching test (`make mutants-build` runs the rebuilder's), each after its unit test, whose result is the baseline |
 | `make acl_load` | Inserts by command into every tuple table up to 90% load (outside CI) |
@@ -115,7 +115,7 @@ Each figure names the make target whose run printed it.
 | Counter read | Bounded with two increments per clock | 6 cycles from dispatch, with both lanes incrementing every cycle | `make test-cnt` |
 | Completion wait | After the last table read of every older lookup | 86 cycles from the engine to the completion port | `make test-cmd` |
 | Clock | 384 MHz on ASAP7 | Met after synthesis, before placement, by gr_walk, gr_crc32, gr_lkfe, gr_nhop_lane, gr_cmd_decode, gr_cmd, gr_alloc_buddy, gr_cnt and gr_build. gr_pool fails before placement on its unbuffered tile nets. See doc/timing.rst for it and for the units without a figure | `make synth UNIT=...` |
-| Code coverage | 90% of lines and branches | Route build: 97.4% of lines and 95.6% of branches after the listed exclusions, every cover point of the test plan hit | `make coverage` |
+| Code coverage | 90% of lines and branches | Route build: 97.4% of lines and 95.6% of branches after the listed exclusions, every cover point of the test plan hit, from the route-only target before both builds were merged. The merged figures are not measured yet | `make coverage` |
 
 ## Known issues
 
@@ -147,22 +147,16 @@ Each figure names the make target whose run printed it.
 - The cuckoo-move proofs are bounded (20 cycles from reset with free
   commands, 140 and 120 cycles after a scripted opening), the allocator
   proofs and the overlap proof are bounded (34 and 32 cycles).
-- Code coverage exclusions name line numbers, which must follow the RTL
-  when it moves. `make coverage_acl` (outside CI, about 45 minutes) gives
-  the route-ACL build 96.3% of lines and 94.0% of branches after its
-  exclusions, with `rtl/acl` and `rtl/cnt` at 100% of both, on a run in
-  which top_acl_lookup failed because the table image was still written
-  in the one-block format; it has not been re-run since.
-- `make ci` misses its 30-minute aim. It now has 87 steps. A clean-clone
-  `bash .ci/run` on 8 cores with 77 steps took 3,071 s (51 minutes) of make
-  time on earlier sources. The latest clean-clone run was cut off after 76
-  steps, when the machine's disk filled up with other build folders. Its
-  remaining 11 steps were re-run separately and passed, except that the
-  walk's mutant step found one row whose line this change had replaced
-  (that row is now retired and two new rows are killed). No single run
-  gives the time of all 87. The longest steps are coverage (1,590 s), the
-  rebuilder's unit test with its mutants, and the allocator proofs (about
-  850 s each).
+- `make coverage` now covers both builds in CI, and its figures of the
+  merged builds have not been measured yet. The last figures of the
+  route-ACL build alone (96.3% of lines and 94.0% of branches) are from a
+  run on its own coverage build in which top_acl_lookup failed.
+- `make ci` runs 87 steps. Its time with the coverage testbenches serving
+  as the test builds has not been measured yet (the figure is to be filled
+  in from the next clean-clone `bash .ci/run`). A clean-clone run with 77
+  steps, before this change, took 3,071 s (51 minutes) of make time on 8
+  cores, with the coverage step (1,590 s) outside the test builds and the
+  route-ACL coverage (about 45 minutes) outside CI.
 - The rebuilder keeps its per-level node words (16 x 303 bits) and cover
   row words (16 x 208 bits) in flip-flops rather than RAM wrappers. It meets
   timing before placement with them.
