@@ -432,6 +432,8 @@ Code                                 Lines excluded
                                      the matching end. An ``end else`` line is
                                      left to the arm that it begins
 ``line "<text>"``                    The one line that contains the text
+``then "<text>"``, ``else "<text>"``  That arm of the ``?:`` operators on the
+                                     one line that contains the text
 ``function <name>``, ``task <name>``  The whole function or task
 ``<code> in <code>``                 The first code, looked up only inside the
                                      second, when its text is not unique

@@ -74,11 +74,12 @@ LOG_ACL = re.compile(
 RESULT_LINE = re.compile(r"^(\d+) passed, (\d+) failed", re.M)
 
 # One exclusion: the file, the code it names, then the reason
-# The code is a quoted piece of exactly one source line, which names the
-# statement that begins there, or line and a quoted piece, which names that
-# line alone, or "function <name>" or "task <name>". It may be followed by
-# "in" and a second such selector, inside whose code the first is looked up.
-SELECTOR = r'(?:(?:function|task)\s+\w+|(?:line\s+)?"[^"]+")'
+# The code is a quoted piece of exactly one source line, which names that
+# line and the block it opens, or line, then or else and a quoted piece,
+# which name the line alone or one arm of its ?: operators, or "function
+# <name>" or "task <name>". It may be followed by "in" and a second such
+# selector, inside whose code the first is looked up.
+SELECTOR = r'(?:(?:function|task)\s+\w+|(?:(?:line|then|else)\s+)?"[^"]+")'
 EXCLUSION = re.compile(
     rf'^(?P<file>\S+)\s+(?P<code>{SELECTOR})(?:\s+in\s+(?P<scope>{SELECTOR}))?(?:\s+(?P<reason>.*))?$')
 OPENS = {"begin", "case", "casez", "casex", "function", "task", "fork"}
@@ -143,9 +144,9 @@ def block_end(lines, start):
 
 def find(lines, selector, ranges):
     """Spans of the code that a selector names inside the given line ranges."""
-    whole = not selector.startswith("line ")
+    whole = selector.startswith(('"', "function", "task"))
     if not whole:
-        selector = selector[len("line "):].strip()
+        selector = selector.split(None, 1)[1]
     if selector.startswith('"'):
         text = " ".join(selector[1:-1].split())
         matches = lambda line: text in code_of(line)
@@ -194,7 +195,8 @@ def read_exclusions(path):
                 problems.append(f"{where}: {label} matches {len(spans)} lines of {name}")
                 continue
             span = spans[0]
-            exclusions.append((name, set(range(span[0] + 1, span[1] + 2)), label, where))
+            arm = {"then": "cond_then", "else": "cond_else"}.get(match["code"].split()[0])
+            exclusions.append((name, set(range(span[0] + 1, span[1] + 2)), arm, where))
     return exclusions, problems
 
 
@@ -266,18 +268,24 @@ def fold(points, root, by_file, used):
             continue
         lines = line_set(point.get("S", "") or point.get("l", "0"))
         if page.startswith("v_line/"):
+            # A block that lies wholly in an exclusion must never run
+            if point["count"] and any(lines <= span for span, arm, _ in by_file.get(name, [])
+                                      if arm is None):
+                excluded_hits.add((name, min(lines)))
             for line in lines:
-                spans = [label for span, label in by_file.get(name, []) if line in span]
+                spans = [label for span, arm, label in by_file.get(name, [])
+                         if line in span and arm is None]
                 if spans:
                     used.update(spans)
-                    if point["count"]:
-                        excluded_hits.add((name, line))
                     continue
                 line_hits[name][line] = line_hits[name].get(line, False) or point["count"] > 0
         elif page.startswith("v_branch/"):
-            spans = [label for span, label in by_file.get(name, []) if lines <= span]
+            spans = [label for span, arm, label in by_file.get(name, [])
+                     if lines <= span and arm in (None, point.get("o"))]
             if spans:
                 used.update(spans)
+                if point["count"]:
+                    excluded_hits.add((name, min(lines)))
                 continue
             source = (point.get("l"), point.get("n"), point.get("o"))
             branch_hits[name][source] = branch_hits[name].get(source, False) or point["count"] > 0
@@ -337,16 +345,16 @@ def main():
             print(f"coverage: {problem}")
         failed = failed or bool(problems)
         by_file = collections.defaultdict(list)
-        for file_name, span, label, where in exclusions:
-            by_file[file_name].append((span, where))
+        for file_name, span, arm, where in exclusions:
+            by_file[file_name].append((span, arm, where))
 
         used = set()
         line_hits, branch_hits, excluded_hits = fold(points, arguments.root, by_file, used)
-        for file_name, span, label, where in exclusions:
+        for file_name, span, arm, where in exclusions:
             if where not in used:
-                print(f"coverage: note, {where} ({file_name} {label}) excludes no counted point")
+                print(f"coverage: note, {where} excludes no point of the {name} build")
         for file_name, line in sorted(excluded_hits):
-            print(f"coverage: note, excluded line {file_name}:{line} was hit in the {name} build")
+            print(f"coverage: note, excluded code at {file_name}:{line} ran in the {name} build")
         print(f"coverage: {name} build, {figure(totals_of(line_hits, branch_hits))}, "
               f"{len(exclusions)} exclusions")
 
