@@ -422,28 +422,28 @@ build cannot reach. Each line gives the file, the code and the reason. The
 code is named by its source text, so that an exclusion follows the code when
 the lines around it move:
 
-===================================  ==========================================
-Code                                 Lines excluded
-===================================  ==========================================
-``"<text>"``                         The one line that contains the text
-                                     (spaces collapsed, comments ignored), and
-                                     if that line opens ``begin``, ``case``,
-                                     ``function`` or ``task``, everything up to
-                                     the matching end. An ``end else`` line is
-                                     left to the arm that it begins
-``line "<text>"``                    The one line that contains the text
-``then "<text>"``, ``else "<text>"``  That arm of the ``?:`` operators on the
-                                     one line that contains the text
-``function <name>``, ``task <name>``  The whole function or task
-``<code> in <code>``                 The first code, looked up only inside the
-                                     second, when its text is not unique
-===================================  ==========================================
+========================================  ============================================
+Code                                      Lines excluded
+========================================  ============================================
+``"<text>"``                              The one line that contains the text (spaces
+                                          collapsed, comments ignored), and if that
+                                          line opens ``begin``, ``case``, ``function``
+                                          or ``task``, everything up to the matching
+                                          end. An ``end else`` line is left to the arm
+                                          that it begins
+``line "<text>"``                         The one line that contains the text
+``then "<text>"``, ``else "<text>"``      That arm of the ``?:`` operators on the one
+                                          line that contains the text
+``function <name>``, ``task <name>``      The whole function or task
+``<code> in <code>``                      The first code, looked up only inside the
+                                          second, when its text is not unique
+========================================  ============================================
 
 The text must match exactly one line of the file (or of the blocks that the
 ``in`` part names). An exclusion whose text matches no line, or several,
 fails the target, as does one without a reason. The script notes an
-exclusion that removes no counted point and an excluded line that a test
-hit, without failing.
+exclusion that removes no counted point, and excluded code that a test
+ran, without failing.
 
 The following kinds of code are listed:
 
@@ -463,11 +463,11 @@ Results
 The figures below are from the earlier route-only target, before the two
 builds were merged and before the exclusions named their code. ``make
 coverage`` in CI gave them on the 17 tests of ``TOP_TESTS``, with head and
-tail blocks. The build and run times in the
-table are from an earlier run of 14 tests. An earlier run of all route
-tests, with the four tests of ``COVER_TOP_TESTS`` added, reached exactly
-the same lines and branches, so the target runs only ``TOP_TESTS`` unless
-you set ``COV_TESTS``.
+tail blocks. The build and run times in the table are from an earlier run
+of 14 tests. An earlier run of all route tests, with the four tests of
+``COVER_TOP_TESTS`` added, reached exactly the same lines and branches. The
+target now counts those four and ``perf`` as well, because their runs in
+``make test`` write the data files anyway.
 
 ==========================  ====================================================
 Item                        Result
