@@ -4,6 +4,7 @@ SHELL := /bin/bash
 BUILD ?= build
 JOBS ?= 2
 CI_JOBS ?= 8
+CI_TOP_JOBS ?= 4
 VERILATOR ?= verilator
 ROUTE_F := rtl/gr_fib_route.f
 RUMUR_CFLAGS := -O2 -mcx16
@@ -76,7 +77,7 @@ ci:
 	@mkdir -p $(RESULTS)
 	@rm -f $(RESULTS)/*.status $(RESULTS)/*.time
 	@echo "ci: $(words $(CI_NAMES)) steps, $(CI_JOBS) jobs, $(VERILATOR_SLOTS) Verilator builds at a time"
-	@start=$$(date +%s); $(MAKE) --no-print-directory -k -j$(CI_JOBS) $(CI_STEPS) || true; \
+	@start=$$(date +%s); $(MAKE) --no-print-directory -k -j$(CI_JOBS) TOP_JOBS=$(CI_TOP_JOBS) $(CI_STEPS) || true; \
 	  echo "ci: all steps ended after $$(( $$(date +%s) - start )) s"
 	@python3 dv/summary.py --title ci $(RESULTS) dv/known_failures.txt $(CI_NAMES)
 
@@ -181,6 +182,11 @@ TOP_SOURCES := -f $(ROUTE_F) dv/tb/gr_fib_tb_pkg.sv dv/tb/gr_fib_model_pkg.sv \
 	dv/tb/gr_fib_tb_if.sv dv/tb/gr_fib_bfm_pkg.sv dv/tb/gr_backdoor.sv $(ROUTE_CHECKERS) \
 	formal/gr_lookup_sva.sv formal/gr_epoch_sva.sv formal/gr_alloc_sva.sv dv/tb/gr_fib_tb.sv
 COVERAGE_FLAGS := --coverage-line --coverage-user dv/cover/coverage.vlt
+
+# Compile jobs of the route and route-ACL testbench builds
+# Each heads one of the two longest chains of make ci, which gives them
+# CI_TOP_JOBS each so that they finish ahead of the shorter builds.
+TOP_JOBS ?= $(JOBS)
 TABLES := $(TOP_DIR)/tables
 RUN_TOP = $(TOP_TB) +verilator+rand+reset+2
 
@@ -199,7 +205,7 @@ $(TOP_TB): $(TB_DEPENDS)
 	@echo "top: building the testbench with coverage"
 	@start=$$(date +%s); \
 	  $(VERILATOR) --binary --timing --timescale 1ns/1ps --assert --x-assign unique --x-initial unique \
-	  $(COVERAGE_FLAGS) -j $(JOBS) -Wno-fatal rtl/lint.vlt +incdir+dv/tests --top-module gr_fib_tb \
+	  $(COVERAGE_FLAGS) -j $(TOP_JOBS) -Wno-fatal rtl/lint.vlt +incdir+dv/tests --top-module gr_fib_tb \
 	  --Mdir $(TOP_DIR)/obj $(TOP_SOURCES) $(ROUTE_COVERS) > $(TOP_DIR)/build.log 2>&1 || \
 	  { tail -n 40 $(TOP_DIR)/build.log; exit 1; }; \
 	  echo "top: testbench built in $$(( $$(date +%s) - start )) s"
@@ -294,7 +300,7 @@ $(ACL_TOP_TB): $(TB_DEPENDS)
 	@echo "top: building the route-ACL testbench with coverage"
 	@start=$$(date +%s); \
 	  VERILATOR_OPT_FAST=-O1 $(VERILATOR) --binary --timing --timescale 1ns/1ps --assert \
-	  --x-assign unique --x-initial unique $(COVERAGE_FLAGS) -j $(JOBS) --output-groups 0 \
+	  --x-assign unique --x-initial unique $(COVERAGE_FLAGS) -j $(TOP_JOBS) --output-groups 0 \
 	  -MAKEFLAGS "OPT_SLOW=-O0" -Wno-fatal -DGR_TB_ACL rtl/lint.vlt +incdir+dv/tests \
 	  --top-module gr_fib_tb --Mdir $(ACL_TOP_DIR)/obj $(ACL_TOP_SOURCES) $(ROUTE_COVERS) $(ACL_COVERS) \
 	  > $(ACL_TOP_DIR)/build.log 2>&1 || { tail -n 40 $(ACL_TOP_DIR)/build.log; exit 1; }; \

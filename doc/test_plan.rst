@@ -372,8 +372,8 @@ of ``dv/cover``, and that build serves both ``make test`` and ``make
 coverage``. Coverage adds counters and cover properties only, so every test
 runs with the same assertions and checkers and ends with the same status as
 on a build without it. ``dv/cover/coverage.vlt`` turns line coverage off in
-the testbench, the checkers and the proofs, which are not counted, because
-their counters slowed the runs several times over.
+the testbench, the checkers and the proofs, which are not counted. That
+removed a third of the counters, but a route test ran only about 8% faster.
 
 Each top-level test passes ``+finish``, so that a passing run ends through
 ``$finish`` and writes its data file to ``$(BUILD)/top/cov/<test>.dat`` or
@@ -822,6 +822,9 @@ Variable             Default  Meaning
 ``CI_JOBS``          8        Jobs of ``make ci``
 ``VERILATOR_SLOTS``  5        Verilator builds at a time
 ``JOBS``             2        C++ compile jobs of one Verilator build
+``TOP_JOBS``         2        C++ compile jobs of the route and route-ACL
+                              testbench builds, ``JOBS`` unless set
+``CI_TOP_JOBS``      4        ``TOP_JOBS`` in ``make ci``
 ``TEST_TIMEOUT``     3600     Seconds before a test is stopped and fails
 ``FORMAL_TIMEOUT``   1500     Seconds before a proof is stopped and fails
 ``MUTANTS_TIMEOUT``  2400     Seconds per mutant run (environment variable)
