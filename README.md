@@ -151,6 +151,9 @@ Each figure names the make target whose run printed it.
   merged builds have not been measured yet. The last figures of the
   route-ACL build alone (96.3% of lines and 94.0% of branches) are from a
   run on its own coverage build in which top_acl_lookup failed.
+- `make perf_loaded` and `make acl_load` (outside CI) now run on the
+  coverage builds of their testbenches, and their run times there have not
+  been measured.
 - `make ci` runs 87 steps. Its time with the coverage testbenches serving
   as the test builds has not been measured yet (the figure is to be filled
   in from the next clean-clone `bash .ci/run`). A clean-clone run with 77
