@@ -557,7 +557,13 @@ Code 7, 8 and 9 (``code_not_found``,       A completion with that code leaves th
 =========================================  ===========================================
 
 The winner's origin and the tie are found in the cover module from the
-candidates that the tables hand to the lane's pick tree. Codes 13 and 14, a
+candidates that the tables hand to the lane's pick tree. Every one of these
+points was hit by the existing tests in a partial run of eight of the
+route-ACL tests (``smoke``, ``lookup``, ``stash``, ``priority``, ``stage``,
+``discard``, ``commit`` and ``counters``), so no test was extended. The
+displacement paths are hit by ``acl_stash``, the codes 7 and 9 by
+``acl_stage``, the discard by ``acl_discard``, the commit points by
+``acl_commit``, and the counter read during increments by ``acl_counters``. Codes 13 and 14, a
 result with a rule hit, and a result with a commit in flight, with the old
 view and with the new view where the two differ, are still taken from the
 model's ``cover:`` lines.
