@@ -159,7 +159,10 @@ Each figure names the make target whose run printed it.
   in from the next clean-clone `bash .ci/run`). A clean-clone run with 77
   steps, before this change, took 3,071 s (51 minutes) of make time on 8
   cores, with the coverage step (1,590 s) outside the test builds and the
-  route-ACL coverage (about 45 minutes) outside CI.
+  route-ACL coverage (about 45 minutes) outside CI. The longest chain is
+  now expected to be the route-ACL coverage build followed by perf_acl on
+  it, about 1,200 s and 1,000 s when each last ran alone, so the 30-minute
+  aim may still be missed.
 - The rebuilder keeps its per-level node words (16 x 303 bits) and cover
   row words (16 x 208 bits) in flip-flops rather than RAM wrappers. It meets
   timing before placement with them.
