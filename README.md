@@ -147,10 +147,16 @@ Each figure names the make target whose run printed it.
 - The cuckoo-move proofs are bounded (20 cycles from reset with free
   commands, 140 and 120 cycles after a scripted opening), the allocator
   proofs and the overlap proof are bounded (34 and 32 cycles).
-- `make coverage` now covers both builds in CI, and its figures of the
-  merged builds have not been measured yet. The last figures of the
-  route-ACL build alone (96.3% of lines and 94.0% of branches) are from a
-  run on its own coverage build in which top_acl_lookup failed.
+- `make coverage` now covers both builds in CI, and no complete run of it
+  has been made yet. On a partial set (19 of the 22 route tests and 8 of
+  the 19 route-ACL tests) the merged figures were 96.8% of lines and 96.2%
+  of branches, but two unit folders stayed below 90% of branches, so the
+  target is expected to fail until they are covered or their code is
+  shown unreachable. `rtl/alloc` (111 of 124) misses the pool-full and
+  limbo paths, which only the small-pool tests reach, and their testbench
+  is not built with coverage. `rtl/pkg` (6 of 8) has two unhit branches
+  that were not analysed. Code 14 (Table busy) was not hit in that set,
+  because acl_tuple, which returns it, was not among the tests run.
 - `make perf_loaded` and `make acl_load` (outside CI) now run on the
   coverage builds of their testbenches, and their run times there have not
   been measured.
