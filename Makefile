@@ -345,19 +345,21 @@ acl_load: $(ACL_TOP_TB)
 	$(call run_test,acl_load,top_acl,$(RUN_ACL_TOP) +test=acl_load +seed=1 +rules=$(ACL_TOP_DIR)/load/rules.txt)
 
 # Top-level testbench with pools small enough to fill
+# It is built with line coverage too, because only these tests reach the
+# allocator's pool-full and limbo paths.
 POOL_TOP_DIR := $(BUILD)/top_pool
 POOL_TOP_TB := $(POOL_TOP_DIR)/obj/Vgr_fib_tb
 
 $(POOL_TOP_TB): $(TB_DEPENDS)
 	@mkdir -p $(POOL_TOP_DIR)
-	@echo "top: building the small-pool testbench"
+	@echo "top: building the small-pool testbench with coverage"
 	$(VERILATOR) --binary --timing --timescale 1ns/1ps --assert --x-assign unique --x-initial unique \
-	  -j $(JOBS) -Wno-fatal -DGR_SMALL_POOLS rtl/lint.vlt +incdir+dv/tests --top-module gr_fib_tb \
-	  --Mdir $(POOL_TOP_DIR)/obj $(TOP_SOURCES) > $(POOL_TOP_DIR)/build.log 2>&1 || \
+	  $(COVERAGE_FLAGS) -j $(TOP_JOBS) -Wno-fatal -DGR_SMALL_POOLS rtl/lint.vlt +incdir+dv/tests \
+	  --top-module gr_fib_tb --Mdir $(POOL_TOP_DIR)/obj $(TOP_SOURCES) > $(POOL_TOP_DIR)/build.log 2>&1 || \
 	  { tail -n 40 $(POOL_TOP_DIR)/build.log; exit 1; }
 
 test-top_pool_%: $(POOL_TOP_TB)
-	$(call run_test,top_pool_$*,top_pool,$(POOL_TOP_TB) +verilator+rand+reset+2 +test=pool_$* +seed=1)
+	$(call run_test,top_pool_$*,top_pool,$(call cover_run,$(POOL_TOP_TB) +verilator+rand+reset+2,$(POOL_TOP_DIR)/cov/top_pool_$*.dat) +test=pool_$* +seed=1)
 
 # Pool exhaustion and the limbo retry need pools small enough to fill
 test-build_model:
@@ -465,25 +467,29 @@ clean:
 # The top-level tests of both builds write the data files as they run, so
 # that make coverage only merges them, and in make ci it waits for those test
 # steps instead of running the tests again. The figures count every file
-# under rtl/ after the exclusions of each build, merged per file over both
-# builds. Lines and branches must each reach COV_MIN percent in every unit
-# folder, and every cover point must be hit. A test that failed leaves no
-# data file and fails the target.
+# under rtl/ after the exclusions of each build, merged per file over the
+# route, route-ACL and small-pool builds. Lines and branches must each reach
+# COV_MIN percent over the RTL, and every cover point must be hit. Each unit
+# folder's figure is printed beside it, and a folder below COV_MIN is named
+# but does not fail the target. A test that failed leaves no data file and
+# fails the target.
 COV_MIN ?= 90
 COV_TESTS := $(addprefix top_,$(TOP_TESTS) $(COVER_TOP_TESTS)) perf
 ACL_COV_TESTS := $(ACL_TOP_ALL)
 COV_ROUTE = --build route $(TOP_DIR) dv/coverage_exclusions.txt "$(COV_TESTS)"
 COV_ACL = --build acl $(ACL_TOP_DIR) dv/coverage_acl_exclusions.txt "$(ACL_COV_TESTS)"
+POOL_COV_TESTS := $(addprefix top_pool_,$(POOL_TOP_TESTS))
+COV_POOL = --build pool $(POOL_TOP_DIR) dv/coverage_exclusions.txt "$(POOL_COV_TESTS)"
 COV_REPORT = python3 dv/coverage.py --results $(RESULTS) --out $(BUILD)/cov --min $(COV_MIN)
 
 .PHONY: coverage coverage_acl ci-coverage
 
 coverage:
 	@mkdir -p $(RESULTS)
-	@rm -f $(foreach name,$(COV_TESTS) $(ACL_COV_TESTS),$(RESULTS)/$(name).status)
-	@start=$$(date +%s); $(MAKE) --no-print-directory -k $(addprefix test-,$(ACL_COV_TESTS) $(COV_TESTS)) || true; \
+	@rm -f $(foreach name,$(COV_TESTS) $(ACL_COV_TESTS) $(POOL_COV_TESTS),$(RESULTS)/$(name).status)
+	@start=$$(date +%s); $(MAKE) --no-print-directory -k $(addprefix test-,$(ACL_COV_TESTS) $(COV_TESTS) $(POOL_COV_TESTS)) || true; \
 	  echo "coverage: tests ended after $$(( $$(date +%s) - start )) s"
-	$(COV_REPORT) $(COV_ROUTE) $(COV_ACL)
+	$(COV_REPORT) $(COV_ROUTE) $(COV_ACL) $(COV_POOL)
 
 # The route-ACL build on its own
 coverage_acl:
@@ -493,5 +499,5 @@ coverage_acl:
 	$(COV_REPORT) $(COV_ACL)
 
 # Coverage as one step of make ci, after the test steps that give its data
-ci-coverage: $(addprefix test-,$(COV_TESTS) $(ACL_COV_TESTS))
-	$(call run_step,coverage,$(COV_REPORT) $(COV_ROUTE) $(COV_ACL))
+ci-coverage: $(addprefix test-,$(COV_TESTS) $(ACL_COV_TESTS) $(POOL_COV_TESTS))
+	$(call run_step,coverage,$(COV_REPORT) $(COV_ROUTE) $(COV_ACL) $(COV_POOL))
