@@ -562,7 +562,7 @@ Counter read (0x40)
 The rule engine takes one command at a time, in order. A commit switches
 the committed generation in one write and then, like a discard, rewrites
 every slot on the staged list to a plain live or free state before the
-engine takes the next command, which takes at most 4 cycles per staged
+engine takes the next command, which takes at most 5 cycles per staged
 change. An insert takes at most 1,200 cycles, including 64 moves. A
 delete, a commit, a discard or a tuple command takes at most 300 cycles
 before the drain.
@@ -574,12 +574,12 @@ m is the number of moves and n the number of staged-list entries.
 ======================================  ================================
 Command                                 Cycles
 ======================================  ================================
-Insert into a free slot of its buckets  8
-Insert with m moves, m up to 64         11 + 9m, so 587 for 64 moves
-Insert that fails with Table full       At most 392
+Insert into a free slot of its buckets  9
+Insert with m moves, m up to 64         13 + 11m, so 717 for 64 moves
+Insert that fails with Table full       At most 457
 Insert that fails an earlier check      6
-Delete                                  5, or 4 for a rule in the stash
-Commit or discard of n entries          At most 2 + 3n, so 194 for 64
+Delete                                  6, or 4 for a rule in the stash
+Commit or discard of n entries          At most 2 + 4n, so 258 for 64
 Commit or discard with nothing staged   1
 Tuple                                   2
 ======================================  ================================
@@ -619,10 +619,12 @@ value of each entry it reads. It can see the old bucket and the new data
 of the next hop in it, which is why reuse of a next hop should wait for
 the completion of the command that stopped referring to it.
 
-In the route-ACL build a lookup reads the two buckets of every table, the
-stash and the committed generation in one cycle. It therefore sees every
-rule either before or after any single write, and the rules of a commit
-all at once. A rule that is being moved may be found in two places in one
+In the route-ACL build a lookup samples the two buckets of every table,
+the stash and the committed generation in one cycle, four cycles after
+the key is admitted. It therefore sees every rule either before or after
+any single write, and the rules of a commit all at once, because the
+commit writes the generation only after its staged bucket writes have
+reached the lane copies. A rule that is being moved may be found in two places in one
 cycle, and the result is the same.
 
 The table RAMs return the old contents when a word is read and written in

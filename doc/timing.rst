@@ -234,6 +234,45 @@ The read path meets setup and leaves 30% of the cycle to the walk. The write sid
 
 No cycle has been added to the lookup. If the placed address tree misses, the walk can register a copy of ``run_addr`` for each group of tile rows in the stage that computes it, so that the latency stays the same.
 
+Wrapper latencies
+-----------------
+
+Every wrapper takes its write and read latency from its tile count (``ram_1r1w_lat``, ``ram_sp_lat`` and ``ram_pack_lat`` in ``gr_pkg``). A flat array of up to 32 tiles, or a flop array, takes one cycle, and a tree of tile groups takes two. The units of the ACL path use these full-size values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wrapper
+     - Tiles
+     - Write latency
+     - Read latency
+   * - ACL bucket lane copy, one per table, way and lane (1,692 x 144)
+     - 54
+     - 2
+     - 2
+   * - ACL bucket control copy, one per table and way (1,692 x 144)
+     - 44
+     - 2
+     - 2
+   * - ACL result delay ring (76 x 68)
+     - 2
+     - 1
+     - 1
+   * - Rule directory bank, eight banks (20 x 4,096)
+     - 2
+     - 1
+     - 1
+   * - Counter slice and its replica, 64 slices per lane (80 x 512)
+     - 8
+     - 1
+     - 1
+   * - Counter snapshot bank, eight banks (80 x 4,096)
+     - 6
+     - 1
+     - 1
+
+The classifier takes the bucket index of each table from the hash's CRC register into the group registers of the lane copies, which stand in for its own address register, so the tiles are sampled four cycles after the key, as with flat tiles, and the stash and the committed generation are compared in that cycle. The result is ready 11 cycles after the key and waits in the delay line until the resolve stage. The rule engine waits one more cycle for each control-copy read, and it switches the committed generation only after the last staged bucket write has landed in the lane copies. The counters keep one-cycle RAMs, so a counter read still takes 6 cycles from dispatch.
+
 Node and run pools
 ------------------
 

@@ -21,6 +21,15 @@ module gr_cuckoo_harness
     logic [RULE_ID_W-1:0] id;
   } tag_t;
 
+  typedef struct packed {
+    logic                     valid;
+    logic                     all;
+    logic [ACL_TABLE_W-1:0]   table_index;
+    logic                     way;
+    logic [ACL_BUCKET_AW-1:0] bucket;
+    acl_bucket_t              data;
+  } landing_t;
+
   gr_cmd_if cmd_if ();
   gr_acl_tbl_if tbl_if ();
   gr_csr_if csr_if ();
@@ -63,6 +72,10 @@ module gr_cuckoo_harness
   logic moved;
   logic cmd_waiting;
   cmd_t cmd_waiting_data;
+
+  // Bucket writes by the number of cycles since they were presented
+  landing_t landing[ACL_WR_LAT];
+  logic read_meets_write;
 
   function automatic tag_t tag_of(input acl_slot_t slot);
     return '{state: slot.state, gen: slot.gen, id: slot.rule.id};
@@ -202,18 +215,53 @@ module gr_cuckoo_harness
     end
   end
 
-  // Follow the bucket writes
+  // Follow the bucket writes, which land ACL_WR_LAT cycles after they are presented
+  assign landing[0] = '{
+      valid: tbl_if.wr_en,
+      all: tbl_if.wr_all,
+      table_index: tbl_if.wr_table,
+      way: tbl_if.wr_way,
+      bucket: tbl_if.wr_bucket,
+      data: tbl_if.wr_data
+  };
+
+  for (genvar stage = 1; stage < ACL_WR_LAT; stage++) begin : g_landing
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        landing[stage] <= '0;
+      end else begin
+        landing[stage] <= landing[stage-1];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (tbl_if.wr_en) begin
+    if (landing[ACL_WR_LAT-1].valid) begin
       for (int table_index = 0; table_index < ACL_TABLES; table_index++) begin
         for (int way = 0; way < WAYS; way++) begin
-          if (tbl_if.wr_all || ((table_index == int'(tbl_if.wr_table))
-                                && (way == int'(tbl_if.wr_way)))) begin
+          if (landing[ACL_WR_LAT-1].all
+              || ((table_index == int'(landing[ACL_WR_LAT-1].table_index))
+                  && (way == int'(landing[ACL_WR_LAT-1].way)))) begin
             for (int slot = 0; slot < ACL_SLOTS; slot++) begin
-              bucket_tag[table_index][way][tbl_if.wr_bucket][slot] <=
-                  tag_of(tbl_if.wr_data[slot]);
+              bucket_tag[table_index][way][landing[ACL_WR_LAT-1].bucket][slot] <=
+                  tag_of(landing[ACL_WR_LAT-1].data[slot]);
             end
           end
+        end
+      end
+    end
+  end
+
+  // A control-copy read of a bucket whose write is presented but not landed
+  always_comb begin
+    read_meets_write = 1'b0;
+    for (int stage = 1; stage < ACL_WR_LAT; stage++) begin
+      for (int way = 0; way < WAYS; way++) begin
+        if (landing[stage].valid && !landing[stage].all && u_dut.ctl_rd_en[way]
+            && (landing[stage].table_index == u_dut.ctl_rd_table)
+            && (int'(landing[stage].way) == way)
+            && (landing[stage].bucket == u_dut.ctl_rd_bucket[way])) begin
+          read_meets_write = 1'b1;
         end
       end
     end
@@ -349,6 +397,7 @@ module gr_cuckoo_harness
                            && (flight_opcode == OP_ACL_INSERT)
                            && (cmd_if.cpl_data.code == ERR_NONE));
       live_rule_moved : cover (moved);
+      write_lands_after_read : cover (read_meets_write);
     end
   end
 `endif

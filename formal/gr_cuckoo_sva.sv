@@ -38,13 +38,18 @@ module gr_cuckoo_sva
   logic [COUNT_W-1:0] held_count[ACL_RULES];
   logic [COUNT_W-1:0] visible_count[ACL_RULES];
 
-  // Bucket write of the previous cycle
-  logic write_valid;
-  logic write_all;
-  logic [ACL_TABLE_W-1:0] write_table;
-  logic write_way;
-  logic [ACL_BUCKET_AW-1:0] write_bucket;
-  acl_bucket_t write_data;
+  // Bucket writes on their way to the lane copies, landing ACL_WR_LAT
+  // cycles after they are presented
+  typedef struct packed {
+    logic                     valid;
+    logic                     all;
+    logic [ACL_TABLE_W-1:0]   table_index;
+    logic                     way;
+    logic [ACL_BUCKET_AW-1:0] bucket;
+    acl_bucket_t              data;
+  } landing_t;
+
+  landing_t landing[ACL_WR_LAT];
 
   // Command bookkeeping
   logic [ACL_RULES-1:0] staged_insert;
@@ -136,7 +141,9 @@ module gr_cuckoo_sva
       visible_count[id] = '0;
     end
     gen_seen = 1'b0;
-    write_valid = 1'b0;
+    foreach (landing[stage]) begin
+      landing[stage] = '0;
+    end
   end
 
   // Follow the lane copies, the stash and the generation
@@ -144,13 +151,19 @@ module gr_cuckoo_sva
     logic [ACL_RULES-1:0] held_now;
     logic [ACL_RULES-1:0] visible_now;
     tag_t new_tag;
+    landing_t write;
 
-    // Apply the write of the previous cycle
-    if (write_valid) begin
+    // Apply the write that lands now
+    write = landing[ACL_WR_LAT-1];
+    for (int stage = ACL_WR_LAT - 1; stage > 0; stage--) begin
+      landing[stage] = landing[stage-1];
+    end
+    if (write.valid) begin
       for (int unsigned table_index = 0; table_index < ACL_TABLES; table_index++) begin
         for (int unsigned way = 0; way < WAYS; way++) begin
-          if (write_all || ((table_index == int'(write_table)) && (way == int'(write_way)))) begin
-            write_tags(table_index, way, int'(write_bucket), write_data);
+          if (write.all || ((table_index == int'(write.table_index))
+                            && (way == int'(write.way)))) begin
+            write_tags(table_index, way, int'(write.bucket), write.data);
           end
         end
       end
@@ -170,12 +183,14 @@ module gr_cuckoo_sva
       gen_seen = committed_gen;
       recount();
     end
-    write_valid = (wr_en === 1'b1) && (wr_all || (int'(wr_bucket) < ACL_BUCKETS));
-    write_all = wr_all;
-    write_table = wr_table;
-    write_way = wr_way;
-    write_bucket = wr_bucket;
-    write_data = wr_data;
+    landing[0] = '{
+        valid: (wr_en === 1'b1) && (wr_all || (int'(wr_bucket) < ACL_BUCKETS)),
+        all: wr_all,
+        table_index: wr_table,
+        way: wr_way,
+        bucket: wr_bucket,
+        data: wr_data
+    };
 
     for (int unsigned id = 0; id < ACL_RULES; id++) begin
       held_now[id] = held_count[id] != '0;

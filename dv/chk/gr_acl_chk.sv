@@ -18,7 +18,9 @@ module gr_acl_chk
     input logic        [     LANES-1:0][          15:0]      inc_bytes
 );
 
-  localparam int unsigned READ = ACL_READ_CYCLES;
+  localparam int unsigned SAMPLE = ACL_SAMPLE_CYCLES;
+  localparam int unsigned DATA = ACL_DATA_CYCLES;
+  localparam int unsigned SKEW = DATA - SAMPLE;
   localparam int unsigned WIN = ACL_WIN_CYCLES;
   localparam int unsigned LAST = ACL_RES_CYCLES;
 
@@ -66,9 +68,9 @@ module gr_acl_chk
   endfunction
 
   logic [LANES-1:0][LAST:1] valid_q;
-  key_t [LANES-1:0][READ+1:1] key_q;
+  key_t [LANES-1:0][DATA:1] key_q;
   logic [LANES-1:0][WIN:1][15:0] bytes_q;
-  logic gen_q;
+  logic [SKEW:1] gen_q;
 
   // Track the lookups and their keys
   always_ff @(posedge clk) begin
@@ -80,17 +82,20 @@ module gr_acl_chk
       end
     end
     for (int lane = 0; lane < LANES; lane++) begin
-      key_q[lane]   <= {key_q[lane][READ:1], key[lane]};
+      key_q[lane]   <= {key_q[lane][DATA-1:1], key[lane]};
       bytes_q[lane] <= {bytes_q[lane][WIN-1:1], key[lane].pkt_len};
     end
-    gen_q <= committed_gen;
+    gen_q[1] <= committed_gen;
+    for (int stage = 2; stage <= SKEW; stage++) begin
+      gen_q[stage] <= gen_q[stage-1];
+    end
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     best_t stash_best;
-    best_t stash_best_q;
+    best_t [SKEW:1] stash_best_q;
     best_t best;
-    acl_res_t [LAST:READ+2] expect_q;
+    acl_res_t [LAST:DATA+1] expect_q;
 
     // Search the stash in the snapshot cycle
     always_comb begin
@@ -98,27 +103,31 @@ module gr_acl_chk
       for (int table_index = 0; table_index < ACL_TABLES; table_index++) begin
         for (int entry = 0; entry < ACL_STASH; entry++) begin
           stash_best =
-              offer(stash_best, stash[table_index][entry], committed_gen, key_q[lane][READ]);
+              offer(stash_best, stash[table_index][entry], committed_gen, key_q[lane][SAMPLE]);
         end
       end
     end
 
-    // Add the bucket slots that the lane read
+    // Add the bucket slots that the lane read, under the snapshot's generation
     always_comb begin
-      best = stash_best_q;
+      best = stash_best_q[SKEW];
       for (int table_index = 0; table_index < ACL_TABLES; table_index++) begin
         for (int way = 0; way < 2; way++) begin
           for (int slot = 0; slot < ACL_SLOTS; slot++) begin
             best =
-                offer(best, bucket_data[lane][table_index][way][slot], gen_q, key_q[lane][READ+1]);
+                offer(best, bucket_data[lane][table_index][way][slot], gen_q[SKEW],
+                      key_q[lane][DATA]);
           end
         end
       end
     end
 
     always_ff @(posedge clk) begin
-      stash_best_q <= stash_best;
-      expect_q     <= {expect_q[LAST-1:READ+2], best.res};
+      stash_best_q[1] <= stash_best;
+      for (int stage = 2; stage <= SKEW; stage++) begin
+        stash_best_q[stage] <= stash_best_q[stage-1];
+      end
+      expect_q     <= {expect_q[LAST-1:DATA+1], best.res};
     end
 
     // A lookup without a visible matching rule never hits

@@ -88,16 +88,27 @@ module gr_acl
   end
 
   // Hold the results until the token reaches the resolve stage
+  // The ring's latency is taken at the longest depth it could have, so the
+  // depth that follows from it never needs a slower tree.
+  localparam int unsigned RING_LAT = (DELAY > 1) ? ram_1r1w_lat(LANES * RES_W, DELAY - 1) : 1;
+
   if (DELAY == 0) begin : g_direct
     assign res.res = win_res;
-  end else if (DELAY == 1) begin : g_register
+  end else if (DELAY <= RING_LAT + 1) begin : g_register
+    acl_res_t [DELAY-1:0][LANES-1:0] line_q;
+
     always_ff @(posedge clk) begin
-      res.res <= win_res;
+      line_q[0] <= win_res;
+      for (int stage = 1; stage < DELAY; stage++) begin
+        line_q[stage] <= line_q[stage-1];
+      end
     end
+
+    assign res.res = line_q[DELAY-1];
   end else begin : g_ring
     // The ring reads the entry that it overwrites in the same cycle, and the
-    // read register adds the last cycle of the delay.
-    localparam int unsigned DEPTH = DELAY - 1;
+    // read latency adds the last cycles of the delay.
+    localparam int unsigned DEPTH = DELAY - RING_LAT;
     localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
     logic [AW-1:0] pointer;
@@ -111,10 +122,9 @@ module gr_acl
     end
 
     gr_ram_1r1w #(
-        .WIDTH(LANES * RES_W),
-        .DEPTH(DEPTH),
-        .WR_LAT(1),
-        .RD_LAT(1)
+        .WIDTH (LANES * RES_W),
+        .DEPTH (DEPTH),
+        .WR_LAT(RING_LAT)
     ) u_ring (
         .clk  (clk),
         .rst  (rst),

@@ -36,9 +36,9 @@ module gr_acl_hash
   end
 
   // Scale each half to a bucket index
-  always_ff @(posedge clk) begin
-    bucket[0] <= acl_bucket(crc_q, 1'b0);
-    bucket[1] <= acl_bucket(crc_q, 1'b1);
-  end
+  // The index is not registered here. The input stage registers of the
+  // bucket tables take it, and a flop array decodes it in the same cycle.
+  assign bucket[0] = acl_bucket(crc_q, 1'b0);
+  assign bucket[1] = acl_bucket(crc_q, 1'b1);
 
 endmodule

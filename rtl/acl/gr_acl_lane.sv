@@ -28,12 +28,12 @@ module gr_acl_lane
 
   localparam int unsigned CANDS = ACL_LANE_CANDS;
 
-  logic           [   ACL_WIN_CYCLES:1]                                         valid_q;
-  acl_match_key_t [ACL_READ_CYCLES+1:1]                                         key_q;
-  logic           [   ACL_WIN_CYCLES:1][               15:0]                    bytes_q;
-  logic           [     ACL_TABLES-1:0][                1:0][ACL_BUCKET_AW-1:0] bucket;
-  acl_bucket_t    [     ACL_TABLES-1:0][                1:0]                    bucket_data;
-  acl_cand_t      [     ACL_TABLES-1:0][ACL_TABLE_CANDS-1:0]                    table_cand;
+  logic           [ ACL_WIN_CYCLES:1]                                         valid_q;
+  acl_match_key_t [ACL_DATA_CYCLES:1]                                         key_q;
+  logic           [ ACL_WIN_CYCLES:1][               15:0]                    bytes_q;
+  logic           [   ACL_TABLES-1:0][                1:0][ACL_BUCKET_AW-1:0] bucket;
+  acl_bucket_t    [   ACL_TABLES-1:0][                1:0]                    bucket_data;
+  acl_cand_t      [   ACL_TABLES-1:0][ACL_TABLE_CANDS-1:0]                    table_cand;
 
   // Carry the valid bits to the winner
   always_ff @(posedge clk) begin
@@ -46,7 +46,7 @@ module gr_acl_lane
 
   // Carry the key to the compare and its length to the winner
   always_ff @(posedge clk) begin
-    key_q   <= {key_q[ACL_READ_CYCLES:1], key};
+    key_q   <= {key_q[ACL_DATA_CYCLES-1:1], key};
     bytes_q <= {bytes_q[ACL_WIN_CYCLES-1:1], key_bytes};
   end
 
@@ -58,20 +58,20 @@ module gr_acl_lane
         .bucket(bucket[table_index])
     );
 
-    // Read both ways in the snapshot cycle
+    // Read both ways, which sample their tiles in the snapshot cycle
     for (genvar way = 0; way < 2; way++) begin : g_way
       gr_ram_1r1w #(
-          .WIDTH(ACL_BUCKET_BITS),
-          .DEPTH(ACL_BUCKETS),
-          .WR_LAT(1),
-          .RD_LAT(1)
+          .WIDTH (ACL_BUCKET_BITS),
+          .DEPTH (ACL_BUCKETS),
+          .WR_LAT(ACL_WR_LAT),
+          .RD_LAT(ACL_RD_LAT)
       ) u_ram (
           .clk  (clk),
           .rst  (rst),
           .we   (wr_en[table_index][way]),
           .waddr(wr_bucket),
           .wdata(wr_data),
-          .re   (valid_q[ACL_READ_CYCLES]),
+          .re   (valid_q[ACL_ADDR_CYCLES]),
           .raddr(bucket[table_index][way]),
           .rdata(bucket_data[table_index][way])
       );
@@ -81,9 +81,9 @@ module gr_acl_lane
         .clk          (clk),
         .committed_gen(committed_gen),
         .stash        (stash[table_index]),
-        .stash_key    (key_q[ACL_READ_CYCLES]),
+        .stash_key    (key_q[ACL_SAMPLE_CYCLES]),
         .bucket_data  (bucket_data[table_index]),
-        .bucket_key   (key_q[ACL_READ_CYCLES+1]),
+        .bucket_key   (key_q[ACL_DATA_CYCLES]),
         .cand         (table_cand[table_index])
     );
   end

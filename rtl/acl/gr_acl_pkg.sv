@@ -45,8 +45,14 @@ package gr_acl_pkg;
   localparam int unsigned ACL_TABLE_CANDS = ACL_SLOTS + ACL_STASH_KEEP;
   localparam int unsigned ACL_LANE_CANDS = ACL_TABLES * ACL_TABLE_CANDS;
   localparam int unsigned ACL_TREE_STAGES = ($clog2(ACL_LANE_CANDS) + 1) / 2;
-  localparam int unsigned ACL_READ_CYCLES = 4;
-  localparam int unsigned ACL_TREE_CYCLES = ACL_READ_CYCLES + 3;
+
+  // Bucket read timing, in cycles after the key
+  // The bucket index is formed from the hash's CRC register three cycles
+  // after the key, and the tables' group registers take it from there.
+  localparam int unsigned ACL_ADDR_CYCLES = 3;
+  localparam int unsigned ACL_SAMPLE_CYCLES = ACL_ADDR_CYCLES + ACL_WR_LAT - 1;
+  localparam int unsigned ACL_DATA_CYCLES = ACL_ADDR_CYCLES + ACL_RD_LAT;
+  localparam int unsigned ACL_TREE_CYCLES = ACL_DATA_CYCLES + 2;
   localparam int unsigned ACL_WIN_CYCLES = ACL_TREE_CYCLES + ACL_TREE_STAGES;
   localparam int unsigned ACL_RES_CYCLES = LEVELS * LEVEL_CYCLES;
 

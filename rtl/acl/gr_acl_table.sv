@@ -11,7 +11,7 @@ module gr_acl_table
     input acl_slot_t      [ACL_STASH-1:0] stash,
     input acl_match_key_t                 stash_key,
 
-    // Bucket data, one cycle later
+    // Bucket data, when it returns
     input acl_bucket_t    [1:0] bucket_data,
     input acl_match_key_t       bucket_key,
 
@@ -20,22 +20,27 @@ module gr_acl_table
 
   localparam int unsigned WAY_SLOTS = 2 * ACL_SLOTS;
   localparam int unsigned STASH_HALF = (ACL_STASH + 1) / 2;
+  localparam int unsigned SKEW = ACL_DATA_CYCLES - ACL_SAMPLE_CYCLES;
 
-  logic                            gen_q;
-  acl_check_t [     ACL_STASH-1:0] stash_check;
-  acl_cand_t  [     ACL_STASH-1:0] stash_cand;
-  acl_cand_t  [    STASH_HALF-1:0] stash_half;
-  acl_cand_t  [    STASH_HALF-1:0] stash_half_q;
-  acl_cand_t  [ACL_STASH_KEEP-1:0] stash_keep;
-  acl_cand_t  [ACL_STASH_KEEP-1:0] stash_keep_q;
-  acl_check_t [     WAY_SLOTS-1:0] slot_check;
-  acl_cand_t  [     WAY_SLOTS-1:0] slot_cand;
-  acl_cand_t  [     ACL_SLOTS-1:0] slot_keep;
-  acl_cand_t  [     ACL_SLOTS-1:0] slot_keep_q;
+  logic       [          SKEW-1:0]                     gen_q;
+  acl_check_t [     ACL_STASH-1:0]                     stash_check;
+  acl_cand_t  [     ACL_STASH-1:0]                     stash_cand;
+  acl_cand_t  [    STASH_HALF-1:0]                     stash_half;
+  acl_cand_t  [    STASH_HALF-1:0]                     stash_half_q;
+  acl_cand_t  [ACL_STASH_KEEP-1:0]                     stash_keep;
+  acl_cand_t  [          SKEW-1:0][ACL_STASH_KEEP-1:0] stash_keep_q;
+  acl_check_t [     WAY_SLOTS-1:0]                     slot_check;
+  acl_cand_t  [     WAY_SLOTS-1:0]                     slot_cand;
+  acl_cand_t  [     ACL_SLOTS-1:0]                     slot_keep;
+  acl_cand_t  [     ACL_SLOTS-1:0]                     slot_keep_q;
 
   // Compare the stash in the snapshot cycle, keeping only the outcome
+  // The generation of that cycle is held until the bucket data returns.
   always_ff @(posedge clk) begin
-    gen_q <= committed_gen;
+    gen_q[0] <= committed_gen;
+    for (int stage = 1; stage < SKEW; stage++) begin
+      gen_q[stage] <= gen_q[stage-1];
+    end
     for (int entry = 0; entry < ACL_STASH; entry++) begin
       stash_check[entry] <= acl_compare(stash[entry], committed_gen, stash_key);
     end
@@ -61,7 +66,8 @@ module gr_acl_table
     stash_half_q <= stash_half;
     for (int way = 0; way < 2; way++) begin
       for (int slot = 0; slot < ACL_SLOTS; slot++) begin
-        slot_check[way*ACL_SLOTS+slot] <= acl_compare(bucket_data[way][slot], gen_q, bucket_key);
+        slot_check[way*ACL_SLOTS+slot] <=
+            acl_compare(bucket_data[way][slot], gen_q[SKEW-1], bucket_key);
       end
     end
   end
@@ -90,11 +96,15 @@ module gr_acl_table
       .out(stash_keep)
   );
 
+  // Hold the stash picks until the slot picks catch up
   always_ff @(posedge clk) begin
-    slot_keep_q  <= slot_keep;
-    stash_keep_q <= stash_keep;
+    slot_keep_q     <= slot_keep;
+    stash_keep_q[0] <= stash_keep;
+    for (int stage = 1; stage < SKEW; stage++) begin
+      stash_keep_q[stage] <= stash_keep_q[stage-1];
+    end
   end
 
-  assign cand = {stash_keep_q, slot_keep_q};
+  assign cand = {stash_keep_q[SKEW-1], slot_keep_q};
 
 endmodule

@@ -20,6 +20,7 @@ module gr_aclupd
   localparam int unsigned CANDIDATE_W = $clog2(CANDIDATES);
   localparam int unsigned LFSR_W = 16;
   localparam logic [LFSR_W-1:0] LFSR_SEED = 16'hACE1;
+  localparam int unsigned LAND_W = $clog2(ACL_WR_LAT + 1);
 
   typedef struct packed {
     logic [ACL_TABLE_W-1:0]   table_id;
@@ -123,140 +124,145 @@ module gr_aclupd
     return src_len > family_max_len(family) || dst_len > family_max_len(family);
   endfunction
 
-  state_e                                             state;
+  state_e                                              state;
   // Route and next-hop fields of the command are not used here.
   /* verilator lint_off UNUSEDSIGNAL */
-  cmd_t                                               cmd_q;
+  cmd_t                                                cmd_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  acl_rule_t                                          accepted_rule;
-  error_e                                             code_q;
-  logic                                               no_change_q;
-  logic                                               init_done_q;
-  logic        [ACL_BUCKET_AW-1:0]                    sweep_bucket;
-  logic                                               committed_gen_q;
-  acl_tuple_t  [   ACL_TABLES-1:0]                    tuple_q;
-  logic        [   ACL_TABLES-1:0][       FILL_W-1:0] fill_q;
-  logic        [      RULE_ID_W:0]                    rules_q;
-  logic        [       LFSR_W-1:0]                    lfsr;
-  logic                                               cmd_fire;
-  acl_tuple_t                                         table_tuple;
-  acl_slot_t                                          new_slot;
+  acl_rule_t                                           accepted_rule;
+  error_e                                              code_q;
+  logic                                                no_change_q;
+  logic                                                init_done_q;
+  logic        [ ACL_BUCKET_AW-1:0]                    sweep_bucket;
+  logic                                                committed_gen_q;
+  acl_tuple_t  [    ACL_TABLES-1:0]                    tuple_q;
+  logic        [    ACL_TABLES-1:0][       FILL_W-1:0] fill_q;
+  logic        [       RULE_ID_W:0]                    rules_q;
+  logic        [        LFSR_W-1:0]                    lfsr;
+  logic                                                cmd_fire;
+  acl_tuple_t                                          table_tuple;
+  acl_slot_t                                           new_slot;
 
   // Insert and path search
-  logic                                               field_bad_q;
-  logic                                               present_q;
-  logic        [              1:0][ACL_BUCKET_AW-1:0] home_bucket_q;
-  acl_bucket_t [              1:0]                    words_q;
-  logic                                               cur_way_q;
-  logic        [ACL_BUCKET_AW-1:0]                    cur_bucket_q;
-  logic        [   CANDIDATES-1:0]                    home_free;
-  logic        [    ACL_SLOTS-1:0]                    cur_free;
-  logic        [    ACL_SLOTS-1:0]                    cur_eligible;
-  logic        [  CANDIDATE_W-1:0]                    home_choice;
+  logic                                                field_bad_q;
+  logic                                                present_q;
+  logic        [               1:0][ACL_BUCKET_AW-1:0] home_bucket_q;
+  acl_bucket_t [               1:0]                    words_q;
+  logic                                                cur_way_q;
+  logic        [ ACL_BUCKET_AW-1:0]                    cur_bucket_q;
+  logic        [    CANDIDATES-1:0]                    home_free;
+  logic        [     ACL_SLOTS-1:0]                    cur_free;
+  logic        [     ACL_SLOTS-1:0]                    cur_eligible;
+  logic        [   CANDIDATE_W-1:0]                    home_choice;
   // The choice wraps over a doubled mask, so its top bit is not a slot.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [  CANDIDATE_W-1:0]                    cur_choice;
+  logic        [   CANDIDATE_W-1:0]                    cur_choice;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [   ACL_SLOT_W-1:0]                    cur_free_slot;
-  logic                                               home_way;
-  logic        [   ACL_SLOT_W-1:0]                    home_slot;
-  logic                                               path_end_free;
-  logic                                               path_end_stash;
+  logic        [    ACL_SLOT_W-1:0]                    cur_free_slot;
+  logic                                                home_way;
+  logic        [    ACL_SLOT_W-1:0]                    home_slot;
+  logic                                                path_end_free;
+  logic                                                path_end_stash;
 
   // Path execution
-  logic        [ PATH_INDEX_W-1:0]                    exec_index_q;
-  logic                                               exec_new_q;
-  location_t                                          dest_q;
-  location_t                                          src_location;
-  acl_slot_t                                          carry;
+  logic        [  PATH_INDEX_W-1:0]                    exec_index_q;
+  logic                                                exec_new_q;
+  location_t                                           dest_q;
+  location_t                                           src_location;
+  acl_slot_t                                           carry;
 
   // Delete and normalization
-  location_t                                          dir_location_q;
-  logic        [STAGE_INDEX_W-1:0]                    norm_index_q;
-  location_t                                          focus;
-  acl_slot_t                                          focus_slot;
-  acl_slot_t                                          norm_slot;
-  logic                                               norm_change;
-  logic                                               norm_last;
+  location_t                                           dir_location_q;
+  logic        [ STAGE_INDEX_W-1:0]                    norm_index_q;
+  location_t                                           focus;
+  acl_slot_t                                           focus_slot;
+  acl_slot_t                                           norm_slot;
+  logic                                                norm_change;
+  logic                                                norm_last;
 
   // Hash pipeline
-  logic                                               hash_start;
+  logic                                                hash_start;
   // Only the hashed fields of the rule reach the pipeline.
   /* verilator lint_off UNUSEDSIGNAL */
-  acl_rule_t                                          hash_rule;
+  acl_rule_t                                           hash_rule;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                               hash_done;
-  logic        [ACL_BUCKET_AW-1:0]                    hash_bucket0;
-  logic        [ACL_BUCKET_AW-1:0]                    hash_bucket1;
-  logic        [ACL_BUCKET_AW-1:0]                    hash_alt_bucket;
+  logic                                                hash_done;
+  logic        [ ACL_BUCKET_AW-1:0]                    hash_bucket0;
+  logic        [ ACL_BUCKET_AW-1:0]                    hash_bucket1;
+  logic        [ ACL_BUCKET_AW-1:0]                    hash_alt_bucket;
 
   // Control copy
-  logic        [  ACL_TABLE_W-1:0]                    ctl_rd_table;
-  logic        [              1:0]                    ctl_rd_en;
-  logic        [              1:0][ACL_BUCKET_AW-1:0] ctl_rd_bucket;
-  acl_bucket_t [              1:0]                    ctl_rd_data;
+  logic                                                ctl_issue;
+  logic        [ACL_CTL_RD_LAT-1:0]                    ctl_pending;
+  logic                                                ctl_done;
+  logic        [        LAND_W-1:0]                    land_q;
+  logic        [   ACL_TABLE_W-1:0]                    ctl_rd_table;
+  logic        [               1:0]                    ctl_rd_en;
+  logic        [               1:0][ACL_BUCKET_AW-1:0] ctl_rd_bucket;
+  acl_bucket_t [               1:0]                    ctl_rd_data;
 
   // Bucket write to every copy
-  logic                                               wr_en;
-  logic                                               wr_all;
-  logic        [  ACL_TABLE_W-1:0]                    wr_table;
-  logic                                               wr_way;
-  logic        [ACL_BUCKET_AW-1:0]                    wr_bucket;
-  acl_bucket_t                                        wr_data;
+  logic                                                wr_en;
+  logic                                                wr_all;
+  logic        [   ACL_TABLE_W-1:0]                    wr_table;
+  logic                                                wr_way;
+  logic        [ ACL_BUCKET_AW-1:0]                    wr_bucket;
+  acl_bucket_t                                         wr_data;
 
   // Stash
-  logic                                               stash_wr_en;
-  logic        [  ACL_STASH_W-1:0]                    stash_wr_index;
-  acl_slot_t                                          stash_wr_data;
-  logic        [  ACL_TABLE_W-1:0]                    stash_rd_table;
-  logic        [  ACL_STASH_W-1:0]                    stash_rd_index;
-  acl_slot_t                                          stash_rd_data;
-  logic                                               stash_free_any;
-  logic        [  ACL_STASH_W-1:0]                    stash_free_index;
+  logic                                                stash_wr_en;
+  logic        [   ACL_STASH_W-1:0]                    stash_wr_index;
+  acl_slot_t                                           stash_wr_data;
+  logic        [   ACL_TABLE_W-1:0]                    stash_rd_table;
+  logic        [   ACL_STASH_W-1:0]                    stash_rd_index;
+  acl_slot_t                                           stash_rd_data;
+  logic                                                stash_free_any;
+  logic        [   ACL_STASH_W-1:0]                    stash_free_index;
 
   // Directory
-  logic                                               dir_init_done;
-  logic                                               dir_rd_en;
-  logic        [    RULE_ID_W-1:0]                    dir_rd_id;
-  dir_entry_t                                         dir_rd_data;
-  logic                                               dir_wr_en;
-  logic        [    RULE_ID_W-1:0]                    dir_wr_id;
-  dir_entry_t                                         dir_wr_data;
+  logic                                                dir_init_done;
+  logic                                                dir_rd_en;
+  logic                                                dir_rd_valid;
+  logic        [     RULE_ID_W-1:0]                    dir_rd_id;
+  dir_entry_t                                          dir_rd_data;
+  logic                                                dir_wr_en;
+  logic        [     RULE_ID_W-1:0]                    dir_wr_id;
+  dir_entry_t                                          dir_wr_data;
 
   // Staged list
-  logic        [STAGE_COUNT_W-1:0]                    stage_count;
-  logic                                               stage_full;
-  logic                                               stage_add;
-  logic                                               stage_add_void;
-  location_t                                          stage_add_location;
-  logic                                               stage_relocate;
-  logic                                               stage_clear;
-  logic                                               stage_rd_void;
-  location_t                                          stage_rd_location;
+  logic        [ STAGE_COUNT_W-1:0]                    stage_count;
+  logic                                                stage_full;
+  logic                                                stage_add;
+  logic                                                stage_add_void;
+  location_t                                           stage_add_location;
+  logic                                                stage_relocate;
+  logic                                                stage_clear;
+  logic                                                stage_rd_void;
+  location_t                                           stage_rd_location;
 
   // Path registers
-  logic                                               path_clear;
-  logic        [PATH_LENGTH_W-1:0]                    path_length;
-  logic                                               path_push;
-  logic                                               path_push_way;
-  logic        [ACL_BUCKET_AW-1:0]                    path_push_bucket;
-  logic        [   ACL_SLOT_W-1:0]                    path_push_slot;
-  logic                                               path_probe;
-  logic        [    ACL_SLOTS-1:0]                    on_path;
-  logic                                               path_rd_way;
-  logic        [ACL_BUCKET_AW-1:0]                    path_rd_bucket;
-  logic        [   ACL_SLOT_W-1:0]                    path_rd_slot;
+  logic                                                path_clear;
+  logic        [ PATH_LENGTH_W-1:0]                    path_length;
+  logic                                                path_push;
+  logic                                                path_push_way;
+  logic        [ ACL_BUCKET_AW-1:0]                    path_push_bucket;
+  logic        [    ACL_SLOT_W-1:0]                    path_push_slot;
+  logic                                                path_probe;
+  logic        [     ACL_SLOTS-1:0]                    on_path;
+  logic                                                path_rd_way;
+  logic        [ ACL_BUCKET_AW-1:0]                    path_rd_bucket;
+  logic        [    ACL_SLOT_W-1:0]                    path_rd_slot;
 
   // Counter changes
-  logic                                               fill_up;
-  logic                                               fill_down;
-  logic        [  ACL_TABLE_W-1:0]                    fill_table;
+  logic                                                fill_up;
+  logic                                                fill_down;
+  logic        [   ACL_TABLE_W-1:0]                    fill_table;
 
   // Executed path, observed by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                               move_valid;
-  logic                                               move_src_valid;
-  logic                                               move_dst_occupied;
+  logic                                                move_valid;
+  logic                                                move_src_valid;
+  logic                                                move_dst_occupied;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign cmd_fire = cmd.cmd_valid && cmd.cmd_ready;
@@ -376,6 +382,7 @@ module gr_aclupd
   always_comb begin
     hash_start = 1'b0;
     hash_rule = cmd_q.acl_rule;
+    ctl_issue = 1'b0;
     ctl_rd_table = cmd_q.acl_table;
     ctl_rd_en = '0;
     ctl_rd_bucket = '0;
@@ -426,6 +433,7 @@ module gr_aclupd
 
       S_INS_HASH: begin
         if (hash_done && !field_bad_q && !present_q && !stage_full) begin
+          ctl_issue = 1'b1;
           ctl_rd_en = 2'b11;
           ctl_rd_bucket = {hash_bucket1, hash_bucket0};
         end
@@ -463,6 +471,7 @@ module gr_aclupd
 
       S_PATH_HASH: begin
         if (hash_done) begin
+          ctl_issue = 1'b1;
           ctl_rd_en[cur_way_q] = 1'b1;
           ctl_rd_bucket[cur_way_q] = hash_alt_bucket;
           path_probe = 1'b1;
@@ -481,6 +490,7 @@ module gr_aclupd
       end
 
       S_EXEC_READ: begin
+        ctl_issue = 1'b1;
         if (!exec_new_q) begin
           ctl_rd_en[path_rd_way] = 1'b1;
           ctl_rd_bucket[path_rd_way] = path_rd_bucket;
@@ -524,7 +534,8 @@ module gr_aclupd
 
       S_DEL_DIR: begin
         ctl_rd_table = focus.table_id;
-        if (dir_rd_data.present && !focus.stash) begin
+        if (dir_rd_valid && dir_rd_data.present && !focus.stash) begin
+          ctl_issue = 1'b1;
           ctl_rd_en[focus.way] = 1'b1;
           ctl_rd_bucket[focus.way] = focus.bucket;
         end
@@ -557,6 +568,7 @@ module gr_aclupd
         ctl_rd_table = focus.table_id;
         stage_clear  = stage_rd_void && norm_last;
         if (!stage_rd_void && !focus.stash) begin
+          ctl_issue = 1'b1;
           ctl_rd_en[focus.way] = 1'b1;
           ctl_rd_bucket[focus.way] = focus.bucket;
         end
@@ -643,7 +655,11 @@ module gr_aclupd
 
         S_INS_START: state <= S_INS_DIR;
 
-        S_INS_DIR: state <= S_INS_HASH;
+        S_INS_DIR: begin
+          if (dir_rd_valid) begin
+            state <= S_INS_HASH;
+          end
+        end
 
         S_INS_HASH: begin
           if (hash_done) begin
@@ -662,7 +678,11 @@ module gr_aclupd
           end
         end
 
-        S_INS_READ: state <= S_INS_PICK;
+        S_INS_READ: begin
+          if (ctl_done) begin
+            state <= S_INS_PICK;
+          end
+        end
 
         S_INS_PICK: begin
           if (home_free != '0) begin
@@ -679,7 +699,11 @@ module gr_aclupd
           end
         end
 
-        S_PATH_READ: state <= S_PATH_PICK;
+        S_PATH_READ: begin
+          if (ctl_done) begin
+            state <= S_PATH_PICK;
+          end
+        end
 
         // End the path at a free slot or in the stash, or extend it
         S_PATH_PICK: begin
@@ -709,7 +733,11 @@ module gr_aclupd
 
         S_EXEC_READ: state <= S_EXEC_DATA;
 
-        S_EXEC_DATA: state <= S_EXEC_WRITE;
+        S_EXEC_DATA: begin
+          if (ctl_done) begin
+            state <= S_EXEC_WRITE;
+          end
+        end
 
         // Step back along the path, the vacated slot is the next destination
         S_EXEC_WRITE: begin
@@ -729,7 +757,9 @@ module gr_aclupd
         S_DEL_START: state <= S_DEL_DIR;
 
         S_DEL_DIR: begin
-          if (!dir_rd_data.present) begin
+          if (!dir_rd_valid) begin
+            state <= S_DEL_DIR;
+          end else if (!dir_rd_data.present) begin
             code_q <= ERR_NOT_FOUND;
             state  <= S_CPL;
           end else begin
@@ -737,7 +767,11 @@ module gr_aclupd
           end
         end
 
-        S_DEL_DATA: state <= S_DEL_DECIDE;
+        S_DEL_DATA: begin
+          if (ctl_done) begin
+            state <= S_DEL_DECIDE;
+          end
+        end
 
         S_DEL_DECIDE: begin
           if (focus_slot.state == SLOT_DEL || focus_slot.state == SLOT_FREE) begin
@@ -749,12 +783,16 @@ module gr_aclupd
         end
 
         // The generation flips once, before any slot is rewritten
+        // It waits for the staged bucket writes to land in the lane copies,
+        // because the lanes sample the generation with the tiles.
         S_NORM_START: begin
-          if (cmd_q.opcode == OP_ACL_COMMIT) begin
-            committed_gen_q <= ~committed_gen_q;
+          if (land_q <= LAND_W'(1)) begin
+            if (cmd_q.opcode == OP_ACL_COMMIT) begin
+              committed_gen_q <= ~committed_gen_q;
+            end
+            norm_index_q <= '0;
+            state <= S_NORM_READ;
           end
-          norm_index_q <= '0;
-          state <= S_NORM_READ;
         end
 
         S_NORM_READ: begin
@@ -766,7 +804,11 @@ module gr_aclupd
           end
         end
 
-        S_NORM_DATA: state <= S_NORM_WRITE;
+        S_NORM_DATA: begin
+          if (ctl_done) begin
+            state <= S_NORM_WRITE;
+          end
+        end
 
         S_NORM_WRITE: begin
           norm_index_q <= norm_index_q + 1'b1;
@@ -806,7 +848,7 @@ module gr_aclupd
     if (state == S_INS_START) begin
       field_bad_q <= rule_bad(cmd_q.acl_rule, table_tuple);
     end
-    if (state == S_INS_DIR) begin
+    if ((state == S_INS_DIR) && dir_rd_valid) begin
       present_q <= dir_rd_data.present;
     end
     if (state == S_INS_HASH) begin
@@ -818,7 +860,7 @@ module gr_aclupd
     if (state == S_DEL_DIR) begin
       dir_location_q <= dir_rd_data.location;
     end
-    if (state inside {S_INS_READ, S_PATH_READ, S_EXEC_DATA, S_DEL_DATA, S_NORM_DATA}) begin
+    if ((state inside {S_INS_READ, S_PATH_READ, S_EXEC_DATA, S_DEL_DATA, S_NORM_DATA}) && ctl_done) begin
       words_q <= ctl_rd_data;
     end
   end
@@ -834,6 +876,31 @@ module gr_aclupd
     end else if (fill_down) begin
       fill_q[fill_table] <= fill_q[fill_table] - 1'b1;
       rules_q <= rules_q - 1'b1;
+    end
+  end
+
+  // Mark the cycle in which each control-copy read returns
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ctl_pending <= '0;
+    end else begin
+      ctl_pending[0] <= ctl_issue;
+      for (int stage = 1; stage < ACL_CTL_RD_LAT; stage++) begin
+        ctl_pending[stage] <= ctl_pending[stage-1];
+      end
+    end
+  end
+
+  assign ctl_done = ctl_pending[ACL_CTL_RD_LAT-1];
+
+  // Count the cycles until the last bucket write lands in the lane copies
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      land_q <= '0;
+    end else if (wr_en) begin
+      land_q <= LAND_W'(ACL_WR_LAT - 1);
+    end else if (land_q != '0) begin
+      land_q <= land_q - 1'b1;
     end
   end
 
@@ -901,6 +968,7 @@ module gr_aclupd
       .init_done(dir_init_done),
       .rd_en    (dir_rd_en),
       .rd_id    (dir_rd_id),
+      .rd_valid (dir_rd_valid),
       .rd_data  (dir_rd_data),
       .wr_en    (dir_wr_en),
       .wr_id    (dir_wr_id),

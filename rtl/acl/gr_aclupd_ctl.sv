@@ -37,10 +37,10 @@ module gr_aclupd_ctl
       assign addr = wr_en ? wr_bucket : rd_bucket[way];
 
       gr_ram_sp #(
-          .WIDTH(ACL_BUCKET_BITS),
-          .DEPTH(ACL_BUCKETS),
-          .WR_LAT(1),
-          .RD_LAT(1)
+          .WIDTH (ACL_BUCKET_BITS),
+          .DEPTH (ACL_BUCKETS),
+          .WR_LAT(ACL_WR_LAT),
+          .RD_LAT(ACL_CTL_RD_LAT)
       ) u_ram (
           .clk  (clk),
           .rst  (rst),
@@ -54,6 +54,8 @@ module gr_aclupd_ctl
   end
 
   // Select the table that was read
+  // The engine waits for each read's data before it presents the next, so
+  // the table of the read in flight is held until its data returns.
   always_ff @(posedge clk) begin
     if (rst) begin
       rd_table_q <= '0;

@@ -10,6 +10,7 @@ module gr_aclupd_dir
     output logic                 init_done,
     input  logic                 rd_en,
     input  logic [RULE_ID_W-1:0] rd_id,
+    output logic                 rd_valid,
     output logic [    WIDTH-1:0] rd_data,
     input  logic                 wr_en,
     input  logic [RULE_ID_W-1:0] wr_id,
@@ -21,9 +22,11 @@ module gr_aclupd_dir
   localparam int unsigned BANKS = 1 << BANK_W;
   localparam int unsigned ROW_W = RULE_ID_W - BANK_W;
   localparam int unsigned ROWS = 1 << ROW_W;
+  localparam int unsigned LAT = ram_sp_lat(WIDTH, ROWS);
 
   logic [ BANKS-1:0][WIDTH-1:0] bank_rdata;
   logic [BANK_W-1:0]            rd_bank_q;
+  logic [   LAT-1:0]            rd_pending;
   logic [ ROW_W-1:0]            sweep_row;
   logic                         sweeping;
 
@@ -58,10 +61,9 @@ module gr_aclupd_dir
     assign wdata = sweeping ? '0 : wr_data;
 
     gr_ram_sp #(
-        .WIDTH(WIDTH),
-        .DEPTH(ROWS),
-        .WR_LAT(1),
-        .RD_LAT(1)
+        .WIDTH (WIDTH),
+        .DEPTH (ROWS),
+        .WR_LAT(LAT)
     ) u_ram (
         .clk  (clk),
         .rst  (rst),
@@ -81,6 +83,19 @@ module gr_aclupd_dir
     end
   end
 
-  assign rd_data = bank_rdata[rd_bank_q];
+  // Mark the cycle in which the read data arrives
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rd_pending <= '0;
+    end else begin
+      rd_pending[0] <= rd_en;
+      for (int stage = 1; stage < LAT; stage++) begin
+        rd_pending[stage] <= rd_pending[stage-1];
+      end
+    end
+  end
+
+  assign rd_valid = rd_pending[LAT-1];
+  assign rd_data  = bank_rdata[rd_bank_q];
 
 endmodule

@@ -39,6 +39,17 @@ module gr_cnt
 
   localparam int unsigned COUNT_W = $bits(count_t);
 
+  // RAM latencies from the tile geometry
+  // The forwarding of the three increments ahead and the fixed read time
+  // hold for flat tile arrays only, so a slice or bank that would need a
+  // tree stops the build.
+  localparam int unsigned SLICE_LAT = ram_1r1w_lat(COUNT_W, 1 << LOCAL_W);
+  localparam int unsigned SNAPSHOT_LAT = ram_sp_lat(COUNT_W, ROWS);
+
+  if ((SLICE_LAT != 1) || (SNAPSHOT_LAT != 1)) begin : g_tree
+    $error("Counter slices and snapshot banks must be flat tile arrays");
+  end
+
   // Initialization sweep
   // Every copy runs the same count. Separate copies keep the lanes and the
   // snapshot from sharing one high fan-out net.
@@ -258,10 +269,9 @@ module gr_cnt
       end
 
       gr_ram_1r1w #(
-          .WIDTH(COUNT_W),
-          .DEPTH(1 << LOCAL_W),
-          .WR_LAT(1),
-          .RD_LAT(1)
+          .WIDTH (COUNT_W),
+          .DEPTH (1 << LOCAL_W),
+          .WR_LAT(SLICE_LAT)
       ) u_count (
           .clk  (clk),
           .rst  (rst),
@@ -274,10 +284,9 @@ module gr_cnt
       );
 
       gr_ram_1r1w #(
-          .WIDTH(COUNT_W),
-          .DEPTH(1 << LOCAL_W),
-          .WR_LAT(1),
-          .RD_LAT(1)
+          .WIDTH (COUNT_W),
+          .DEPTH (1 << LOCAL_W),
+          .WR_LAT(SLICE_LAT)
       ) u_replica (
           .clk  (clk),
           .rst  (rst),
@@ -336,10 +345,9 @@ module gr_cnt
     end
 
     gr_ram_sp #(
-        .WIDTH(COUNT_W),
-        .DEPTH(ROWS),
-        .WR_LAT(1),
-        .RD_LAT(1)
+        .WIDTH (COUNT_W),
+        .DEPTH (ROWS),
+        .WR_LAT(SNAPSHOT_LAT)
     ) u_snapshot (
         .clk  (clk),
         .rst  (rst),

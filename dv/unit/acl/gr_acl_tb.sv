@@ -7,6 +7,7 @@ module gr_acl_tb;
   /* verilator lint_off UNUSEDSIGNAL */
 
   localparam int unsigned RES_CYCLES = LEVELS * LEVEL_CYCLES;
+  localparam int unsigned SAMPLE_CYCLES = gr_acl_pkg::ACL_SAMPLE_CYCLES;
   localparam int unsigned WAYS = 2;
   localparam int unsigned V6_W = ADDR_W;
   localparam int unsigned PORT_MAX = (1 << KEY_PORT_W) - 1;
@@ -25,13 +26,28 @@ module gr_acl_tb;
   } entry_t;
 
   // Lookup in flight, with its result under either committed generation
+  // The exact result is the one of the tables as they stand in the lookup's
+  // snapshot cycle.
   typedef struct {
     longint   cycle;
     key_t     key;
     bit       gen;
     bit       either;
+    bit       exact_only;
+    bit       sampled;
     acl_res_t result[2];
+    acl_res_t exact;
   } lookup_t;
+
+  // Bucket write on its way to the lane copies
+  typedef struct {
+    longint               land;
+    bit                   all;
+    int                   table_index;
+    int                   way;
+    int                   bucket;
+    acl_bucket_t          data;
+  } landing_t;
 
   typedef struct {
     longint               cycle;
@@ -67,6 +83,12 @@ module gr_acl_tb;
   acl_tuple_t tuples[ACL_TABLES];
   bit model_gen;
   int next_id;
+
+  // Lane copies as the tiles hold them, with the writes not yet landed
+  acl_bucket_t tiles[ACL_TABLES][WAYS][ACL_BUCKETS];
+  landing_t landing[$];
+  bit exact_only;
+  int exact_checked;
 
   // Lookups waiting for their result and their increment
   lookup_t pending[LANES][$];
@@ -189,6 +211,67 @@ module gr_acl_tb;
           best.tclass = entries[index].rule.tclass;
           best.rule_id = entries[index].rule.id;
           best_rank = entries[index].rule.rank;
+        end
+      end
+    end
+    return best;
+  endfunction
+
+  // Bucket of a key under a tuple, from the same independent hash
+  function automatic int key_bucket(input acl_tuple_t tuple, input key_t key, input int way);
+    acl_rule_t rule;
+    rule = '0;
+    rule.vrf = key.vrf;
+    rule.src = key.src;
+    rule.dst = key.dst;
+    rule.protocol = key.protocol;
+    rule.sport_lo = key.src_port;
+    rule.dport_lo = key.dst_port;
+    return bucket_of(tuple, rule, way);
+  endfunction
+
+  function automatic bit slot_visible(input acl_slot_t slot, input bit gen);
+    case (slot.state)
+      SLOT_LIVE: return 1;
+      SLOT_INS: return slot.gen == gen;
+      SLOT_DEL: return slot.gen != gen;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Best rule among the key's buckets in the tiles and the stash of this cycle
+  function automatic acl_res_t snapshot_search(input key_t key);
+    acl_res_t best;
+    logic [RULE_PRIO_W-1:0] best_rank;
+    acl_slot_t candidates[$];
+    bit gen;
+    gen = tbl_if.committed_gen;
+    best = '0;
+    best_rank = '0;
+    for (int table_index = 0; table_index < ACL_TABLES; table_index++) begin
+      candidates.delete();
+      for (int way = 0; way < WAYS; way++) begin
+        int bucket;
+        bucket = key_bucket(tuples[table_index], key, way);
+        for (int slot = 0; slot < ACL_SLOTS; slot++) begin
+          candidates.push_back(tiles[table_index][way][bucket][slot]);
+        end
+      end
+      for (int entry = 0; entry < ACL_STASH; entry++) begin
+        candidates.push_back(tbl_if.stash[table_index][entry]);
+      end
+      foreach (candidates[index]) begin
+        if (slot_visible(candidates[index], gen) && rule_hits(candidates[index].rule, key)) begin
+          if (!best.hit || candidates[index].rule.rank > best_rank ||
+              (candidates[index].rule.rank == best_rank &&
+               candidates[index].rule.id < best.rule_id)) begin
+            best.hit = 1'b1;
+            best.action = candidates[index].rule.action;
+            best.target = candidates[index].rule.target;
+            best.tclass = candidates[index].rule.tclass;
+            best.rule_id = candidates[index].rule.id;
+            best_rank = candidates[index].rule.rank;
+          end
         end
       end
     end
@@ -436,12 +519,48 @@ module gr_acl_tb;
     return (got.hit == want.hit) && (!got.hit || got == want);
   endfunction
 
+  // Land the bucket writes in the tiles
+  // A write presented in cycle c updates the tiles at the end of cycle
+  // c + ACL_WR_LAT - 1, so a snapshot taken from then on sees it.
+  always @(posedge clk) begin
+    while (landing.size() != 0 && landing[0].land <= cycle) begin
+      landing_t write;
+      write = landing.pop_front();
+      for (int table_index = 0; table_index < ACL_TABLES; table_index++) begin
+        for (int way = 0; way < WAYS; way++) begin
+          if (write.all || (write.table_index == table_index && write.way == way)) begin
+            tiles[table_index][way][write.bucket] = write.data;
+          end
+        end
+      end
+    end
+    if (tbl_if.wr_en === 1'b1) begin
+      landing_t write;
+      write.land = cycle + longint'(ACL_WR_LAT);
+      write.all = tbl_if.wr_all;
+      write.table_index = int'(tbl_if.wr_table);
+      write.way = int'(tbl_if.wr_way);
+      write.bucket = int'(tbl_if.wr_bucket);
+      write.data = tbl_if.wr_data;
+      landing.push_back(write);
+    end
+  end
+
   // Record each key and check the results and increments
   always @(posedge clk) begin
     if (!rst) begin
       for (int lane = 0; lane < LANES; lane++) begin
         lookup_t lookup;
         count_t  count;
+
+        // Take the snapshot of the key admitted SAMPLE_CYCLES ago
+        foreach (pending[lane][index]) begin
+          if (!pending[lane][index].sampled &&
+              pending[lane][index].cycle + longint'(SAMPLE_CYCLES) == cycle) begin
+            pending[lane][index].exact = snapshot_search(pending[lane][index].key);
+            pending[lane][index].sampled = 1;
+          end
+        end
 
         if (key_if.valid[lane]) begin
           lookup.cycle = cycle;
@@ -451,6 +570,9 @@ module gr_acl_tb;
           lookup.result[1] = search(key_if.key[lane], 1'b1);
           lookup.either = (flip_cycle >= 0) && (cycle >= flip_cycle - 8) &&
               (cycle <= flip_cycle + 8);
+          lookup.exact_only = exact_only;
+          lookup.sampled = 0;
+          lookup.exact = '0;
           pending[lane].push_back(lookup);
         end
 
@@ -468,7 +590,17 @@ module gr_acl_tb;
           lookup = pending[lane].pop_front();
           got = res_if.res[lane];
           good = same_result(got, lookup.result[lookup.gen]);
-          if (lookup.either) begin
+          if (!lookup.sampled || !same_result(got, lookup.exact)) begin
+            $display("FAIL lane %0d cycle %0d: key of cycle %0d, result hit %0d rule %0d, snapshot of cycle %0d holds hit %0d rule %0d",
+                     lane, cycle, lookup.cycle, got.hit, got.rule_id,
+                     lookup.cycle + longint'(SAMPLE_CYCLES), lookup.exact.hit,
+                     lookup.exact.rule_id);
+            errors++;
+          end
+          exact_checked++;
+          if (lookup.exact_only) begin
+            good = 1;
+          end else if (lookup.either) begin
             // Once a lookup saw the commit, every later one sees it too
             old_seen = same_result(got, lookup.result[!flip_gen]) &&
                 !same_result(got, lookup.result[flip_gen]);
@@ -569,6 +701,15 @@ module gr_acl_tb;
     flip_cycle = -1;
     flip_gen = 0;
     lane_new_seen = '{default: 0};
+    exact_only = 0;
+    exact_checked = 0;
+    for (int table_index = 0; table_index < ACL_TABLES; table_index++) begin
+      for (int way = 0; way < WAYS; way++) begin
+        for (int bucket = 0; bucket < ACL_BUCKETS; bucket++) begin
+          tiles[table_index][way][bucket] = '0;
+        end
+      end
+    end
     rst = 1'b1;
     key_if.valid = '0;
     key_if.key = '0;
@@ -587,6 +728,7 @@ module gr_acl_tb;
     repeat (4) @(negedge clk);
     rst = 1'b0;
     run_tests();
+    $display("%0d lookups checked against their snapshot", exact_checked);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "acl unit test failed");
     $finish;

@@ -297,6 +297,57 @@ task automatic test_stash();
   clear_tables();
 endtask
 
+// Change a bucket slot, a stash entry and the generation while keys stream
+// Every key is checked against the tables of its own snapshot cycle, so a
+// change that lands one cycle apart from the tiles is seen.
+task automatic test_snapshot();
+  int start_errors = errors;
+  int seen = checked;
+  acl_rule_t rule;
+  int bucket_rule;
+  int stash_rule;
+  $display("test snapshot: started");
+  set_tuple(14, FAMILY_V4, 8, 0, 0, 0, 0);
+  rule = flow_rule(14, 0, 1, ACT_PERMIT);
+  must_install(14, rule, SLOT_LIVE, 0, 0);
+  bucket_rule = entries.size();
+  rule = flow_rule(14, 0, 3, ACT_DENY);
+  must_install(14, rule, SLOT_LIVE, 0, 0);
+  stash_rule = entries.size();
+  rule = flow_rule(14, 0, 5, ACT_REMARK);
+  must_install(14, rule, SLOT_LIVE, 0, 1);
+  rule = flow_rule(14, 0, 7, ACT_REDIRECT);
+  must_install(14, rule, SLOT_INS, 1, 0);
+  drain();
+  exact_only = 1;
+  fork
+    begin
+      for (int step = 0; step < 400; step++) probe_rule(entries[0].rule);
+    end
+    begin
+      for (int change = 0; change < 60; change++) begin
+        repeat ($urandom_range(4, 0)) @(negedge clk);
+        case ($urandom_range(2, 0))
+          0: begin
+            set_state(bucket_rule, entries[bucket_rule].state == SLOT_LIVE ? SLOT_FREE : SLOT_LIVE,
+                      0);
+          end
+          1: begin
+            set_state(stash_rule, entries[stash_rule].state == SLOT_LIVE ? SLOT_FREE : SLOT_LIVE,
+                      0);
+          end
+          default: set_gen(!model_gen);
+        endcase
+      end
+    end
+  join
+  exact_only = 0;
+  drain();
+  set_gen(0);
+  finish_test("snapshot", start_errors, seen);
+  clear_tables();
+endtask
+
 // Random tuples and rules, two keys every cycle
 task automatic test_random(input int rules, input int cycles);
   int start_errors = errors;
@@ -382,6 +433,7 @@ task automatic run_tests();
   test_wildcards();
   test_staged();
   test_stash();
+  test_snapshot();
   test_random(600, 1500);
   test_flip();
 endtask

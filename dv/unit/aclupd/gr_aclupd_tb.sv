@@ -11,18 +11,23 @@ module gr_aclupd_tb;
   localparam int unsigned READY_AFTER_RESET = 4098;
 
   // Engine cycles from acceptance to the first completion cycle
-  localparam int unsigned CYCLES_INSERT_FREE = 8;
-  localparam int unsigned CYCLES_INSERT_BASE = 11;
-  localparam int unsigned CYCLES_PER_MOVE = 9;
-  localparam int unsigned CYCLES_TABLE_FULL_MAX = 392;
+  // Every control-copy read past the first cycle of read latency adds a
+  // cycle: one for an insert into a free slot or a delete, two per move
+  // (the search read and the execution read) and two more for the home
+  // read and the write of the new rule.
+  localparam int unsigned READ_EXTRA = ACL_CTL_RD_LAT - 1;
+  localparam int unsigned CYCLES_INSERT_FREE = 8 + READ_EXTRA;
+  localparam int unsigned CYCLES_INSERT_BASE = 11 + 2 * READ_EXTRA;
+  localparam int unsigned CYCLES_PER_MOVE = 9 + 2 * READ_EXTRA;
+  localparam int unsigned CYCLES_TABLE_FULL_MAX = 392 + (ACL_MAX_MOVES + 1) * READ_EXTRA;
   localparam int unsigned CYCLES_INSERT_REFUSED = 6;
-  localparam int unsigned CYCLES_DELETE = 5;
+  localparam int unsigned CYCLES_DELETE = 5 + READ_EXTRA;
   localparam int unsigned CYCLES_DELETE_STASH = 4;
   localparam int unsigned CYCLES_NORMALIZE_BASE = 2;
-  localparam int unsigned CYCLES_PER_ENTRY = 3;
+  localparam int unsigned CYCLES_PER_ENTRY = 3 + READ_EXTRA;
   localparam int unsigned CYCLES_NOTHING_STAGED = 1;
   localparam int unsigned CYCLES_TUPLE = 2;
-  localparam int unsigned NORMALIZE_CYCLES_PER_CHANGE = 4;
+  localparam int unsigned NORMALIZE_CYCLES_PER_CHANGE = 4 + READ_EXTRA;
   localparam int unsigned FIRST_COMMAND_DELAY_MAX = 2;
   localparam longint unsigned COMMAND_TIMEOUT = 20_000;
   localparam longint unsigned IDLE_TIMEOUT = 50_000;
@@ -57,13 +62,21 @@ module gr_aclupd_tb;
   int unsigned holders[ACL_RULES][$];
   int unsigned staged_slots;
 
-  // Bucket write of the previous cycle, read by lookups from this cycle on
-  logic write_valid;
-  logic write_all;
-  logic [ACL_TABLE_W-1:0] write_table;
-  logic write_way;
-  logic [ACL_BUCKET_AW-1:0] write_bucket;
-  acl_bucket_t write_data;
+  // Bucket writes on their way to the lane copies
+  // A write presented in cycle c lands at the end of cycle c + ACL_WR_LAT - 1,
+  // so lookups see it from ACL_WR_LAT cycles on, while the stash and the
+  // generation are seen in the cycle after their write.
+  typedef struct packed {
+    logic                     valid;
+    logic                     all;
+    logic [ACL_TABLE_W-1:0]   table_index;
+    logic                     way;
+    logic [ACL_BUCKET_AW-1:0] bucket;
+    acl_bucket_t              data;
+  } landing_t;
+
+  landing_t landing[ACL_WR_LAT];
+  landing_t write;
 
   // Reference model
   rule_entry_t rules[int unsigned];
@@ -754,16 +767,21 @@ module gr_aclupd_tb;
 
   // Observe one cycle
   function automatic void observe();
-    // Apply the write of the previous cycle
-    if (write_valid) begin
-      if (write_all) begin
+    // Apply the write that lands now
+    write = landing[ACL_WR_LAT-1];
+    for (int stage = ACL_WR_LAT - 1; stage > 0; stage--) begin
+      landing[stage] = landing[stage-1];
+    end
+    if (write.valid) begin
+      if (write.all) begin
         for (int unsigned table_index = 0; table_index < ACL_TABLES; table_index++) begin
           for (int unsigned way = 0; way < WAYS; way++) begin
-            write_bucket_slots(table_index, way, int'(write_bucket), write_data);
+            write_bucket_slots(table_index, way, int'(write.bucket), write.data);
           end
         end
       end else begin
-        write_bucket_slots(int'(write_table), int'(write_way), int'(write_bucket), write_data);
+        write_bucket_slots(int'(write.table_index), int'(write.way), int'(write.bucket),
+                           write.data);
       end
     end
 
@@ -788,16 +806,17 @@ module gr_aclupd_tb;
     end
 
     // Take this cycle's write
-    write_valid = (tbl_if.wr_en === 1'b1);
-    write_all = tbl_if.wr_all;
-    write_table = tbl_if.wr_table;
-    write_way = tbl_if.wr_way;
-    write_bucket = tbl_if.wr_bucket;
-    write_data = tbl_if.wr_data;
-    if (write_valid && !write_all && (int'(write_bucket) >= ACL_BUCKETS)) begin
-      error($sformatf("bucket write to index %0d", write_bucket));
-      write_valid = 1'b0;
+    write.valid = (tbl_if.wr_en === 1'b1);
+    write.all = tbl_if.wr_all;
+    write.table_index = tbl_if.wr_table;
+    write.way = tbl_if.wr_way;
+    write.bucket = tbl_if.wr_bucket;
+    write.data = tbl_if.wr_data;
+    if (write.valid && !write.all && (int'(write.bucket) >= ACL_BUCKETS)) begin
+      error($sformatf("bucket write to index %0d", write.bucket));
+      write.valid = 1'b0;
     end
+    landing[0] = write;
 
     // Follow reset and initialization
     if (rst) begin
@@ -1187,7 +1206,9 @@ module gr_aclupd_tb;
     staged_slots = 0;
     stash_seen = '0;
     gen_seen = 1'b0;
-    write_valid = 1'b0;
+    foreach (landing[stage]) begin
+      landing[stage] = '0;
+    end
     in_reset = 1'b0;
     ready_seen = 1'b0;
     reset_release_cycle = 0;

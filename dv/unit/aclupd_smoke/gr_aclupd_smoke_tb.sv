@@ -11,6 +11,16 @@ module gr_aclupd_smoke_tb;
   localparam int unsigned ERROR_PRINTS = 30;
   localparam int unsigned RANDOM_COMMANDS = 3000;
 
+  // Documented command times, with a cycle for every control-copy read past
+  // the first cycle of read latency
+  localparam int unsigned READ_EXTRA = ACL_CTL_RD_LAT - 1;
+  localparam int unsigned INSERT_FREE_CYCLES = 8 + READ_EXTRA;
+  localparam int unsigned INSERT_BASE_CYCLES = 11 + 2 * READ_EXTRA;
+  localparam int unsigned MOVE_CYCLES = 9 + 2 * READ_EXTRA;
+  localparam int unsigned TABLE_FULL_CYCLES = 392 + (ACL_MAX_MOVES + 1) * READ_EXTRA;
+  localparam int unsigned DELETE_CYCLES = 5 + READ_EXTRA;
+  localparam int unsigned ENTRY_CYCLES = 3 + READ_EXTRA;
+
   typedef enum int {
     M_ABSENT,
     M_LIVE,
@@ -493,12 +503,12 @@ module gr_aclupd_smoke_tb;
       // Compare with the documented times
       unique case (command.opcode)
         OP_ACL_INSERT: begin
-          if (table_full) check(cycles <= 392, "table full time");
+          if (table_full) check(cycles <= TABLE_FULL_CYCLES, "table full time");
           if (completion.code != ERR_NONE && !table_full) check(cycles == 6, "refused insert time");
         end
-        OP_ACL_DELETE: check(cycles <= 5, "delete time");
+        OP_ACL_DELETE: check(cycles <= DELETE_CYCLES, "delete time");
         OP_ACL_TUPLE: check(cycles == 2, "tuple time");
-        default: check(cycles <= 2 + 3 * model_staged, "commit or discard time");
+        default: check(cycles <= 2 + ENTRY_CYCLES * model_staged, "commit or discard time");
       endcase
 
       if (command.opcode == OP_ACL_INSERT && completion.code == ERR_NONE) begin
@@ -510,8 +520,9 @@ module gr_aclupd_smoke_tb;
         end
         if (moves == ACL_MAX_MOVES) long_paths++;
         check(moves <= ACL_MAX_MOVES, $sformatf("insert made %0d moves", moves));
-        check(cycles == (moves == 0 ? 8 : 11 + 9 * moves), $sformatf(
-              "insert with %0d moves took %0d cycles", moves, cycles));
+        check(cycles == ((moves == 0) ? INSERT_FREE_CYCLES :
+                         INSERT_BASE_CYCLES + MOVE_CYCLES * moves),
+              $sformatf("insert with %0d moves took %0d cycles", moves, cycles));
       end
 
       if (completion.code == ERR_NONE) model_apply(command);

@@ -110,7 +110,7 @@ Each figure names the make target whose run printed it.
 | Short prefix over a loaded VRF | Succeeds | A /3 added, replaced and deleted over an IPv6 VRF of 2,000 routes in 3,291 nodes in 34,070 cycles each, with lookups running; a /8 added over 1,024 /32 routes in 12,956 cycles and deleted in 12,951 | `make test` (top_cover_v6), `make test-build` |
 | Run memory | Generated full-size table at 85% of 56 Mbit or less per lane copy | 77.3% with a head and a tail block per dense node (102.9% with one block per node), and the table fits the package's pool depths at every level | `make encoding` |
 | Node memory | Reported beside the run memory | 95.3 Mbit per lane copy for the generated table | `make encoding` |
-| ACL insert | At most 64 moves | 587 cycles for an insert with 64 moves, 392 cycles for a refused insert | `make test-aclupd` |
+| ACL insert | At most 64 moves | 717 cycles for an insert with 64 moves, 457 cycles for a refused insert | `make test-aclupd` |
 | ACL load | Inserts succeed up to 90% load in every tuple table | Every one of the 32 tables filled by command to 1,052 of 1,168 slots (90%) with no refused insert, and lookups of a sample of each table's rules checked (34 minutes). In the unit test one table reached its first table-full at 1,138 rules | `make acl_load`, `make test-aclupd` |
 | Counter read | Bounded with two increments per clock | 6 cycles from dispatch, with both lanes incrementing every cycle | `make test-cnt` |
 | Completion wait | After the last table read of every older lookup | 86 cycles from the engine to the completion port | `make test-cmd` |
