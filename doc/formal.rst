@@ -41,15 +41,15 @@ gr_alloc.sby       prove       Publish rule and block ownership      smtbmc bitw
 gr_alloc.sby       cover       Block reclaimed and handed out again  smtbmc bitwuzla, cover 40      PASS               217 s
 gr_overlap.sby     prove       Old or new longest match              smtbmc yices, BMC 32           PASS, 32 cycles    108 s
 gr_overlap.sby     cover       Both answers seen across the write    smtbmc yices, cover 32         PASS               63 s
-gr_cuckoo.sby      prove       Rules stay reachable, from reset      smtbmc yices, BMC 20           PASS, 20 cycles    114 s
-gr_cuckoo.sby      moves       As prove, through a cuckoo insert     smtbmc yices, BMC 170          PASS, 170 cycles   503 s
-gr_cuckoo.sby      cover       Committed rule moved                  smtbmc yices, cover 170        Not yet measured
+gr_cuckoo.sby      prove       Rules stay reachable, from reset      smtbmc yices, BMC 20           PASS, 20 cycles    487 s
+gr_cuckoo.sby      moves       As prove, through a cuckoo insert     smtbmc yices, BMC 160          PASS, 160 cycles   512 s
+gr_cuckoo.sby      cover       Committed rule moved                  smtbmc yices, cover 150        Not yet measured
 gr_walk_addr.sby   level0      Level stage tokens at level 0         smtbmc yices, k-induction 8    PASS, unbounded    3 s
 gr_walk_addr.sby   level1      As level0, at level 1                 smtbmc yices, k-induction 8    PASS, unbounded    3 s
 gr_walk_addr.sby   cover       Head, tail and sparse reads           smtbmc yices, cover 12         PASS               3 s
 =================  ==========  ====================================  =============================  =================  ========
 
-The overlap times were measured with the machine fully loaded by other
+The overlap and cuckoo times were measured with the machine fully loaded by other
 jobs. A k-induction proof holds for every reachable state. A BMC result holds
 only for the stated number of cycles after reset. A cover task passes when
 every cover statement is reached, which shows that the assumptions of its
@@ -249,10 +249,11 @@ resets again. The command input is free within these rules:
 * ``cpl_ready`` is free.
 
 The proof is compiled with ``GR_FORMAL_LAT``, which gives the bucket
-tables a write latency of 2 and a read latency of 3, in the lane copies and
-in the control copy, while the rule directory keeps 1 and 1. The rule
-engine therefore waits three cycles for each control-copy read, and a write
-lands in the tiles one cycle after it is presented.
+tables a write latency of 2, with a read latency of 3 in the lane copies
+and of 2 in the control copy, which has no read tree register, while the
+rule directory keeps 1 and 1. The rule engine therefore waits two cycles
+for each control-copy read, and a write lands in the tiles one cycle after
+it is presented.
 
 The harness follows the lane copies as the lanes see them. It keeps the
 identifier, state and generation of every bucket slot from the bucket
@@ -288,7 +289,7 @@ fills the six slots that these keys can use, and inserts a seventh rule.
 That insert moves rules along a path that ends in the stash. With one
 cycle of read latency the opening was taken by step 77 and the seventh
 insert wrote from step 113. The longer reads of ``GR_FORMAL_LAT`` move both
-later, so the bounds are 170. After the
+later, so the bounds are 160 and 150. After the
 opening the identifier, the VRF and the source bits of each command are
 free. These two tasks also start every register and memory at 0, because
 arbitrary power-up contents make the opening too slow to solve. The task
@@ -300,9 +301,9 @@ Task     Start                                Depth  What the bound contains
 =======  ===================================  =====  =======================================
 prove    Reset, free commands                 20     The sweep, the first insert and the
                                                      start of the next command
-moves    Reset, fixed opening, free commands  170    The opening with its moves, and the
+moves    Reset, fixed opening, free commands  160    The opening with its moves, and the
                                                      free commands that follow it
-cover    As moves                             170    A committed rule leaves a bucket slot
+cover    As moves                             150    A committed rule leaves a bucket slot
                                                      while another slot holds it, and a
                                                      control-copy read meets a write that
                                                      lands before its tile sample

@@ -7,9 +7,9 @@ cover
 prove: mode bmc
 prove: depth 20
 moves: mode bmc
-moves: depth 170
+moves: depth 160
 cover: mode cover
-cover: depth 170
+cover: depth 150
 
 [engines]
 smtbmc yices

@@ -390,18 +390,16 @@ package gr_pkg;
 
   // ACL bucket table latencies
   // The lane copies and the control copy share one write latency, so they
-  // are written in one cycle. The control copy reads at the write latency,
-  // except in the proofs, which give it a read tree register as well.
+  // are written in one cycle. The control copy has no read tree register.
 `ifdef GR_FORMAL_LAT
   localparam int unsigned ACL_WR_LAT = 2;
   localparam int unsigned ACL_RD_LAT = 3;
-  localparam int unsigned ACL_CTL_RD_LAT = 3;
 `else
   localparam int unsigned ACL_WR_LAT = max_lat(ram_1r1w_lat(ACL_BUCKET_BITS, ACL_BUCKETS),
                                                ram_sp_lat(ACL_BUCKET_BITS, ACL_BUCKETS));
   localparam int unsigned ACL_RD_LAT = ACL_WR_LAT;
-  localparam int unsigned ACL_CTL_RD_LAT = ACL_WR_LAT;
 `endif
+  localparam int unsigned ACL_CTL_RD_LAT = ACL_WR_LAT;
 
   // Tuple of one table, also the layout of its ACL_TUPLE register
   typedef struct packed {
