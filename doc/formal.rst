@@ -43,7 +43,7 @@ gr_overlap.sby     prove       Old or new longest match              smtbmc yice
 gr_overlap.sby     cover       Both answers seen across the write    smtbmc yices, cover 32         PASS               63 s
 gr_cuckoo.sby      prove       Rules stay reachable, from reset      smtbmc yices, BMC 20           PASS, 20 cycles    487 s
 gr_cuckoo.sby      moves       As prove, through a cuckoo insert     smtbmc yices, BMC 160          PASS, 160 cycles   512 s
-gr_cuckoo.sby      cover       Committed rule moved                  smtbmc yices, cover 150        Not yet measured
+gr_cuckoo.sby      cover       Committed rule moved                  smtbmc yices, cover 150        PASS               769 s
 gr_walk_addr.sby   level0      Level stage tokens at level 0         smtbmc yices, k-induction 8    PASS, unbounded    3 s
 gr_walk_addr.sby   level1      As level0, at level 1                 smtbmc yices, k-induction 8    PASS, unbounded    3 s
 gr_walk_addr.sby   cover       Head, tail and sparse reads           smtbmc yices, cover 12         PASS               3 s
@@ -304,9 +304,10 @@ prove    Reset, free commands                 20     The sweep, the first insert
 moves    Reset, fixed opening, free commands  160    The opening with its moves, and the
                                                      free commands that follow it
 cover    As moves                             150    A committed rule leaves a bucket slot
-                                                     while another slot holds it, and a
-                                                     control-copy read meets a write that
-                                                     lands before its tile sample
+                                                     while another slot holds it (step
+                                                     132), and a control-copy read meets
+                                                     a write that lands before its tile
+                                                     sample (step 53)
 =======  ===================================  =====  =======================================
 
 You can follow the moves in the trace that the cover task writes for
