@@ -278,7 +278,40 @@ A wrapper's write latency is the number of cycles from a write presented at its 
      - 1
      - 1
 
+   * - ACL bucket tables, one lane copy per table, way and lane
+     - ``gr_ram_1r1w``, 144 x 1,692
+     - 54
+     - 2
+     - 2
+   * - ACL bucket tables, control copy per table and way
+     - ``gr_ram_sp``, 144 x 1,692
+     - 44
+     - 2 (that of the lane copies)
+     - 2
+   * - ACL result delay ring
+     - ``gr_ram_1r1w``, 68 x 76
+     - 2
+     - 1
+     - 1
+   * - Rule directory, eight banks
+     - ``gr_ram_sp``, 4,096 x 20
+     - 2
+     - 1
+     - 1
+   * - Counter slice and its replica, 64 slices per lane
+     - ``gr_ram_1r1w``, 512 x 80
+     - 8
+     - 1
+     - 1
+   * - Counter snapshot, eight banks
+     - ``gr_ram_sp``, 4,096 x 80
+     - 6
+     - 1
+     - 1
+
 The resolve stage keeps its four cycles with these latencies. The bucket read is presented from the ACL merge and the next-hop read from the bucket data as it leaves the read tree, so the tile-group registers of both tables stand where the stage registers stood. The next hop's data passes the result format into the result queue in the cycle it returns. Two paths are therefore longer than before: from a bucket tile through its 1,024-row read tree and the four-bucket select to the group registers of the next-hop table, and from a next-hop tile through its 512-row read tree to the head of the result queue and its RAM. Neither has been timed yet.
+
+The classifier takes the bucket index of each table from the hash's CRC register into the group registers of the lane copies, which stand in for its own address register, so the tiles are sampled four cycles after the key, as with flat tiles, and the stash and the committed generation are compared in that cycle. The result is ready 11 cycles after the key and waits in the delay line until the resolve stage. The rule engine waits one more cycle for each control-copy read, and it switches the committed generation only after the last staged bucket write has landed in the lane copies. The counters keep one-cycle RAMs, so a counter read still takes 6 cycles from dispatch.
 
 Node and run pools
 ------------------
