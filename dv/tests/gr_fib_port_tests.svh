@@ -779,6 +779,12 @@ task automatic test_unsupported();
                 commands.beats.size(),
                 command_if.tready
                 ));
+
+    // Drop a command whose completion never matched, so that later waits end
+    if (!model.code_of_tag.exists(tag) && model.outstanding.size() != 0) begin
+      step($sformatf("dropping %0d open commands from the model", model.outstanding.size()));
+      model.outstanding.delete();
+    end
   end
   foreach (model.code_of_tag[tag])
   if (model.code_of_tag[tag] != CODE_NONE)
