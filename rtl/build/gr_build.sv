@@ -187,6 +187,9 @@ module gr_build
   logic      [   LEVEL_W-1:0]                last_level;
   logic      [RUN_ROW_AW-1:0]                cover_run_row;
   logic      [RUN_BANK_W-1:0]                cover_swap_q;
+  run_t      [ RUN_BANKS-1:0]                cover_old_row;
+  logic      [ RUN_BANKS-1:0]                cover_run_wmask;
+  run_t      [ RUN_BANKS-1:0]                cover_run_wdata;
   node_t                                     cover_node_word;
 
   // Commit of rebuilt entries
@@ -233,6 +236,9 @@ module gr_build
   logic      [RUN_ROW_AW-1:0]                cp2_run_row;
   logic      [ RUN_BANKS-1:0]                cp2_mask;
   run_t      [ RUN_BANKS-1:0]                cp2_data;
+  logic      [ RUN_BANKS-1:0]                copy_lane_mask;
+  logic      [ RUN_BANKS-1:0]                copy_bank_mask;
+  run_t      [ RUN_BANKS-1:0]                copy_bank_data;
   run_t      [ RUN_BANKS-1:0]                buf_rdata;
   logic                                      buf_rd_en;
 
@@ -258,6 +264,8 @@ module gr_build
   logic                                      abort_q;
   logic                                      retire_valid;
   blk_t                                      retire_blk;
+  logic      [     CNT_W-1:0]                old_head;
+  logic      [     CNT_W-1:0]                old_tail;
 
   // Control port, before the per-level fan-out
   logic      [   LEVEL_W-1:0]                drv_level;
@@ -376,6 +384,10 @@ module gr_build
   assign alloc_ack = (state == ST_RUN_REQ) ? alloc.run_ack : alloc.node_ack;
   assign alloc_ok = (state == ST_RUN_REQ) ? alloc.run_ok : alloc.node_ok;
 
+  // Runs of the replaced head and tail blocks
+  assign old_head = CNT_W'(1) << dense_order(lv_node[cur]);
+  assign old_tail = node_old_count - old_head;
+
   // Select the block to retire
   always_comb begin
     retire_valid = 1'b0;
@@ -392,9 +404,9 @@ module gr_build
       retire_blk.addr = dense_head(lv_node[cur]);
     end else if (state == ST_RETIRE_TAIL) begin
       retire_valid = !lv_virtual[cur] && !node_is_sparse(lv_node[cur]) &&
-          (node_old_count > (CNT_W'(1) << dense_order(lv_node[cur])));
+          (node_old_count > old_head);
       retire_blk.kind = BLK_RUN;
-      retire_blk.order = block_order(node_old_count - (CNT_W'(1) << dense_order(lv_node[cur])));
+      retire_blk.order = block_order(old_tail);
       retire_blk.addr = dense_tail(lv_node[cur]);
     end
   end
@@ -608,7 +620,9 @@ module gr_build
 
   always_comb begin
     node_t node;
+    logic [RUN_BANKS-1:0] unused_mask;
     node = lv_node[cur];
+    run_row_swap(cover_swap_q, '1, run_rdata, unused_mask, cover_old_row);
     for (int bank = 0; bank < RUN_BANKS; bank++) begin
       logic [STRIDE-1:0] index;
       logic in_window;
@@ -618,7 +632,7 @@ module gr_build
       if (node_is_sparse(node)) begin
         old_run = (bank < SPARSE_RUNS) ? sparse_run(node, bank) : '0;
       end else begin
-        old_run = run_rdata[RUN_BANK_W'(bank)^cover_swap_q];
+        old_run = cover_old_row[bank];
       end
       cover_new[bank] = old_run;
       if (in_window && !old_run.child && (cur != depth_q)) begin
@@ -655,6 +669,12 @@ module gr_build
         cover_node_word[SPARSE_RUN_LSB+run*RUN_W+:RUN_W] = cover_words[cur][run];
       end
     end
+  end
+
+  // Put the changed words of the row back in bank order
+  always_comb begin
+    run_row_swap(cover_swap_q, cover_write_mask, cover_words[cur], cover_run_wmask,
+                 cover_run_wdata);
   end
 
   // Drive the control port
@@ -714,10 +734,8 @@ module gr_build
           drv_run_en = (cover_write_mask != '0);
           drv_run_we = 1'b1;
           drv_run_row = cover_run_row;
-          for (int bank = 0; bank < RUN_BANKS; bank++) begin
-            drv_run_wmask[RUN_BANK_W'(bank)^cover_swap_q] = cover_write_mask[bank];
-            drv_run_wdata[RUN_BANK_W'(bank)^cover_swap_q] = cover_words[cur][bank];
-          end
+          drv_run_wmask = cover_run_wmask;
+          drv_run_wdata = cover_run_wdata;
         end
       end
       ST_COVER_READ: begin
@@ -1304,6 +1322,15 @@ module gr_build
     endcase
   end
 
+  // Move each run to its bank in the target row
+  always_comb begin
+    for (int lane = 0; lane < RUN_BANKS; lane++) begin
+      copy_lane_mask[lane] = ({1'b0, cp1_row, RUN_BANK_W'(lane)} < node_count);
+    end
+    run_row_swap(dense_run_swap(new_node_q, cp1_row), copy_lane_mask, buf_rdata, copy_bank_mask,
+                 copy_bank_data);
+  end
+
   // Copy the buffered runs to the head and tail blocks
   always_ff @(posedge clk) begin
     if (state != ST_RUN_COPY) begin
@@ -1321,13 +1348,8 @@ module gr_build
       cp2_row   <= cp1_row;
       cp2_run_row <= dense_run_row(new_node_q, cp1_row);
 
-      // Move each run to its bank in the target row
-      for (int bank = 0; bank < RUN_BANKS; bank++) begin
-        logic [RUN_BANK_W-1:0] target;
-        target = RUN_BANK_W'(bank) ^ dense_run_swap(new_node_q, cp1_row);
-        cp2_data[target] <= buf_rdata[bank];
-        cp2_mask[target] <= ({1'b0, cp1_row, RUN_BANK_W'(bank)} < node_count);
-      end
+      cp2_mask <= copy_bank_mask;
+      cp2_data <= copy_bank_data;
     end
   end
 

@@ -613,6 +613,20 @@ package gr_pkg;
     return addr[RUN_BANK_W-1:0];
   endfunction
 
+  // Move a row of run words and its mask between run order and bank order
+  // Entry j of either order is entry j ^ swap of the other, so one call
+  // serves a row read and a row write alike.
+  function automatic void run_row_swap(input logic [RUN_BANK_W-1:0] swap,
+                                       input logic [RUN_BANKS-1:0] mask,
+                                       input run_t [RUN_BANKS-1:0] row,
+                                       output logic [RUN_BANKS-1:0] swapped_mask,
+                                       output run_t [RUN_BANKS-1:0] swapped_row);
+    for (int unsigned bank = 0; bank < RUN_BANKS; bank++) begin
+      swapped_mask[bank] = mask[RUN_BANK_W'(bank)^swap];
+      swapped_row[bank]  = row[RUN_BANK_W'(bank)^swap];
+    end
+  endfunction
+
   // Block orders of a run array of `count` runs, 1 to FANOUT
   // The head block is the largest power of two not above the count, the
   // tail the smallest power of two that holds the rest.
