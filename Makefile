@@ -330,9 +330,20 @@ test-top_pool_%: $(POOL_TOP_TB)
 test-build_model:
 	$(call run_test,build_model,build,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) -DGR_TB_ALLOC_MODEL --Mdir $(BUILD)/build/obj_model --top-module tb_build -Idv/unit/build -f dv/unit/build/tb_build.f -o tb_build && $(BUILD)/build/obj_model/tb_build +verilator+rand+reset+2)
 
-# RAM wrappers in the macro mapping, with behavioural tile models
+# RAM wrappers in the macro mapping, with behavioural tile models, and as flops
+RAM_SOURCES := rtl/lint.vlt rtl/pkg/gr_pkg.sv rtl/prim/gr_ram_or_tree.sv rtl/prim/gr_ram_rf_group.sv \
+	rtl/prim/gr_ram_sp_group.sv rtl/prim/gr_ram_1r1w.sv rtl/prim/gr_ram_sp.sv rtl/prim/gr_ram_1r1w_pack.sv \
+	dv/unit/ram/*.sv
+RAM_BUILD = $(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) -fno-inline \
+	--top-module tb_gr_ram $(RAM_SOURCES) -o tb_gr_ram
+
 test-ram:
-	$(call run_test,ram,ram,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) -DGR_ASAP7_MACROS --Mdir $(BUILD)/ram/obj --top-module tb_gr_ram rtl/lint.vlt rtl/pkg/gr_pkg.sv rtl/prim/gr_ram_1r1w.sv rtl/prim/gr_ram_sp.sv rtl/prim/gr_ram_1r1w_pack.sv dv/unit/ram/*.sv -o tb_gr_ram && $(BUILD)/ram/obj/tb_gr_ram +verilator+rand+reset+2)
+	$(call run_test,ram,ram,echo "test-ram: tile models" && \
+	  $(RAM_BUILD) -DGR_ASAP7_MACROS --Mdir $(BUILD)/ram/obj_macro && \
+	  $(BUILD)/ram/obj_macro/tb_gr_ram +verilator+rand+reset+2 && \
+	  echo "test-ram: flop arrays" && \
+	  $(RAM_BUILD) --Mdir $(BUILD)/ram/obj_flop && \
+	  $(BUILD)/ram/obj_flop/tb_gr_ram +verilator+rand+reset+2)
 
 # Deliberate one-line faults of the units whose own tests pass
 # The mutants of each catching test form one step, which starts after the

@@ -12,6 +12,9 @@ rtl/if/gr_pool_ctl_if.sv
 rtl/if/gr_pool_rd_if.sv
 rtl/if/gr_reg_if.sv
 rtl/prim/gr_fifo.sv
+rtl/prim/gr_ram_or_tree.sv
+rtl/prim/gr_ram_rf_group.sv
+rtl/prim/gr_ram_sp_group.sv
 rtl/prim/gr_ram_1r1w.sv
 rtl/prim/gr_ram_1r1w_pack.sv
 rtl/prim/gr_ram_sp.sv

@@ -19,9 +19,6 @@ module gr_ram_1r1w
     output logic [WIDTH-1:0] rdata
 );
 
-  localparam int unsigned IN_STAGES = WR_LAT - 1;
-  localparam int unsigned OUT_STAGES = RD_LAT - WR_LAT;
-
   // Reset clears only the enables of stage registers, where there are any
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_rst;
@@ -34,6 +31,11 @@ module gr_ram_1r1w
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
+
+  // The group registers of a tree take the place of the last input stage
+  localparam bit USE_TREE = USE_MACRO && (WR_LAT >= 2);
+  localparam int unsigned IN_STAGES = USE_TREE ? WR_LAT - 2 : WR_LAT - 1;
+  localparam int unsigned OUT_STAGES = RD_LAT - WR_LAT;
 
   logic             array_we;
   logic [   AW-1:0] array_waddr;
@@ -88,7 +90,120 @@ module gr_ram_1r1w
     assign array_raddr = raddr_q[IN_STAGES-1];
   end
 
-  if (USE_MACRO) begin : g_macro
+  if (USE_TREE) begin : g_tree
+`ifdef GR_ASAP7_MACROS
+    localparam int unsigned TILE_AW = $clog2(RF_TILE_D);
+    localparam int unsigned COLS = ceil_div(WIDTH, RF_TILE_W);
+    localparam int unsigned ROWS = ceil_div(DEPTH, RF_TILE_D);
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned GROUP_FULL = (COLS < RAM_GROUP_TILES) ? RAM_GROUP_TILES / COLS : 1;
+    localparam int unsigned GROUP_ROWS = (GROUP_FULL < ROWS) ? GROUP_FULL : ROWS;
+    localparam int unsigned TILE_GROUPS = ceil_div(ROWS, GROUP_ROWS);
+    localparam int unsigned DATA_W = COLS * RF_TILE_W;
+    localparam bit TREE_REG = OUT_STAGES > 0;
+    localparam int unsigned TAIL_STAGES = TREE_REG ? OUT_STAGES - 1 : 0;
+
+    logic [ AW+TILE_AW-1:0]             raddr_wide;
+    logic [ AW+TILE_AW-1:0]             waddr_wide;
+    logic [      ROW_W-1:0]             read_row;
+    logic [      ROW_W-1:0]             write_row;
+    logic [     DATA_W-1:0]             wdata_padded;
+    logic [TILE_GROUPS-1:0][DATA_W-1:0] group_rdata;
+    // The padding bits of the last tile column are never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [     DATA_W-1:0]             tree_rdata;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign raddr_wide   = (AW + TILE_AW)'(array_raddr);
+    assign waddr_wide   = (AW + TILE_AW)'(array_waddr);
+    assign read_row     = ROW_W'(raddr_wide >> TILE_AW);
+    assign write_row    = ROW_W'(waddr_wide >> TILE_AW);
+    assign wdata_padded = DATA_W'(array_wdata);
+
+    for (genvar group = 0; group < TILE_GROUPS; group++) begin : g_group
+      localparam int unsigned FIRST = group * GROUP_ROWS;
+      localparam int unsigned SIZE = (group == TILE_GROUPS - 1) ? ROWS - FIRST : GROUP_ROWS;
+      localparam int unsigned SIZE_W = (SIZE > 1) ? $clog2(SIZE) : 1;
+
+      logic              read_in;
+      logic              write_in;
+      logic              read_hit;
+      logic              read_miss;
+      logic [  COLS-1:0] write_hit;
+      logic [SIZE_W-1:0] read_group_row;
+      logic [SIZE_W-1:0] write_group_row;
+
+      // Find the requests that fall in this group
+      if (TILE_GROUPS == 1) begin : g_only
+        assign read_in  = 1'b1;
+        assign write_in = 1'b1;
+      end else if (group == 0) begin : g_first
+        assign read_in  = read_row < ROW_W'(SIZE);
+        assign write_in = write_row < ROW_W'(SIZE);
+      end else if (group == TILE_GROUPS - 1) begin : g_last
+        assign read_in  = read_row >= ROW_W'(FIRST);
+        assign write_in = write_row >= ROW_W'(FIRST);
+      end else begin : g_middle
+        assign read_in  = (read_row >= ROW_W'(FIRST)) && (read_row < ROW_W'(FIRST + SIZE));
+        assign write_in = (write_row >= ROW_W'(FIRST)) && (write_row < ROW_W'(FIRST + SIZE));
+      end
+
+      // Number the rows from the group's first row
+      // Only the low bits of the difference are needed, so the subtraction
+      // stays as narrow as the group.
+      assign read_group_row  = read_row[SIZE_W-1:0] - SIZE_W'(FIRST);
+      assign write_group_row = write_row[SIZE_W-1:0] - SIZE_W'(FIRST);
+      assign read_hit        = array_re && read_in;
+      assign read_miss       = array_re && !read_in;
+      assign write_hit       = {COLS{array_we && write_in}};
+
+      gr_ram_rf_group #(
+          .ROWS   (SIZE),
+          .COLS   (COLS),
+          .MASKED (1'b0),
+          .OUT_REG(TREE_REG)
+      ) u_group (
+          .clk       (clk),
+          .rst       (rst),
+          .read_hit  (read_hit),
+          .read_miss (read_miss),
+          .read_row  (read_group_row),
+          .read_addr (raddr_wide[TILE_AW-1:0]),
+          .write     (write_hit),
+          .write_row (write_group_row),
+          .write_addr(waddr_wide[TILE_AW-1:0]),
+          .wdata     (wdata_padded),
+          .wmask     ('1),
+          .rdata     (group_rdata[group])
+      );
+    end
+
+    // Merge the groups
+    gr_ram_or_tree #(
+        .WIDTH (DATA_W),
+        .INPUTS(TILE_GROUPS)
+    ) u_groups (
+        .in_data (group_rdata),
+        .out_data(tree_rdata)
+    );
+
+    // Register the read data after the tree
+    if (TAIL_STAGES == 0) begin : g_tail_direct
+      assign array_rdata = tree_rdata[WIDTH-1:0];
+    end else begin : g_tail_stage
+      logic [TAIL_STAGES-1:0][WIDTH-1:0] tail_q;
+
+      always_ff @(posedge clk) begin
+        tail_q[0] <= tree_rdata[WIDTH-1:0];
+        for (int stage = 1; stage < TAIL_STAGES; stage++) begin
+          tail_q[stage] <= tail_q[stage-1];
+        end
+      end
+
+      assign array_rdata = tail_q[TAIL_STAGES-1];
+    end
+`endif
+  end else if (USE_MACRO) begin : g_macro
 `ifdef GR_ASAP7_MACROS
     localparam int unsigned TILE_AW = 7;
     localparam int unsigned COLS = (WIDTH + RF_TILE_W - 1) / RF_TILE_W;
@@ -150,8 +265,8 @@ module gr_ram_1r1w
     end
   end
 
-  // Register the read data inside the tree
-  if (OUT_STAGES == 0) begin : g_out_direct
+  // Register the read data after a flat array
+  if ((OUT_STAGES == 0) || USE_TREE) begin : g_out_direct
     assign rdata = array_rdata;
   end else begin : g_out_stage
     logic                             array_rvalid;

@@ -36,29 +36,31 @@ module gr_ram_1r1w_pack
 
   if (USE_MACRO) begin : g_macro
 `ifdef GR_ASAP7_MACROS
-    localparam int unsigned IN_STAGES = WR_LAT - 1;
+    // The group registers of a tree take the place of the last input stage
+    localparam bit USE_TREE = WR_LAT >= 2;
+    localparam int unsigned IN_STAGES = USE_TREE ? WR_LAT - 2 : WR_LAT - 1;
     localparam int unsigned OUT_STAGES = RD_LAT - WR_LAT;
-    localparam int unsigned TILE_AW = 7;
+    localparam int unsigned TILE_AW = $clog2(RF_TILE_D);
     localparam int unsigned COLS = (BANKS + PER_TILE - 1) / PER_TILE;
     localparam int unsigned ROWS = (DEPTH + RF_TILE_D - 1) / RF_TILE_D;
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
     localparam int unsigned SLOTS = COLS * PER_TILE;
 
-    logic [BANKS-1:0]                  array_we;
-    logic [AW-1:0]                     array_waddr;
-    logic [BANKS-1:0][WIDTH-1:0]       array_wdata;
-    logic                              array_re;
-    logic [AW-1:0]                     array_raddr;
-    logic [BANKS-1:0][WIDTH-1:0]       array_rdata;
-    logic [ROWS-1:0][COLS-1:0][RF_TILE_W-1:0] tile_rdata;
-    logic [COLS-1:0][RF_TILE_W-1:0]    tile_wdata;
-    logic [COLS-1:0][RF_TILE_W-1:0]    tile_wmask;
-    logic [COLS-1:0]                   col_we;
-    logic [SLOTS-1:0]                  slot_we;
-    logic [SLOTS-1:0][WIDTH-1:0]       slot_wdata;
-    logic [AW+TILE_AW-1:0]             raddr_wide;
-    logic [AW+TILE_AW-1:0]             waddr_wide;
-    logic [ROW_W-1:0]                  read_row_q;
+    logic [     BANKS-1:0]                array_we;
+    logic [        AW-1:0]                array_waddr;
+    logic [     BANKS-1:0][    WIDTH-1:0] array_wdata;
+    logic                                 array_re;
+    logic [        AW-1:0]                array_raddr;
+    logic [     BANKS-1:0][    WIDTH-1:0] array_rdata;
+    logic [      COLS-1:0][RF_TILE_W-1:0] tile_wdata;
+    logic [      COLS-1:0][RF_TILE_W-1:0] tile_wmask;
+    logic [      COLS-1:0]                col_we;
+    logic [     SLOTS-1:0]                slot_we;
+    logic [     SLOTS-1:0][    WIDTH-1:0] slot_wdata;
+    logic [AW+TILE_AW-1:0]                raddr_wide;
+    logic [AW+TILE_AW-1:0]                waddr_wide;
+    logic [     ROW_W-1:0]                read_row;
+    logic [     ROW_W-1:0]                write_row;
 
     // Register the inputs on their way to the tiles
     if (IN_STAGES == 0) begin : g_in_direct
@@ -108,6 +110,8 @@ module gr_ram_1r1w_pack
 
     assign raddr_wide = (AW + TILE_AW)'(array_raddr);
     assign waddr_wide = (AW + TILE_AW)'(array_waddr);
+    assign read_row   = ROW_W'(raddr_wide >> TILE_AW);
+    assign write_row  = ROW_W'(waddr_wide >> TILE_AW);
     assign slot_we    = SLOTS'(array_we);
     assign slot_wdata = (SLOTS * WIDTH)'(array_wdata);
 
@@ -127,42 +131,144 @@ module gr_ram_1r1w_pack
       assign col_we[col] = |slot_we[col*PER_TILE+:PER_TILE];
     end
 
-    // Remember which tile row answers
-    always_ff @(posedge clk) begin
-      if (array_re) begin
-        read_row_q <= ROW_W'(raddr_wide >> TILE_AW);
-      end
-    end
+    if (USE_TREE) begin : g_tree
+      localparam int unsigned GROUP_FULL = (COLS < RAM_GROUP_TILES) ? RAM_GROUP_TILES / COLS : 1;
+      localparam int unsigned GROUP_ROWS = (GROUP_FULL < ROWS) ? GROUP_FULL : ROWS;
+      localparam int unsigned TILE_GROUPS = (ROWS + GROUP_ROWS - 1) / GROUP_ROWS;
+      localparam bit TREE_REG = OUT_STAGES > 0;
+      localparam int unsigned TAIL_STAGES = TREE_REG ? OUT_STAGES - 1 : 0;
 
-    for (genvar row = 0; row < ROWS; row++) begin : g_row
-      logic row_re;
-      logic row_write;
+      logic [TILE_GROUPS-1:0][     COLS-1:0][RF_TILE_W-1:0] group_rdata;
+      logic [       COLS-1:0][RF_TILE_W-1:0]                tree_rdata;
+      logic [      BANKS-1:0][    WIDTH-1:0]                tree_banks;
 
-      assign row_re    = array_re && ((raddr_wide >> TILE_AW) == row);
-      assign row_write = (waddr_wide >> TILE_AW) == row;
+      for (genvar group = 0; group < TILE_GROUPS; group++) begin : g_group
+        localparam int unsigned FIRST = group * GROUP_ROWS;
+        localparam int unsigned SIZE = (group == TILE_GROUPS - 1) ? ROWS - FIRST : GROUP_ROWS;
+        localparam int unsigned SIZE_W = (SIZE > 1) ? $clog2(SIZE) : 1;
 
-      for (genvar col = 0; col < COLS; col++) begin : g_col
-        fakeregfile_128x64 u_tile (
-            .rclk     (clk),
-            .wclk     (clk),
-            .rdata_out(tile_rdata[row][col]),
-            .wen_in   (row_write && col_we[col]),
-            .ren_in   (row_re),
-            .raddr_in (raddr_wide[TILE_AW-1:0]),
-            .waddr_in (waddr_wide[TILE_AW-1:0]),
-            .wdata_in (tile_wdata[col]),
-            .wmask_in (tile_wmask[col])
+        logic              read_in;
+        logic              write_in;
+        logic              read_hit;
+        logic              read_miss;
+        logic [  COLS-1:0] write_hit;
+        logic [SIZE_W-1:0] read_group_row;
+        logic [SIZE_W-1:0] write_group_row;
+
+        // Find the requests that fall in this group
+        if (TILE_GROUPS == 1) begin : g_only
+          assign read_in  = 1'b1;
+          assign write_in = 1'b1;
+        end else if (group == 0) begin : g_first
+          assign read_in  = read_row < ROW_W'(SIZE);
+          assign write_in = write_row < ROW_W'(SIZE);
+        end else if (group == TILE_GROUPS - 1) begin : g_last
+          assign read_in  = read_row >= ROW_W'(FIRST);
+          assign write_in = write_row >= ROW_W'(FIRST);
+        end else begin : g_middle
+          assign read_in  = (read_row >= ROW_W'(FIRST)) && (read_row < ROW_W'(FIRST + SIZE));
+          assign write_in = (write_row >= ROW_W'(FIRST)) && (write_row < ROW_W'(FIRST + SIZE));
+        end
+
+        // Number the rows from the group's first row
+        // Only the low bits of the difference are needed, so the subtraction
+        // stays as narrow as the group.
+        assign read_group_row  = read_row[SIZE_W-1:0] - SIZE_W'(FIRST);
+        assign write_group_row = write_row[SIZE_W-1:0] - SIZE_W'(FIRST);
+        assign read_hit        = array_re && read_in;
+        assign read_miss       = array_re && !read_in;
+        assign write_hit       = col_we & {COLS{write_in}};
+
+        gr_ram_rf_group #(
+            .ROWS   (SIZE),
+            .COLS   (COLS),
+            .MASKED (1'b1),
+            .OUT_REG(TREE_REG)
+        ) u_group (
+            .clk       (clk),
+            .rst       (rst),
+            .read_hit  (read_hit),
+            .read_miss (read_miss),
+            .read_row  (read_group_row),
+            .read_addr (raddr_wide[TILE_AW-1:0]),
+            .write     (write_hit),
+            .write_row (write_group_row),
+            .write_addr(waddr_wide[TILE_AW-1:0]),
+            .wdata     (tile_wdata),
+            .wmask     (tile_wmask),
+            .rdata     (group_rdata[group])
         );
       end
+
+      // Merge the groups
+      gr_ram_or_tree #(
+          .WIDTH (COLS * RF_TILE_W),
+          .INPUTS(TILE_GROUPS)
+      ) u_groups (
+          .in_data (group_rdata),
+          .out_data(tree_rdata)
+      );
+
+      for (genvar bank = 0; bank < BANKS; bank++) begin : g_unpack
+        assign tree_banks[bank] = tree_rdata[bank/PER_TILE][(bank%PER_TILE)*WIDTH+:WIDTH];
+      end
+
+      // Register the read data after the tree
+      if (TAIL_STAGES == 0) begin : g_tail_direct
+        assign array_rdata = tree_banks;
+      end else begin : g_tail_stage
+        logic [TAIL_STAGES-1:0][BANKS-1:0][WIDTH-1:0] tail_q;
+
+        always_ff @(posedge clk) begin
+          tail_q[0] <= tree_banks;
+          for (int stage = 1; stage < TAIL_STAGES; stage++) begin
+            tail_q[stage] <= tail_q[stage-1];
+          end
+        end
+
+        assign array_rdata = tail_q[TAIL_STAGES-1];
+      end
+    end else begin : g_flat
+      logic [ ROWS-1:0][COLS-1:0][RF_TILE_W-1:0] tile_rdata;
+      logic [ROW_W-1:0]                          read_row_q;
+
+      // Remember which tile row answers
+      always_ff @(posedge clk) begin
+        if (array_re) begin
+          read_row_q <= read_row;
+        end
+      end
+
+      for (genvar row = 0; row < ROWS; row++) begin : g_row
+        logic row_re;
+        logic row_write;
+
+        assign row_re    = array_re && (read_row == ROW_W'(row));
+        assign row_write = write_row == ROW_W'(row);
+
+        for (genvar col = 0; col < COLS; col++) begin : g_col
+          fakeregfile_128x64 u_tile (
+              .rclk     (clk),
+              .wclk     (clk),
+              .rdata_out(tile_rdata[row][col]),
+              .wen_in   (row_write && col_we[col]),
+              .ren_in   (row_re),
+              .raddr_in (raddr_wide[TILE_AW-1:0]),
+              .waddr_in (waddr_wide[TILE_AW-1:0]),
+              .wdata_in (tile_wdata[col]),
+              .wmask_in (tile_wmask[col])
+          );
+        end
+      end
+
+      for (genvar bank = 0; bank < BANKS; bank++) begin : g_unpack
+        assign array_rdata[bank] =
+            tile_rdata[read_row_q][bank/PER_TILE][(bank%PER_TILE)*WIDTH+:WIDTH];
+      end
     end
 
-    for (genvar bank = 0; bank < BANKS; bank++) begin : g_unpack
-      assign array_rdata[bank] =
-          tile_rdata[read_row_q][bank/PER_TILE][(bank%PER_TILE)*WIDTH+:WIDTH];
-    end
-
-    // Register the read data inside the tree
-    if (OUT_STAGES == 0) begin : g_out_direct
+    // Register the read data after a flat array
+    if ((OUT_STAGES == 0) || USE_TREE) begin : g_out_direct
       assign rdata = array_rdata;
     end else begin : g_out_stage
       logic                                        array_rvalid;

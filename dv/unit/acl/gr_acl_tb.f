@@ -5,6 +5,9 @@ rtl/if/gr_acl_key_if.sv
 rtl/if/gr_acl_tbl_if.sv
 rtl/if/gr_acl_res_if.sv
 rtl/if/gr_cnt_if.sv
+rtl/prim/gr_ram_or_tree.sv
+rtl/prim/gr_ram_rf_group.sv
+rtl/prim/gr_ram_sp_group.sv
 rtl/prim/gr_ram_1r1w.sv
 rtl/lkfe/gr_crc32.sv
 rtl/acl/gr_acl_reduce.sv

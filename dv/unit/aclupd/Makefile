@@ -5,6 +5,7 @@ BUILD ?= $(ROOT)/build/h_aclupd_tb
 JOBS  ?= 2
 
 RTL_FILES := rtl/pkg/gr_pkg.sv rtl/if/gr_cmd_if.sv rtl/if/gr_acl_tbl_if.sv rtl/if/gr_csr_if.sv \
+             rtl/prim/gr_ram_or_tree.sv rtl/prim/gr_ram_rf_group.sv rtl/prim/gr_ram_sp_group.sv \
              rtl/prim/gr_ram_sp.sv rtl/prim/gr_ram_1r1w.sv rtl/lkfe/gr_crc32.sv \
              $(patsubst $(ROOT)/%,%,$(wildcard $(ROOT)/rtl/acl/gr_acl_pkg.sv $(ROOT)/rtl/acl/gr_aclupd*.sv))
 TB_FILES  := dv/unit/aclupd/gr_aclupd_tb.vlt dv/unit/aclupd/gr_aclupd_tb_pkg.sv \

@@ -3,6 +3,9 @@ rtl/pkg/gr_pkg.sv
 rtl/if/gr_cmd_if.sv
 rtl/if/gr_acl_tbl_if.sv
 rtl/if/gr_csr_if.sv
+rtl/prim/gr_ram_or_tree.sv
+rtl/prim/gr_ram_rf_group.sv
+rtl/prim/gr_ram_sp_group.sv
 rtl/prim/gr_ram_sp.sv
 rtl/lkfe/gr_crc32.sv
 rtl/acl/gr_aclupd_hash.sv

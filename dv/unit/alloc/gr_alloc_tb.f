@@ -3,6 +3,9 @@ rtl/pkg/gr_pkg.sv
 rtl/if/gr_alloc_if.sv
 rtl/if/gr_epoch_if.sv
 rtl/if/gr_csr_if.sv
+rtl/prim/gr_ram_or_tree.sv
+rtl/prim/gr_ram_rf_group.sv
+rtl/prim/gr_ram_sp_group.sv
 rtl/prim/gr_ram_1r1w.sv
 rtl/prim/gr_fifo.sv
 rtl/alloc/gr_alloc_node.sv
