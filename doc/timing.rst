@@ -46,7 +46,9 @@ A unit whose ports are interfaces is taken as top directly, and its interface si
    * - gr_acl, gr_aclupd, gr_cnt
      - the unit of the same name, from ``rtl/gr_fib_acl.f``
    * - gr_run_pair
-     - gr_ram_1r1w_pack, two banks of the level-2 run pool (204,800 rows of 26 bits each)
+     - gr_ram_1r1w_pack, two banks of the level-2 run pool (210,944 rows of 26 bits each)
+   * - gr_node_lane
+     - gr_ram_1r1w, one lane copy of the level-8 node pool (8,192 words of 303 bits)
    * - gr_run_pool, gr_run_pool_banks
      - gr_run_pool_syn, one lane copy of the level-2 run pool, packed or one wrapper per bank
    * - gr_fib
@@ -179,7 +181,37 @@ The earlier run of ``gr_alloc_buddy`` failed setup by 11,062 ps on the address p
 RAM tile trees
 --------------
 
-The RAM wrappers map an array of more than 4,096 bits to ASAP7 macros when ``GR_ASAP7_MACROS`` is defined: fakeregfile_128x64 tiles for ``gr_ram_1r1w`` and fakeram7_2048x39 tiles for ``gr_ram_sp``. Each tile row answers for 128 (or 2,048) words, the write and read enables select one row, and a register of the read row steers the read multiplexer one cycle later.
+The RAM wrappers map an array of more than 4,096 bits to ASAP7 macros when ``GR_ASAP7_MACROS`` is defined: fakeregfile_128x64 tiles for ``gr_ram_1r1w`` and ``gr_ram_1r1w_pack``, and fakeram7_2048x39 tiles for ``gr_ram_sp``. Each tile row answers for 128 (or 2,048) words. Without ``GR_ASAP7_MACROS`` the wrappers are flop arrays with the same latencies, and every simulation uses them.
+
+Each wrapper has two latency parameters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``WR_LAT``
+     - 1 for a flop array or at most 32 tiles, 2 above (``ram_1r1w_lat``, ``ram_pack_lat`` and ``ram_sp_lat`` in ``gr_pkg``)
+     - A write presented in cycle t updates the array at the end of cycle t + WR_LAT - 1
+   * - ``RD_LAT``
+     - ``WR_LAT``
+     - The data of a read presented in cycle t is on ``rdata`` in cycle t + RD_LAT. It must not be less than ``WR_LAT``
+
+Counted in the cycles in which you present them, a read and a write of one word in the same cycle return the old data, and a write is seen by every read presented in a later cycle. ``rdata`` holds until the data of the next read arrives. Give every copy of a table the same ``WR_LAT``, so that all copies are written in the same cycle.
+
+With ``WR_LAT`` = 1 the tiles form one flat array. The write and read enables select one tile row, every tile shares the address pins, and a register of the read row steers one read multiplexer in the next cycle. The default latencies keep such an array within 32 tiles.
+
+With a larger ``WR_LAT`` the tiles are built as a tree of tile groups, so that no register drives more than about 32 tile pins. A group holds as many tile rows as fit in 32 tiles (at least one), and the last group takes the rows that remain. The groups are modules of their own (``gr_ram_rf_group`` and ``gr_ram_sp_group``) whose parameters depend only on their shape, so a tree has at most two group shapes. A request passes the tree as follows.
+
+#. In the cycle before the group registers, the wrapper compares the tile row of the request with the rows of every group and numbers the row from the group's first row.
+#. Each group registers its own read address and row, write address and row, write enable per tile column, write data and, in ``gr_ram_1r1w_pack``, write mask. These registers load only when the request falls in the group, because synthesis would merge copies that load every cycle from one source back into one register.
+#. In the next cycle each group decodes its row, and the tiles are read and written. A read also loads the group's one-hot row select, and a read that falls in another group clears it.
+#. The read data is the AND of every tile row with its select bit, ORed over the rows of each group and then over the groups. ``gr_ram_or_tree`` writes both ORs out as balanced trees of two-input ORs, so Yosys maps the multiplexer to cells with no ``$shiftx`` or ``$bmux``.
+
+The group registers take the place of the last input stage, so a tree has WR_LAT - 2 input stages before them and a flat array WR_LAT - 1. When ``RD_LAT`` is greater than ``WR_LAT``, a tree registers the read data of each group before the OR across the groups and places any further registers after it. A flat array or a flop array places all of them after the read multiplexer.
+
+At full size the node pools, the root table, the run pools of levels 1, 2, 4 and 5, the next-hop table, the ECMP bucket copies and the ACL bucket tables derive a write latency of 2. A level-8 node lane copy (303 bits by 8,192) has 64 tile rows of five columns in 11 groups, ten of six rows and one of four. A level-2 run pool pair (two 26-bit banks by 210,944) has 1,648 tile rows of one column in 52 groups, 51 of 32 rows and one of 16. The RAMs inside ``gr_alloc_buddy``, ``gr_alloc_pending``, ``gr_alloc_limbo``, ``gr_build_runbuf`` and ``gr_resq`` derive 1 and use the default. The node free lists of ``gr_alloc_node`` (13 to 18 bits by 8,192 to 135,168) and ``syn/gr_run_pool_syn.sv`` derive 2 and are still held at 1 until their logic follows the longer latency.
 
 A run word is 26 bits wide, so ``gr_ram_1r1w`` would leave 38 bits of every 64-bit tile unused. ``gr_ram_1r1w_pack`` holds several banks that share the write row and the read address, as many to a tile as fit in its 64 bits. Each bank writes its own slice of the tile word through the tile's write mask, so a write to one bank keeps the others. A read returns every bank of the row, and the read latency and the old-data rule are those of ``gr_ram_1r1w``. Without ``GR_ASAP7_MACROS``, or for words wider than half a tile, it is built from one ``gr_ram_1r1w`` per bank.
 
@@ -210,29 +242,65 @@ The counts are worked out from the wrapper geometry. For ``gr_nhop`` they agree 
 
 The node word is 303 bits since dense nodes hold a head and a tail block. A node entry of levels 1 to 15 still takes five tile columns in a lane copy and eight in the control copy. A root entry (node word and root extension, 322 bits) takes six columns in each of the two lane copies and nine in the control copy, one more than the 297-bit entry of the single-block word. This adds 32 fakeregfile_128x64 tiles and one fakeram7_2048x39 tile to level 0. Yosys reports the same counts for ``gr_pool`` after elaboration, at level 0 (448 and 25 tiles, against 416 and 24 before) and at level 1 (2,560 and 144, unchanged).
 
-``make test-ram`` checks ``gr_ram_1r1w``, ``gr_ram_sp`` and ``gr_ram_1r1w_pack`` in the macro mapping against a model of the arrays, with behavioural tile models in ``dv/unit/ram/``. The shapes span several tile rows and a partly used last row and column, and the packed wrapper is tested with three 26-bit banks and with four 16-bit banks.
-
-The deepest pool is the level-2 run pool, with 1,638,400 words in eight banks of 204,800 rows. One packed bank pair (``make synth UNIT=gr_run_pair``) holds 1,600 tiles in 1,600 tile rows. It synthesizes to 179,420 cells, almost all of them in the read multiplexer and the row decoders.
+``make test-ram`` builds its testbench twice, once with the tile models of ``dv/unit/ram/`` and ``GR_ASAP7_MACROS`` and once with the flop arrays, and runs both in one step. Each of its 38 cases drives one wrapper and keeps its own model of the array. A case writes the first, the last and two other words of every tile row, reads and writes one word in the same cycle and reads it again in the next, reads back to back from the first and the last rows inward, writes a packed wrapper under every bank mask, and then mixes random reads, writes and idle cycles. The read data is compared in every cycle with the last read that is due, so a read that arrives a cycle early or late, or data that does not hold, is counted as a mismatch. A case that makes no check fails.
 
 .. list-table::
    :header-rows: 1
 
-   * - Path of gr_run_pair
-     - Slack
-     - Cells
-   * - Read row register through the 1,600-to-1 multiplexer to ``rdata`` (setup, WC)
-     - +1,057 ps
-     - 15
-   * - ``we`` to the write mask and enable of a tile (setup, WC)
-     - -852,169 ps
-     - 6
-   * - ``waddr`` to the write enable of a tile (hold, BC)
-     - +66.7 ps
-     - 4
+   * - Cases
+     - Wrapper and shape
+     - Tiles in the macro mapping
+     - Latencies (write, read)
+   * - wide, single-port, packed, quad
+     - ``gr_ram_1r1w`` 70 x 300, ``gr_ram_sp`` 50 x 2,500, ``gr_ram_1r1w_pack`` 26 x 300 with three banks and 16 x 300 with four
+     - Flat, 3 to 6 tiles
+     - Default (1, 1)
+   * - deep
+     - ``gr_ram_1r1w`` 140 x 3,000
+     - Three groups of 10, 10 and 4 rows of three columns
+     - Write 1 to 3, read equal to write up to write + 2 (nine pairs)
+   * - triple
+     - ``gr_ram_1r1w_pack`` 26 x 2,500, three banks
+     - Two groups of 16 and 4 rows of two columns
+     - The nine pairs
+   * - deep single-port
+     - ``gr_ram_sp`` 200 x 14,000
+     - Two groups of 5 and 2 rows of six columns
+     - The nine pairs
+   * - narrow
+     - ``gr_ram_1r1w`` 40 x 12,288
+     - Three groups of 32 rows
+     - Default (2, 2) and (2, 3)
+   * - pair
+     - ``gr_ram_1r1w_pack`` 26 x 4,500, two banks
+     - Two groups of 32 and 4 rows
+     - Default (2, 2), (2, 3) and (3, 4)
+   * - deep quad
+     - ``gr_ram_1r1w_pack`` 16 x 4,500, four banks
+     - Two groups of 32 and 4 rows
+     - Default (2, 2) and (2, 3)
 
-The read path meets setup and leaves 30% of the cycle to the walk. The write side cannot be judged from the synthesized netlist. Each bank's write enable drives the write mask of every tile of its column, so one net reaches 41,602 pins, and the repair without placement leaves it unbuffered. The negative slack only shows that net unbuffered. The read address reaches the 1,600 tiles in the same way. A buffer tree of fan-out 16 over 41,600 pins is four levels deep, about 100 ps at the slow corner before wire delay, so both trees are expected to fit after placement, but this has not been shown. The walk drives ``run_addr`` 1,543 ps into the cycle (slack +1,011 ps against the tile setup), which leaves about 1.0 ns for the address tree and the tile setup. The choice between the head and the tail block of a dense node is made on this path, and it took 392 ps of the slack that the walk had with one run block per node (+1,403 ps, 23 cells).
+Two trees of the full-size design are timed on their own, with the wrapper ports budgeted like the ports of a unit. ``make synth UNIT=gr_node_lane`` takes one lane copy of the level-8 node pool, and ``make synth UNIT=gr_run_pair`` one bank pair of the level-2 run pool, both at their default latencies of 2.
 
-No cycle has been added to the lookup. If the placed address tree misses, the walk can register a copy of ``run_addr`` for each group of tile rows in the stage that computes it, so that the latency stays the same.
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - gr_node_lane, ``make synth``
+   * - Cells, macros and port buffers
+     - 26,932, 320 and 628
+   * - Setup slack (WC), worst
+     - +1,334.3 ps, from a tile's read data to ``rdata``, 5 cells
+   * - Setup slack (WC), inputs to group registers
+     - +1,374.9 ps, ``waddr`` to a group's write address register, 9 cells
+   * - Setup slack (WC), register to register
+     - +2,129.5 ps
+   * - Setup slack (WC) into the tile pins
+     - +2,208.7 ps or more
+   * - Hold slack (BC), worst
+     - +7.5 ps, a group's write data register to its tiles, no cell between
+
+Synthesis took 3 min 34 s at a peak of 0.3 GB. Every tile pin is driven from a register of its own group, which loads at most 30 pins. In an earlier run of this tree the group registers loaded in every cycle, and Yosys merged the copies of all 11 groups into one register per bit, which drove all 2,240 read address pins and missed setup by 117.6 ps. The registers now load only on a hit.
 
 Node and run pools
 ------------------
@@ -306,6 +374,8 @@ The earlier ``gr_nhop`` run stopped in this pass. Its bucket lane copies had 4,0
      - 4 s
 
 A unit with several deep trees (``gr_pool`` at level 2, or the whole block) spends correspondingly longer in this pass before technology mapping starts. At level 2, the first two check passes of ``gr_pool`` took about 10 and 9 minutes.
+
+These figures were taken with flat tile arrays. A tile tree reads through an AND-OR tree and has no ``$bmux`` cell, and only a flat array of at most 32 tiles keeps one.
 
 Whole block
 -----------

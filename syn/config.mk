@@ -74,9 +74,13 @@ else ifeq ($(UNIT),gr_build)
   export RAM_OUTPUTS = ctl_node_en* ctl_node_we* ctl_node_addr* ctl_node_wdata* ctl_root_wdata* \
                        ctl_run_en* ctl_run_we* ctl_run_row* ctl_run_wmask* ctl_run_wdata*
 else ifeq ($(UNIT),gr_run_pair)
-  # One pair of banks of the deepest run pool, 1,600 tile rows
+  # One pair of banks of the level-2 run pool, 1,648 tile rows in 52 groups
   export DESIGN_NAME = gr_ram_1r1w_pack
-  export VERILOG_TOP_PARAMS = WIDTH 26 DEPTH 204800 BANKS 2
+  export VERILOG_TOP_PARAMS = WIDTH 26 DEPTH 210944 BANKS 2
+else ifeq ($(UNIT),gr_node_lane)
+  # One lane copy of the level-8 node pool, 64 tile rows of five columns in 11 groups
+  export DESIGN_NAME = gr_ram_1r1w
+  export VERILOG_TOP_PARAMS = WIDTH 303 DEPTH 8192
 else ifeq ($(UNIT),gr_run_pool)
   # One lane copy of the deepest run pool, eight banks packed in pairs
   export DESIGN_NAME = gr_run_pool_syn
