@@ -246,9 +246,7 @@ module gr_alloc_buddy #(
 
     gr_ram_1r1w #(
         .WIDTH(MAP_W),
-        .DEPTH(ROWS),
-        .WR_LAT(1),
-        .RD_LAT(1)
+        .DEPTH(ROWS)
     ) u_map (
         .clk  (clk),
         .rst  (rst),
@@ -265,9 +263,7 @@ module gr_alloc_buddy #(
 
   gr_ram_1r1w #(
       .WIDTH(ORDERS * AVAIL_W),
-      .DEPTH(AVAIL_WORDS),
-      .WR_LAT(1),
-      .RD_LAT(1)
+      .DEPTH(AVAIL_WORDS)
   ) u_avail (
       .clk  (clk),
       .rst  (rst),

@@ -89,9 +89,7 @@ module gr_alloc_limbo
 
   gr_ram_1r1w #(
       .WIDTH(BLK_W),
-      .DEPTH(DEPTH),
-      .WR_LAT(1),
-      .RD_LAT(1)
+      .DEPTH(DEPTH)
   ) u_ring (
       .clk  (clk),
       .rst  (rst),

@@ -37,9 +37,7 @@ module gr_alloc_pending
 
   gr_ram_1r1w #(
       .WIDTH(BLK_W),
-      .DEPTH(DEPTH),
-      .WR_LAT(1),
-      .RD_LAT(1)
+      .DEPTH(DEPTH)
   ) u_list (
       .clk  (clk),
       .rst  (rst),

@@ -19,9 +19,7 @@ module gr_build_runbuf
   for (genvar bank = 0; bank < RUN_BANKS; bank++) begin : g_bank
     gr_ram_1r1w #(
         .WIDTH(RUN_W),
-        .DEPTH(ROWS),
-        .WR_LAT(1),
-        .RD_LAT(1)
+        .DEPTH(ROWS)
     ) u_ram (
         .clk  (clk),
         .rst  (rst),

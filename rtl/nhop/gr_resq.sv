@@ -61,9 +61,7 @@ module gr_resq
 
   gr_ram_1r1w #(
       .WIDTH(RESULT_W),
-      .DEPTH(DEPTH),
-      .WR_LAT(1),
-      .RD_LAT(1)
+      .DEPTH(DEPTH)
   ) u_ram (
       .clk  (clk),
       .rst  (rst),
