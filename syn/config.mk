@@ -11,7 +11,7 @@ export DESIGN_NICKNAME = $(UNIT)
 # The route-ACL build and its units read their own file list. A unit with
 # interface ports is taken as top directly, and its interface signals become
 # flat ports.
-ACL_UNITS := gr_fib_acl gr_acl gr_aclupd gr_cnt
+ACL_UNITS := gr_fib_acl gr_fib_acl_formal gr_acl_table gr_acl gr_aclupd gr_cnt
 SOURCE_LIST := $(if $(filter $(UNIT),$(ACL_UNITS)),rtl/gr_fib_acl.f,rtl/gr_fib_route.f)
 # Expand the nested file list of the route-ACL build
 SOURCES := $(shell cd $(REPO_DIR) && awk '$$1 == "-f" { system("cat " $$2); next } { print }' $(SOURCE_LIST))
@@ -45,6 +45,46 @@ export PLACE_DENSITY = 0.60
 # They more than double the placement time of the allocator.
 export GPL_TIMING_DRIVEN = 0
 export GPL_ROUTABILITY_DRIVEN = 0
+
+# Layout
+# Units and settings used only by the routed runs of make pnr
+LAYOUT_UNITS := gr_fib_formal gr_fib_acl_formal gr_acl_table
+
+ifeq ($(UNIT),gr_fib_formal)
+  # Whole route build at the proof parameter set
+  export DESIGN_NAME = gr_fib
+  export VERILOG_TOP_PARAMS = ACL_EN 0
+  export VERILOG_DEFINES += -D GR_FORMAL_CFG
+  export SYNTH_MEMORY_MAX_BITS = 8192
+else ifeq ($(UNIT),gr_fib_acl_formal)
+  # Whole route-ACL build at the proof parameter set
+  export DESIGN_NAME = gr_fib
+  export VERILOG_TOP_PARAMS = ACL_EN 1
+  export VERILOG_DEFINES += -D GR_FORMAL_CFG
+  export SYNTH_MEMORY_MAX_BITS = 8192
+else ifeq ($(UNIT),gr_acl_table)
+  export DESIGN_NAME = gr_acl_table
+endif
+
+ifneq ($(LAYOUT),)
+  # Leave room between cells for the M1 and M2 pin access of ASAP7
+  # The detailed router reports shorts and spacing faults on the pins of
+  # abutted cells in dense rows, so each cell gets one free site on each side.
+  export PLACE_DENSITY = 0.55
+  export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
+  export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+  export GPL_ROUTABILITY_DRIVEN = 1
+
+  # Repair hold with 20 ps to spare
+  # Hold is repaired on placement estimates, before the routed wires add
+  # their own delay and coupling, and the fast corner has little delay to lose.
+  export HOLD_SLACK_MARGIN = 20
+
+  # Keep a wider channel around each macro
+  # Two microns leave no room for the buffers and the pin escape of the
+  # macro pins on M4.
+  export MACRO_PLACE_HALO = 5 5
+endif
 
 # Units
 # RAM_INPUTS and RAM_OUTPUTS name the ports that face a RAM outside the unit.
@@ -115,6 +155,6 @@ else ifeq ($(UNIT),gr_fib_acl)
   export DESIGN_NAME = gr_fib
   export VERILOG_TOP_PARAMS = ACL_EN 1
   export SYNTH_MEMORY_MAX_BITS = 8192
-else
+else ifeq ($(filter $(UNIT),$(LAYOUT_UNITS)),)
   $(error Unknown UNIT $(UNIT))
 endif
