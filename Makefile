@@ -393,6 +393,61 @@ place-unit: synth
 	$(SYN_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=3_9_timing TIMING_STAGE=3_place
 	@grep -E "^(unit|cells|max|min) " $(BUILD)/syn/reports/asap7/$(UNIT)/base/3_place_timing.rpt
 
+# Routed layouts and their summary, outside CI
+# UNIT=<run> on the command line lays out one run, else every run of
+# PNR_RUNS in turn. A layout that stopped resumes from its last stage.
+.PHONY: pnr gates
+PNR_RUNS := gr_fib_formal gr_cmd_decode gr_nhop_lane gr_lkfe gr_acl_table gr_cmd
+PNR_SELECTED = $(if $(filter command line,$(origin UNIT)),$(UNIT),$(PNR_RUNS))
+PNR_CORES ?= 4
+PNR_WORK ?= $(BUILD)/pnr
+PNR_MAKE = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(PNR_WORK)) LAYOUT=1 \
+	NUM_CORES=$(PNR_CORES)
+
+pnr:
+	@mkdir -p $(PNR_WORK)
+	@status=0; \
+	for run in $(PNR_SELECTED); do \
+	  echo "pnr: $$run on ASAP7 at 2.604 ns, log in $(PNR_WORK)/$$run.log"; \
+	  $(PNR_MAKE) UNIT=$$run finish >> $(PNR_WORK)/$$run.log 2>&1 || \
+	    { echo "pnr: $$run stopped, see the log"; status=1; }; \
+	done; \
+	python3 syn/pnr_summary.py $(PNR_WORK) $(PNR_SELECTED) || status=1; \
+	exit $$status
+
+# Gate-level top test of the synthesized block at the proof parameter set, outside CI
+# GATES_NETLIST=final simulates the routed netlist of make pnr instead.
+GATES_RUNS := gr_fib_formal gr_fib_acl_formal
+GATES_NETLIST ?= synth
+GATES_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATES_FILE = $(if $(filter final,$(GATES_NETLIST)),6_final.v,1_2_yosys.v)
+GATES_SELECTED = $(if $(filter command line,$(origin UNIT)),$(UNIT),$(GATES_RUNS))
+
+gates:
+	@mkdir -p $(BUILD)/gates
+	@status=0; \
+	for run in $(GATES_SELECTED); do \
+	  netlist=$(PNR_WORK)/results/asap7/$$run/base/$(GATES_FILE); \
+	  if [ "$(GATES_NETLIST)" = synth ]; then \
+	    echo "gates: synthesizing $$run, log in $(BUILD)/gates/$$run.synth.log"; \
+	    $(PNR_MAKE) UNIT=$$run synth > $(BUILD)/gates/$$run.synth.log 2>&1 || \
+	      { echo "gates: $$run synthesis failed"; status=1; continue; }; \
+	  fi; \
+	  [ -f $$netlist ] || { echo "gates: $$run has no $$netlist"; status=1; continue; }; \
+	  echo "gates: $$run, $$netlist"; \
+	  iverilog -g2012 -o $(BUILD)/gates/$$run.vvp -s gr_fib_gates_tb \
+	    $(GATES_CELLS)/*RVT*.v $(GATES_CELLS)/empty.v dv/unit/ram/fakeregfile_128x64.sv \
+	    dv/unit/ram/fakeram7_2048x39.sv $$netlist syn/gates/gr_fib_gates_tb.sv \
+	    > $(BUILD)/gates/$$run.compile.log 2>&1 || \
+	    { echo "gates: $$run does not compile, see $(BUILD)/gates/$$run.compile.log"; \
+	      status=1; continue; }; \
+	  build=; case $$run in *acl*) build=+acl;; esac; \
+	  vvp -n $(BUILD)/gates/$$run.vvp $$build | tee $(BUILD)/gates/$$run.log; \
+	  grep -q "^gates: PASS" $(BUILD)/gates/$$run.log || status=1; \
+	done; \
+	exit $$status
+
 # Protocol models, outside CI
 model:
 	@mkdir -p $(BUILD)/model

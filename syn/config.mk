@@ -84,6 +84,9 @@ ifneq ($(LAYOUT),)
   # Two microns leave no room for the buffers and the pin escape of the
   # macro pins on M4.
   export MACRO_PLACE_HALO = 5 5
+
+  # Write the routed nets and the slack of each corner for the summary
+  export POST_FINAL_REPORT_TCL = $(SYN_DIR)/layout.tcl
 endif
 
 # Units

@@ -1,0 +1,163 @@
+#!/usr/bin/env python3
+"""Layout summary, one line per run."""
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_text(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    return path.read_text()
+
+
+def parse_layout(path):
+    figures = {}
+    patterns = [
+        (r"cells (\d+) macros (\d+) area ([\d.]+) die ([\d.]+)",
+         ("cells", "macros", "area", "die")),
+        (r"nets (\d+) routed (\d+)", ("nets", "routed")),
+        (r"(setup|hold) (WC|BC) (-?[\d.]+)", None),
+    ]
+    for line in read_text(path).splitlines():
+        for pattern, names in patterns:
+            match = re.fullmatch(pattern, line.strip())
+            if match is None:
+                continue
+            if names is None:
+                figures[f"{match[1]} {match[2]}"] = float(match[3])
+            else:
+                for name, value in zip(names, match.groups()):
+                    figures[name] = float(value)
+            break
+        else:
+            raise ReportError(f"{path}: cannot parse '{line}'")
+    wanted = ["cells", "macros", "area", "die", "nets", "routed"]
+    wanted += [f"{check} {corner}" for check in ("setup", "hold") for corner in CORNERS]
+    for name in wanted:
+        if name not in figures:
+            raise ReportError(f"{path}: no {name} figure")
+    return figures
+
+
+def parse_drc(path):
+    metrics = json.loads(read_text(path))
+    key = "detailedroute__route__drc_errors"
+    if key not in metrics:
+        raise ReportError(f"{path}: no {key}")
+    return int(metrics[key])
+
+
+def netlist_ports(path):
+    """Return the input and output port bits of the flat netlist."""
+    text = read_text(path)
+    modules = re.findall(r"^module\s+(\S+)\s*\((.*?)^endmodule", text, re.S | re.M)
+    if len(modules) != 1:
+        raise ReportError(f"{path}: {len(modules)} modules, expected one flat module")
+    top, body = modules[0]
+    inputs, outputs = set(), set()
+    for direction, msb, lsb, name in re.findall(
+            r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?\\?(\S+?)\s*;", body, re.M):
+        bits = [name] if msb == "" else [
+            f"{name}[{bit}]" for bit in range(min(int(msb), int(lsb)), max(int(msb), int(lsb)) + 1)]
+        (inputs if direction == "input" else outputs).update(bits)
+    if not inputs or not outputs:
+        raise ReportError(f"{path}: no ports of {top}")
+    return inputs, outputs
+
+
+def sdc_delays(path):
+    """Return the port bits with a minimum and with a maximum delay, per command."""
+    delays = {(command, limit): set() for command in ("set_input_delay", "set_output_delay")
+              for limit in ("min", "max")}
+    clocks = set()
+    for line in read_text(path).splitlines():
+        words = line.split()
+        if not words:
+            continue
+        if words[0] == "create_clock":
+            match = re.search(r"\[get_ports \{?([^}\]]+)\}?\]", line)
+            if match is None:
+                raise ReportError(f"{path}: cannot parse '{line}'")
+            clocks.update(match[1].split())
+        if words[0] not in ("set_input_delay", "set_output_delay"):
+            continue
+        match = re.search(r"\[get_ports \{([^}]+)\}\]\s*$", line)
+        if match is None:
+            raise ReportError(f"{path}: cannot parse '{line}'")
+        limits = [limit for limit in ("min", "max") if f"-{limit}" in words] or ["min", "max"]
+        for limit in limits:
+            delays[(words[0], limit)].update(match[1].split())
+    return delays, clocks
+
+
+def check_ports(netlist, sdc):
+    inputs, outputs = netlist_ports(netlist)
+    delays, clocks = sdc_delays(sdc)
+    inputs -= clocks
+    missing = []
+    for command, ports in (("set_input_delay", inputs), ("set_output_delay", outputs)):
+        for limit in ("min", "max"):
+            missing += [f"{port} {limit}" for port in sorted(ports - delays[(command, limit)])]
+    return len(inputs) + len(outputs), missing
+
+
+def summarize(work_home, run):
+    base = Path(work_home)
+    reports = base / "reports" / "asap7" / run / "base"
+    logs = base / "logs" / "asap7" / run / "base"
+    results = base / "results" / "asap7" / run / "base"
+    figures = parse_layout(reports / "6_layout.rpt")
+    drc = parse_drc(logs / "5_2_route.json")
+    ports, missing = check_ports(results / "6_final.v", results / "6_final.sdc")
+
+    misses = []
+    if figures["routed"] != figures["nets"]:
+        misses.append(f"{int(figures['nets'] - figures['routed'])} nets unrouted")
+    if drc != 0:
+        misses.append(f"{drc} DRC")
+    for check in ("setup", "hold"):
+        for corner in CORNERS:
+            if figures[f"{check} {corner}"] < 0:
+                misses.append(f"{check} {corner}")
+    if missing:
+        misses.append(f"{len(missing)} port delays missing, first {missing[0]}")
+
+    slack = " ".join(f"{check} {corner} {figures[f'{check} {corner}']:+.1f}"
+                     for check in ("setup", "hold") for corner in CORNERS)
+    verdict = "met" if not misses else "MISSED: " + ", ".join(misses)
+    print(f"pnr {run}: cells {int(figures['cells'])} macros {int(figures['macros'])} "
+          f"area {figures['area']:.1f} um2 die {figures['die']:.1f} um2 "
+          f"nets {int(figures['routed'])}/{int(figures['nets'])} routed drc {drc} "
+          f"{slack} ps ports {ports - len({entry.split()[0] for entry in missing})}/{ports} "
+          f"min+max, {verdict}")
+    return not misses
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("work_home", help="WORK_HOME of the flow")
+    parser.add_argument("runs", nargs="+", help="run name, the UNIT of the flow")
+    args = parser.parse_args()
+    status = 0
+    for run in args.runs:
+        try:
+            if not summarize(args.work_home, run):
+                status = max(status, 1)
+        except ReportError as error:
+            print(f"pnr {run}: FAILED, {error}")
+            status = 2
+    sys.exit(status)
+
+
+if __name__ == "__main__":
+    main()
