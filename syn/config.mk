@@ -48,7 +48,7 @@ export GPL_ROUTABILITY_DRIVEN = 0
 
 # Layout
 # Units and settings used only by the routed runs of make pnr
-LAYOUT_UNITS := gr_fib_formal gr_fib_acl_formal gr_acl_table
+LAYOUT_UNITS := gr_fib_formal gr_fib_acl_formal gr_acl_table gr_level
 
 ifeq ($(UNIT),gr_fib_formal)
   # Whole route build at the proof parameter set
@@ -64,6 +64,10 @@ else ifeq ($(UNIT),gr_fib_acl_formal)
   export SYNTH_MEMORY_MAX_BITS = 8192
 else ifeq ($(UNIT),gr_acl_table)
   export DESIGN_NAME = gr_acl_table
+else ifeq ($(UNIT),gr_level)
+  # Walk of both lanes with the pools of one level, 8 by default
+  export DESIGN_NAME = gr_level_syn
+  export VERILOG_TOP_PARAMS = LEVEL $(or $(POOL_LEVEL),8)
 endif
 
 ifneq ($(LAYOUT),)
