@@ -313,3 +313,116 @@ Whole block
 The whole block has no timing figure, and it is a listed miss. Two full-size runs of the route build (``make synth UNIT=gr_fib``) were made, both on sources from before the packing of the pools, which held 87,512 fakeregfile_128x64 and 3,346 fakeram7_2048x39 instances. Almost all of the logic of that design was the tile selection and read multiplexers of these RAMs. The first, flat, was ended by signal 9 after 1 h 27 min in the SHARE pass of coarse synthesis, at a peak of 11.5 GB, while parallel testbench builds took up the machine's 23 GB. The second, with ``SYNTH_HIERARCHICAL=1``, was stopped after 2 h 24 min in the check pass that follows coarse synthesis (pass 6.6 of step 1_2), at 1.3 GB, to free the machine for the test runs. The packed route build has 63,800 fakeregfile_128x64 tiles, and its check passes are far shorter (see above), but it has not been run as a whole. A full-size run will need a machine of its own for several hours.
 
 A flat run of the route build with the small pools of the pool tests (``make synth UNIT=gr_fib_small``), on the same unpacked sources, passed coarse synthesis and reached ABC technology mapping after 2 h 35 min, at a peak of about 9.8 GB, and was still in ABC after 3 h 30 min, when it was stopped. The route-ACL build (``make synth UNIT=gr_fib_acl``) was not started, because it contains the whole route build. Timing of the block is therefore given unit by unit, and the full-size RAM tile trees are timed on their own.
+
+Routed layouts
+--------------
+
+``make pnr`` takes a design through the whole flow, from synthesis to detailed routing and the final report, with the same configuration and constraints as ``make synth``. A run passes when every signal net is routed, the detailed router leaves no violation, and setup and hold slack are at least zero at both corners (WC and BC) with the clock at 2.604 ns. To lay out one run, give its name::
+
+   make pnr UNIT=gr_cmd_decode
+
+Without ``UNIT`` the target lays out every run of ``PNR_RUNS`` in turn and then prints one summary line per run. It writes into ``build/pnr/`` (``PNR_WORK=<folder>`` moves it), uses 4 threads (``PNR_CORES``), and resumes a stopped run from its last finished stage. The target is not part of ``make ci``.
+
+Layout settings
+~~~~~~~~~~~~~~~
+
+``make pnr`` sets ``LAYOUT=1``, which adds the following to ``syn/config.mk``. The reason for each is given there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Purpose
+   * - ``PLACE_DENSITY``
+     - 0.55
+     - Room for the pin access of the detailed router
+   * - ``CELL_PAD_IN_SITES_GLOBAL_PLACEMENT``, ``CELL_PAD_IN_SITES_DETAIL_PLACEMENT``
+     - 1
+     - One free site on each side of a cell, for the same reason
+   * - ``GPL_ROUTABILITY_DRIVEN``
+     - 1
+     - Spreads cells out of congested bins during global placement
+   * - ``HOLD_SLACK_MARGIN``
+     - 20 ps
+     - Hold is repaired before routing, and the routed wires change it
+   * - ``MACRO_PLACE_HALO``
+     - 5 µm
+     - A channel around each macro for buffers and its pin escape
+   * - ``POST_FINAL_REPORT_TCL``
+     - ``syn/layout.tcl``
+     - Writes the figures of the summary
+
+Summary line
+~~~~~~~~~~~~
+
+``syn/pnr_summary.py`` reads the reports of each run and prints one line. It takes each figure from one source, as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Source
+   * - Cells, macros and cell area (fill and tap cells left out), die area
+     - ``reports/.../6_layout.rpt``, written by ``syn/layout.tcl`` in the final report step
+   * - Signal nets with two or more pins, and how many of them have wires
+     - The same report
+   * - Worst setup and hold slack at WC and at BC
+     - The same report, from the final report's timing, which uses the extracted parasitics
+   * - Detailed-router violations after the last iteration
+     - ``detailedroute__route__drc_errors`` in ``logs/.../5_2_route.json``
+   * - Ports with both a minimum and a maximum delay
+     - ``results/.../6_final.sdc`` against the ports of ``results/.../6_final.v``, clock ports left out
+
+A missing file, a missing figure or a line that the script cannot parse fails the run, and the script exits with 2. A run that misses (an unrouted net, a violation, negative slack or a port without both delays) prints ``MISSED`` with the reasons, and the script exits with 1.
+
+Runs
+~~~~
+
+The whole block is laid out at the small parameter set of the proofs (``GR_FORMAL_CFG``, see doc/formal.rst), because the full-size route build holds 63,800 fakeregfile_128x64 tiles. At that size the trie has stride 2 and two levels, but the result queues, the completion queue and the allocator's lists keep their full depth, so the allocator's limbo ring still maps to 26 fakeregfile_128x64 tiles. The units are laid out at full size where they have fewer than about 40,000 cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Top
+   * - gr_fib_formal
+     - gr_fib, route build, ``GR_FORMAL_CFG``
+   * - gr_fib_acl_formal
+     - gr_fib, route-ACL build, ``GR_FORMAL_CFG`` (synthesized, not in ``PNR_RUNS``, see below)
+   * - gr_cmd_decode, gr_nhop_lane, gr_lkfe, gr_cmd
+     - As for ``make synth``
+   * - gr_acl_table
+     - gr_acl_table, the rule compare and first picks of one ACL table, full size
+   * - gr_level
+     - gr_level_syn, the walks of both lanes with the pools of one level (``POOL_LEVEL``, 8 by default). Not in ``PNR_RUNS``, because the pools need the RAM tile-group wrappers first
+
+Gate-level check
+----------------
+
+The top-level testbench (``dv/tb``) cannot run on a netlist. It is built by Verilator with classes, reads and writes the tables by backdoor through the RTL hierarchy, binds checkers to internal signals, and its reference model and table generators are written for the full-size package. ``make gates`` therefore runs a small testbench of its own, ``syn/gates/gr_fib_gates_tb.sv``, on the synthesized netlist of each build at the small parameter set, in Icarus Verilog. The netlist is the one that ``make pnr`` lays out (``1_2_yosys.v``), with the ASAP7 cell models (``*RVT*.v`` and ``empty.v`` of the platform) and the tile models of ``dv/unit/ram``. ``GATES_NETLIST=final`` simulates the routed netlist (``6_final.v``) instead. Icarus gives every register an unknown value at time zero, and the testbench sets no initial value.
+
+The testbench computes every expected value itself, from the field layout of the small parameter set and a longest-prefix search over its own route list. It checks the following:
+
+* From the first cycle after reset to the end, every control output is known: both key ready signals, both result valid signals, command ready, completion valid, the ready and valid signals of the five AXI4-Lite channels and ``irq``. A result, completion or read response that is valid has no unknown bit.
+* A read of ID is offered in the first cycle after reset and must return 0x47524642 with OKAY. A key offered on each lane in the same cycle must not be taken then, must be taken once initialization is done, and must return a miss with the key's traffic class.
+* STATUS bit 0 rises, and ID, VERSION, BUILD and SIZES read the values of the small parameter set (BUILD 0x01020200 in the route build and 0x01020201 in the route-ACL build, SIZES 0x02010102).
+* Four next-hop writes, a barrier and eight route adds (IPv4 and IPv6, both VRFs, defaults and prefixes of every level) each complete with their tag, opcode and code 0.
+* Every destination address of both VRFs and both families is looked up on both lanes, 64 keys per lane, IPv4 keys with nonzero upper address bits. Every result must equal the expected result in every bit (status, default flag, length, next hop, next-hop data and traffic class, with the ECMP, ACL and group fields 0).
+
+ECMP groups, route deletes, ACL rules, counters, back-pressure and register writes are not covered. In the route-ACL build no rule is installed, so its ACL path only shows that it permits every lookup.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Cells
+     - Result
+   * - Route build, ``GR_FORMAL_CFG``
+     - 35,482, with 26 macros
+     - PASS, 822 checks and 0 errors in 679 cycles. ID answered in the first cycle after reset, initialization done by cycle 24
+   * - Route-ACL build, ``GR_FORMAL_CFG``
+     - 96,434, with 26 macros
+     - PASS, 822 checks and 0 errors in 679 cycles, with the same reset figures
+
+Both rows were produced by ``make gates`` on the synthesized netlists. A check was shown to fail on a changed expected next-hop value and on a netlist held out of reset.
