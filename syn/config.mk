@@ -89,8 +89,19 @@ ifneq ($(LAYOUT),)
   # macro pins on M4.
   export MACRO_PLACE_HALO = 5 5
 
+  # Raise the hold buffer limit of the repair after clock tree synthesis
+  export PRE_CTS_TCL = $(SYN_DIR)/hold_repair.tcl
+  export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/hold_repair.tcl
+
   # Write the routed nets and the slack of each corner for the summary
   export POST_FINAL_REPORT_TCL = $(SYN_DIR)/layout.tcl
+
+  # Give the units with thousands of ports a die edge that holds their pins
+  # At 40% utilization the die of gr_nhop_lane has room for 1,940 of its
+  # 4,584 pins on the edges.
+  ifeq ($(UNIT),gr_nhop_lane)
+    export CORE_UTILIZATION = 6
+  endif
 endif
 
 # Units
