@@ -90,11 +90,14 @@ and encoding model in `doc/table_model.rst`, the verification plan in
 | `make model` | The Murphi models of the update protocol (needs rumur, outside CI) |
 | `make encoding` | The run-memory budget of the generated full-size table (outside CI) |
 | `make synth UNIT=...` | ASAP7 synthesis and timing of one unit or of the whole block (outside CI, doc/timing.rst) |
+| `make pnr` | ASAP7 layouts to detailed routing, of the whole block at the small parameter set and of the units that route on one machine, with one summary line per run (`UNIT=...` for one run, outside CI, doc/timing.rst) |
+| `make gates` | The gate-level top test on the synthesized block at the small parameter set, both builds, in Icarus Verilog (outside CI, doc/timing.rst) |
 
 Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Python 3 with
-NumPy and, for `make model`, rumur are needed, and `make synth` needs the
-OpenROAD flow scripts in `FLOW_HOME`. The RTL is in `rtl/`, testbenches in
-`dv/`, proofs in `formal/`, scripts for synthesis in `syn/`.
+NumPy and, for `make model`, rumur are needed. `make synth` and `make pnr`
+need the OpenROAD flow scripts in `FLOW_HOME`, and `make gates` needs them
+and Icarus Verilog. The RTL is in `rtl/`, testbenches in `dv/`, proofs in
+`formal/`, scripts for synthesis and layout in `syn/`.
 
 ## Measured results
 
