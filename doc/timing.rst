@@ -419,10 +419,10 @@ ECMP groups, route deletes, ACL rules, counters, back-pressure and register writ
      - Cells
      - Result
    * - Route build, ``GR_FORMAL_CFG``
-     - 35,482, with 26 macros
+     - 35,482, of which 26 are macros
      - PASS, 822 checks and 0 errors in 679 cycles. ID answered in the first cycle after reset, initialization done by cycle 24
    * - Route-ACL build, ``GR_FORMAL_CFG``
-     - 96,434, with 26 macros
+     - 96,434, of which 26 are macros
      - PASS, 822 checks and 0 errors in 679 cycles, with the same reset figures
 
-Both rows were produced by ``make gates`` on the synthesized netlists. A check was shown to fail on a changed expected next-hop value and on a netlist held out of reset.
+Both rows were produced by ``make gates`` on the synthesized netlists. The checks were shown to fail on one changed expected next-hop value (2 errors) and on a netlist that is never reset (unknown control outputs).
