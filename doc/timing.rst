@@ -397,6 +397,57 @@ The whole block is laid out at the small parameter set of the proofs (``GR_FORMA
    * - gr_level
      - gr_level_syn, the walks of both lanes with the pools of one level (``POOL_LEVEL``, 8 by default). Not in ``PNR_RUNS``, because the pools need the RAM tile-group wrappers first
 
+A run resumes from its last finished stage, but a source file or a file in ``syn/`` that is newer than its synthesis restarts it from synthesis. Do not add or touch files in ``syn/`` while a layout runs.
+
+Results
+~~~~~~~
+
+Only one run has ended so far. ``make pnr UNIT=gr_cmd_decode`` printed::
+
+   pnr gr_cmd_decode: cells 4527 macros 0 area 488.8 um2 die 1109.6 um2 nets 4641/4641 routed drc 0 setup WC +415.2 setup BC +761.5 hold WC +25.2 hold BC +26.5 ps ports 919/919 min+max, met
+
+The detailed router took four iterations (971, 159, 69 and 0 violations). For the other runs the summary script prints ``FAILED, missing .../6_layout.rpt``, because none of them has reached the final report. Their state is as follows. Every run used 2 threads, on a machine that was shared with the test builds of seven other engineers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells after synthesis
+     - State
+   * - gr_fib_formal
+     - 35,482, 26 macros
+     - After global route: 55,018 standard cells with tap cells and the 1,948 hold buffers of the repair after clock tree synthesis, setup +0.3 ps at the worst corner and hold +20.4 ps. The first detailed route was ended by the out-of-memory killer at 7.6 GB while the machine's memory was full. The second is running
+   * - gr_nhop_lane
+     - 7,701
+     - The first run stopped in pin placement: at 40% utilization the die edge holds 1,940 of its 4,584 pins. With ``CORE_UTILIZATION = 6`` it reached detailed routing (setup +0.5 ps and hold +21.9 ps after global route, 116 hold buffers), where it was stopped at 5.4 GB to leave memory for gr_fib_formal
+   * - gr_lkfe
+     - 13,876
+     - The first run stopped in clock tree synthesis: hold repair reached its limit of 3,380 buffers (20% of the cells) with 1,621 register inputs failing and the worst at -94.0 ps. ``syn/hold_repair.tcl`` now lifts the limit. The second run is being placed
+   * - gr_acl_table
+     - 35,100, with 11,110 ports
+     - Stopped before pin placement, because its die at 40% utilization is too small for its pins. ``CORE_UTILIZATION = 5`` is now set, and it has not been run again
+   * - gr_cmd
+     - 41,555
+     - Not started
+
+The hold failures of gr_lkfe come from the port constraints rather than from the logic. The port delays are given from the ideal clock, while the registers see the propagated clock, so every register that takes an input port directly needs the clock tree's insertion delay (about 120 ps at BC) in hold buffers. In gr_lkfe that is every key bit. In gr_fib_formal the hold buffers on ``rst`` also lie on the path from ``rst`` to ``s_axil_arready``, an input-to-output path that has 1,042 ps between the two 30% budgets, and that path sets the +0.3 ps. Modelling the neighbouring units' clock tree in the port delays would remove the buffers, but it changes the port budgets and is left to a decision on the constraints.
+
+The following are not laid out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design
+     - Reason
+   * - gr_fib_acl_formal
+     - 96,434 cells with 19,117 registers, from ``make gates``. The rule counters (4,348 registers), the ACL lanes (3,299), the rule engine (2,284) and the completion queue (1,837) keep much of their width at the small parameter set. No smaller parameter set exists, and 60,000 cells already take 18 GB on this machine
+   * - gr_alloc_buddy
+     - 81,114 cells and 409 macros (``make synth``)
+   * - gr_level
+     - Needs the RAM tile-group wrappers, which have not landed
+   * - Full-size block
+     - 63,800 fakeregfile_128x64 tiles in the route build (see above)
+
 Gate-level check
 ----------------
 
