@@ -402,7 +402,7 @@ A run resumes from its last finished stage, but a source file or a file in ``syn
 Results
 ~~~~~~~
 
-Only one run has ended so far. ``make pnr UNIT=gr_cmd_decode`` printed::
+Only one run has ended so far. It was made on a copy of the sources by the flow call of ``make pnr UNIT=gr_cmd_decode`` with 2 threads, before ``syn/layout.tcl`` was added, so its final report step (``do-6_report``) was run again with the current ``syn/config.mk``. ``python3 syn/pnr_summary.py build/pnr/main gr_cmd_decode`` then printed::
 
    pnr gr_cmd_decode: cells 4527 macros 0 area 488.8 um2 die 1109.6 um2 nets 4641/4641 routed drc 0 setup WC +415.2 setup BC +761.5 hold WC +25.2 hold BC +26.5 ps ports 919/919 min+max, met
 
