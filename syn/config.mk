@@ -71,9 +71,9 @@ else ifeq ($(UNIT),gr_level)
 endif
 
 ifneq ($(LAYOUT),)
-  # Leave room between cells for the M1 and M2 pin access of ASAP7
-  # The detailed router reports shorts and spacing faults on the pins of
-  # abutted cells in dense rows, so each cell gets one free site on each side.
+  # Leave room between cells for pin access
+  # The M1 pins of ASAP7 cells are close together, and one free site on each
+  # side of a cell gives the detailed router room to reach them.
   export PLACE_DENSITY = 0.55
   export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
   export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
@@ -85,8 +85,7 @@ ifneq ($(LAYOUT),)
   export HOLD_SLACK_MARGIN = 20
 
   # Keep a wider channel around each macro
-  # Two microns leave no room for the buffers and the pin escape of the
-  # macro pins on M4.
+  # It leaves room for the buffers and the wires that leave the macro pins.
   export MACRO_PLACE_HALO = 5 5
 
   # Raise the hold buffer limit of the repair after clock tree synthesis
