@@ -349,6 +349,12 @@ Layout settings
    * - ``MACRO_PLACE_HALO``
      - 5 µm
      - A channel around each macro for buffers and its pin escape
+   * - ``PRE_CTS_TCL``, ``PRE_GLOBAL_ROUTE_TCL``
+     - ``syn/hold_repair.tcl``
+     - Lets hold repair insert as many buffers as the design has cells, instead of 20%
+   * - ``CORE_UTILIZATION``
+     - 6 for gr_nhop_lane, 5 for gr_acl_table
+     - A die whose edges hold the unit's pins
    * - ``POST_FINAL_REPORT_TCL``
      - ``syn/layout.tcl``
      - Writes the figures of the summary
@@ -379,7 +385,7 @@ A missing file, a missing figure or a line that the script cannot parse fails th
 Runs
 ~~~~
 
-The whole block is laid out at the small parameter set of the proofs (``GR_FORMAL_CFG``, see doc/formal.rst), because the full-size route build holds 63,800 fakeregfile_128x64 tiles. At that size the trie has stride 2 and two levels, but the result queues, the completion queue and the allocator's lists keep their full depth, so the allocator's limbo ring still maps to 26 fakeregfile_128x64 tiles. The units are laid out at full size where they have fewer than about 40,000 cells.
+The whole block is laid out at the small parameter set of the proofs (``GR_FORMAL_CFG``, see doc/formal.rst), because the full-size route build holds 63,800 fakeregfile_128x64 tiles. At that size the trie has stride 2 and two levels, but the result queues, the completion queue and the allocator's lists keep their full depth, so 26 fakeregfile_128x64 tiles remain: 16 in the allocator's limbo ring, 8 in its pending list and one in each lane's result queue. The units are laid out at full size where they have fewer than about 40,000 cells.
 
 .. list-table::
    :header-rows: 1
