@@ -118,7 +118,7 @@ Each figure names the make target whose run printed it.
 | Counter read | Bounded with two increments per clock | 6 cycles from dispatch, with both lanes incrementing every cycle | `make test-cnt` |
 | Completion wait | After the last table read of every older lookup | 86 cycles from the engine to the completion port | `make test-cmd` |
 | Clock | 384 MHz on ASAP7 | Met after synthesis, before placement, by gr_walk, gr_crc32, gr_lkfe, gr_nhop_lane, gr_cmd_decode, gr_cmd, gr_alloc_buddy, gr_cnt and gr_build. gr_pool fails before placement on its unbuffered tile nets. See doc/timing.rst for it and for the units without a figure | `make synth UNIT=...` |
-| Layout | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 384 MHz, minimum and maximum delays on every port; the whole block at a reduced size, the units below 40,000 cells at full size | gr_cmd_decode met: 4,641 of 4,641 nets routed, 0 DRC, setup +415.2 ps (WC), hold +25.2 ps (WC) and +26.5 ps (BC), 919 of 919 ports with both delays. The route build at the small parameter set has not finished detailed routing (after global route: setup +0.3 ps, hold +20.4 ps). gr_nhop_lane, gr_lkfe, gr_acl_table and gr_cmd have no routed result, and the route-ACL build at the small parameter set (96,434 cells) is not laid out. See doc/timing.rst | `make pnr` (its flow call, on a copy of the sources) |
+| Layout | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 384 MHz, minimum and maximum delays on every port; the whole block at a reduced size, the units below 40,000 cells at full size | gr_cmd_decode met: 4,641 of 4,641 nets routed, 0 DRC, setup +415.2 ps (WC), hold +25.2 ps (WC) and +26.5 ps (BC), 919 of 919 ports with both delays. The route build at the small parameter set reached detailed routing twice (after global route: setup +0.3 ps, hold +20.4 ps), and both times the out-of-memory killer ended the router at 7.7 GB on the shared machine. gr_nhop_lane, gr_lkfe, gr_acl_table and gr_cmd have no routed result, and the route-ACL build at the small parameter set (96,434 cells) is not laid out. See doc/timing.rst | `make pnr` (its flow call, on a copy of the sources) |
 | Gate-level test | The synthesized netlist passes one top-level test and, from X in Icarus, leaves reset with every control output known | Both builds at the small parameter set pass: 822 checks and 0 errors each, with every control output known from the first cycle after reset, ID read in that cycle, and 130 lookups of both families on both lanes checked after next-hop and route commands | `make gates` |
 | Code coverage | 90% of lines and branches | Route build: 97.4% of lines and 95.6% of branches after the listed exclusions, every cover point of the test plan hit | `make coverage` |
 
@@ -150,9 +150,9 @@ Each figure names the make target whose run printed it.
   fakeregfile_128x64 tiles (87,544 unpacked) and 3,347 fakeram7_2048x39
   tiles, counted from the wrapper geometry.
 - `make pnr` has one routed result (gr_cmd_decode, met). The route build at
-  the small parameter set was killed once by the out-of-memory killer in
-  detailed routing, and its second detailed route had not ended at the
-  time of writing. gr_nhop_lane and gr_acl_table first failed pin placement
+  the small parameter set has none: its detailed route was ended twice by
+  the out-of-memory killer at 7.7 GB while other builds shared the
+  machine. gr_nhop_lane and gr_acl_table first failed pin placement
   and now get a larger die, and gr_lkfe first failed hold repair in clock
   tree synthesis (-94.0 ps after 3,380 buffers) because every key bit
   lands on a register while the port delays are taken from the ideal
