@@ -11,7 +11,7 @@ export DESIGN_NICKNAME = $(UNIT)
 # The route-ACL build and its units read their own file list. A unit with
 # interface ports is taken as top directly, and its interface signals become
 # flat ports.
-ACL_UNITS := gr_fib_acl gr_acl gr_aclupd gr_cnt
+ACL_UNITS := gr_fib_acl gr_fib_acl_formal gr_acl_table gr_acl gr_aclupd gr_cnt
 SOURCE_LIST := $(if $(filter $(UNIT),$(ACL_UNITS)),rtl/gr_fib_acl.f,rtl/gr_fib_route.f)
 # Expand the nested file list of the route-ACL build
 SOURCES := $(shell cd $(REPO_DIR) && awk '$$1 == "-f" { system("cat " $$2); next } { print }' $(SOURCE_LIST))
@@ -45,6 +45,65 @@ export PLACE_DENSITY = 0.60
 # They more than double the placement time of the allocator.
 export GPL_TIMING_DRIVEN = 0
 export GPL_ROUTABILITY_DRIVEN = 0
+
+# Layout
+# Units and settings used only by the routed runs of make pnr
+LAYOUT_UNITS := gr_fib_formal gr_fib_acl_formal gr_acl_table gr_level
+
+ifeq ($(UNIT),gr_fib_formal)
+  # Whole route build at the proof parameter set
+  export DESIGN_NAME = gr_fib
+  export VERILOG_TOP_PARAMS = ACL_EN 0
+  export VERILOG_DEFINES += -D GR_FORMAL_CFG
+  export SYNTH_MEMORY_MAX_BITS = 8192
+else ifeq ($(UNIT),gr_fib_acl_formal)
+  # Whole route-ACL build at the proof parameter set
+  export DESIGN_NAME = gr_fib
+  export VERILOG_TOP_PARAMS = ACL_EN 1
+  export VERILOG_DEFINES += -D GR_FORMAL_CFG
+  export SYNTH_MEMORY_MAX_BITS = 8192
+else ifeq ($(UNIT),gr_acl_table)
+  export DESIGN_NAME = gr_acl_table
+else ifeq ($(UNIT),gr_level)
+  # Walk of both lanes with the pools of one level, 8 by default
+  export DESIGN_NAME = gr_level_syn
+  export VERILOG_TOP_PARAMS = LEVEL $(or $(POOL_LEVEL),8)
+endif
+
+ifneq ($(LAYOUT),)
+  # Leave room between cells for pin access
+  # The M1 pins of ASAP7 cells are close together, and one free site on each
+  # side of a cell gives the detailed router room to reach them.
+  export PLACE_DENSITY = 0.55
+  export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
+  export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+  export GPL_ROUTABILITY_DRIVEN = 1
+
+  # Repair hold with 20 ps to spare
+  # Hold is repaired on placement estimates, before the routed wires add
+  # their own delay and coupling, and the fast corner has little delay to lose.
+  export HOLD_SLACK_MARGIN = 20
+
+  # Keep a wider channel around each macro
+  # It leaves room for the buffers and the wires that leave the macro pins.
+  export MACRO_PLACE_HALO = 5 5
+
+  # Raise the hold buffer limit of the repair after clock tree synthesis
+  export PRE_CTS_TCL = $(SYN_DIR)/hold_repair.tcl
+  export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/hold_repair.tcl
+
+  # Write the routed nets and the slack of each corner for the summary
+  export POST_FINAL_REPORT_TCL = $(SYN_DIR)/layout.tcl
+
+  # Give the units with thousands of ports a die edge that holds their pins
+  # At 40% utilization the die of gr_nhop_lane has room for 1,940 of its
+  # 4,584 pins on the edges, and gr_acl_table has 11,110 pins.
+  ifeq ($(UNIT),gr_nhop_lane)
+    export CORE_UTILIZATION = 6
+  else ifeq ($(UNIT),gr_acl_table)
+    export CORE_UTILIZATION = 5
+  endif
+endif
 
 # Units
 # RAM_INPUTS and RAM_OUTPUTS name the ports that face a RAM outside the unit.
@@ -119,6 +178,6 @@ else ifeq ($(UNIT),gr_fib_acl)
   export DESIGN_NAME = gr_fib
   export VERILOG_TOP_PARAMS = ACL_EN 1
   export SYNTH_MEMORY_MAX_BITS = 8192
-else
+else ifeq ($(filter $(UNIT),$(LAYOUT_UNITS)),)
   $(error Unknown UNIT $(UNIT))
 endif
