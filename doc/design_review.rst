@@ -5,7 +5,7 @@ The plan of Grenoble-FIB was reviewed before design work by reviewers who
 had only the requirements and the plan. Each finding below comes with the
 case that fails, its severity, the fix that the design carries or the
 reason for none, and the test or run that covers it. Findings D-1 to D-13
-come from the first review, R-1 to R-8 from later readings of the plan,
+come from the first review, R-1 to R-12 from later readings of the plan,
 and M-1 from the protocol models. Tests named here are the make targets
 and unit testbenches listed in the README.
 
@@ -245,6 +245,53 @@ Findings
        of the exact order refills the reserve first.
      - gr_alloc unit test (run_exhaust with head and tail orders against a
        model), small-pool top-level test pool_drain
+   * - R-10
+     - The fixed latency of 86 cycles leaves 2 spare. A register in the
+       read tree of the level-2 run pool, the ECMP buckets, the next-hop
+       table and the deepest node pool adds four cycles in series, 90 in
+       all.
+     - High
+     - The read tree has no register unless timing needs one. The tile
+       group registers take the request from the logic before the user's
+       own register: the next level's node read is presented from the
+       previous stage's output register inputs, the first popcount part
+       is taken on the node word as it arrives, the bucket read is
+       presented from the ACL merge and the next-hop read from the bucket
+       data. The latency table in doc/timing.rst adds up to 86 cycles at
+       full size.
+     - Fixed latency check of top_lookup, top_acl_actions and
+       top_acl_priority (86 cycles), walk unit test (stage lengths from
+       the latency tables), gr_walk_addr proof
+   * - R-11
+     - An ECMP member add to an empty group writes its last bucket row at
+       cycle c-1 and the member count at c. With a bucket write latency of
+       2 the row reaches the array at c+1. A lookup that sampled the
+       bucket tile at c reads the stale member, sees a count of 1 and
+       forwards to a reused next hop.
+     - High
+     - A write that makes other contents valid (a group's live bit and
+       count, the committed ACL generation, a publish) is made only after
+       the array update of every write that it guards, and a lookup
+       samples such a guard in the cycle in which its table is sampled.
+     - Next-hop unit bench (member added to an empty group and last member
+       removed under lookups every cycle, with a fault of one cycle shown
+       to fail it), nhop_upd checker, top-level test ecmp_race, rule
+       engine and classifier unit tests (snapshot test)
+   * - R-12
+     - At the small parameter set every pool is tiny, so every derived
+       latency is 1. An RTL that pads a sparse node's path by the node
+       pool latency instead of the run pool latency passes every proof,
+       and at full size a sparse and a dense lookup collide.
+     - Medium
+     - The latencies are parameters with defaults from depth that can be
+       overridden. With GR_FORMAL_LAT the proofs run with the node pool at
+       read 1 and write 1 on level 0 and read 3 and write 2 on level 1,
+       the run pools the other way round, and the ACL tables at read 3
+       and write 2.
+     - Proofs gr_order, gr_credit, gr_epoch, gr_overlap (cover of a write
+       that lands between a read's address and its tile sample),
+       gr_walk_addr and gr_cuckoo (cover write_lands_after_read), walk
+       unit test built with GR_FORMAL_LAT
    * - M-1
      - A large delete leaves many blocks in limbo, then seven quick
        changes wrap the epoch onto their tag. They look current, are never
