@@ -484,7 +484,7 @@ gates:
 	  echo "gates: $$run, $$netlist"; \
 	  iverilog -g2012 -o $(BUILD)/gates/$$run.vvp -s gr_fib_gates_tb \
 	    $(GATES_CELLS)/*RVT*.v $(GATES_CELLS)/empty.v dv/unit/ram/fakeregfile_128x64.sv \
-	    dv/unit/ram/fakeram7_2048x39.sv $$netlist syn/gates/gr_fib_gates_tb.sv \
+	    dv/unit/ram/fakeram7_2048x39.sv $$netlist dv/gates/gr_fib_gates_tb.sv \
 	    > $(BUILD)/gates/$$run.compile.log 2>&1 || \
 	    { echo "gates: $$run does not compile, see $(BUILD)/gates/$$run.compile.log"; \
 	      status=1; continue; }; \

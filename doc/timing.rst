@@ -721,7 +721,7 @@ Only one run has ended so far. It was made on a copy of the sources by the flow 
 
    pnr gr_cmd_decode: cells 4527 macros 0 area 488.8 um2 die 1109.6 um2 nets 4641/4641 routed drc 0 setup WC +415.2 setup BC +761.5 hold WC +25.2 hold BC +26.5 ps ports 919/919 min+max, met
 
-The detailed router took four iterations (971, 159, 69 and 0 violations). For the other runs the summary script prints ``FAILED, missing .../6_layout.rpt``, because none of them has reached the final report. Their state is as follows. Every run used 2 threads, on a machine that was shared with the test builds of seven other engineers.
+The detailed router took four iterations (971, 159, 69 and 0 violations). For the other runs the summary script prints ``FAILED, missing .../6_layout.rpt``, because none of them has reached the final report. Their state is as follows. Every run used 2 threads, on a machine that was shared with other test builds.
 
 .. list-table::
    :header-rows: 1
@@ -731,7 +731,7 @@ The detailed router took four iterations (971, 159, 69 and 0 violations). For th
      - State
    * - gr_fib_formal
      - 35,482, 26 macros
-     - After global route: 55,018 standard cells with tap cells and the 1,948 hold buffers of the repair after clock tree synthesis, setup +0.3 ps at the worst corner and hold +20.4 ps. Both detailed routes were ended by the out-of-memory killer, at 7.6 GB after 16 minutes and at 7.7 GB after 28 minutes, both in the first of the router's iterations, while the test builds of the other engineers filled the rest of the machine's 23 GB. The run needs a machine with about 10 GB free for its detailed route
+     - After global route: 55,018 standard cells with tap cells and the 1,948 hold buffers of the repair after clock tree synthesis, setup +0.3 ps at the worst corner and hold +20.4 ps. Both detailed routes were ended by the out-of-memory killer, at 7.6 GB after 16 minutes and at 7.7 GB after 28 minutes, both in the first of the router's iterations, while other test builds filled the rest of the machine's 23 GB. The run needs a machine with about 10 GB free for its detailed route
    * - gr_nhop_lane
      - 7,701
      - The first run stopped in pin placement: at 40% utilization the die edge holds 1,940 of its 4,584 pins. With ``CORE_UTILIZATION = 6`` it reached detailed routing (setup +0.5 ps and hold +21.9 ps after global route, 116 hold buffers), where it was stopped at 5.4 GB to leave memory for gr_fib_formal

@@ -38,6 +38,12 @@ tables of ACL rules, their update engine and per-rule counters.
   of up to eight inline runs. IPv4 leaves early and is carried to the same
   latency as IPv6.
 - VRF default routes in the root entry, read once with the level-0 node.
+- Every RAM sits behind a wrapper that builds a deep array as a tree of
+  tile groups, each with its own request registers, and returns its data
+  through a balanced AND-OR tree. The wrappers' read and write latencies
+  follow from their depth, and the level and resolve stages present their
+  reads one cycle early where a table has group registers, so the fixed
+  latency stays at 86 cycles.
 - CRC-32 flow hash with a seed and a rotation register, 4,096 ECMP groups of
   128 buckets with member add, remove and replace that move only that
   member's buckets.
