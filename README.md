@@ -130,66 +130,68 @@ Each figure names the make target whose run printed it.
 
 ## Known issues
 
-- The rebuilder streams a dense node of few runs in about 38 cycles, where
-  the earlier run-per-cycle stream took its run count plus two, and a
-  dense node now takes two allocations (head and tail), so its own churn
-  test averages 128.5 cycles per command instead of 116.3.
-- The whole block has no timing figure. Two full-size runs of the route
-  build (`make synth UNIT=gr_fib`), both on the unpacked pools, did not end:
-  the first was ended by the out-of-memory killer after 87 minutes in the
-  SHARE pass of coarse synthesis at 11.5 GB, the second (hierarchical) was
-  stopped after 2 h 24 min in the check pass after coarse synthesis. A flat
-  run at the small pool sizes (`make synth UNIT=gr_fib_small`) was still in
-  ABC technology mapping after 3 h 30 min.
-  gr_nhop (45 minutes, in ABC), gr_alloc (45 minutes, before ABC), gr_acl
-  (45 minutes, in SHARE) and gr_aclupd (20 minutes, in ABC) stopped at
-  their time limits. gr_pool at level 2 stopped at its 45-minute limit in
-  ABC. At levels 8 and 1 it fails setup before placement (-9,009.5 and
-  -88,040.6 ps) on the tile address and write nets, which reach every tile
-  of a copy through one driver because synthesis builds no buffer tree;
-  placement of the unit, or write controls registered per group of tile
-  rows, has not been tried. See `doc/timing.rst`.
+- The whole block has no timing figure at full size. Earlier full-size
+  runs of `make synth UNIT=gr_fib` on flat tile arrays did not end (out of
+  memory after 87 minutes, and stopped after 2 h 24 min), and no run has
+  been made on the tile-group wrappers yet. gr_pool has no figure on the
+  tile-group wrappers either, at any level, and gr_nhop, gr_alloc, gr_acl
+  and gr_aclupd have none at all (each stopped at its 45-minute limit on
+  the flat arrays). Of the tile trees, one lane copy of the level-8 node
+  pool meets setup and hold after synthesis (`make synth
+  UNIT=gr_node_lane`: +1,334.3 ps setup, +7.5 ps hold); its placement was
+  stopped in macro placement after 42 minutes, and the synthesis of one
+  bank pair of the level-2 run pool (`make synth UNIT=gr_run_pair`) was
+  stopped in ABC after 49 minutes. The paths that the tile trees made
+  longer (a bucket tile through its read tree to the next-hop group
+  registers, a next-hop tile to the result queue, a run tile through its
+  read tree to the next level's node group registers) have not been timed.
+- The node free lists of the allocator (gr_alloc_node, 8,192 to 135,168
+  entries per level) derive a write latency of 2 from their depth but are
+  still built as flat one-cycle arrays, because the allocator's node path
+  expects its data one cycle after the read.
+- With a bucket write latency above 2, which the shipped geometry never
+  gives, the rule engine completes a command and takes the next one before
+  its last write has reached the tables. The rule engine's testbench shows
+  this at latency 5.
+- The tile-group registers load only on a hit, so that synthesis keeps one
+  copy per group, and they cost area: about 3,500 write-data registers for
+  a lane copy of the level-8 node pool, and about 56,000 for one of the
+  level-3 node pool.
+- The rebuilder now waits for each control read by its level's latency and
+  holds every publish and completion until its earlier writes have reached
+  their arrays, so its own churn test averages 160.0 cycles per command
+  (128.5 before, and the requirement is 960). The loaded-table figure of
+  99 cycles per command was measured before this change and has not been
+  rerun.
+- `make pnr` has one routed result (gr_cmd_decode, met). The route build at
+  the small parameter set reached detailed routing three times, and the
+  out-of-memory killer ended the router at 7.6 GB and 7.7 GB on a shared
+  machine (the third run was still routing at 14 GB when this was
+  written). gr_nhop_lane and gr_acl_table first failed pin placement and
+  now get a larger die, which has not been routed. gr_lkfe failed hold
+  repair in clock tree synthesis (-94.0 ps after 3,380 buffers) because
+  every key bit lands on a register while the port delays are taken from
+  the ideal clock. gr_cmd has not been started. The route-ACL build is
+  96,434 cells even at the small parameter set, too large to route here,
+  and gr_alloc_buddy has 81,114 cells. The level stage with the pools of
+  level 8 has its top (`gr_level`) but has not been laid out. `make gates`
+  checks no ECMP group, delete, ACL rule or back-pressure.
+- The small-pool tests have no refused delete at level 2. Draining the
+  level-2 reserve with deletes that turn sparse nodes dense takes about 51
+  of them, and the small-pool level 2 holds only 32 nodes.
+- The cuckoo-move proofs are bounded (20 cycles from reset with free
+  commands, 160 and 150 cycles after a scripted opening), and the
+  allocator proofs and the overlap proof are bounded (34 and 32 cycles).
+- gr_build.sv (about 1,140 lines of logic) and gr_aclupd.sv (about 860)
+  are still single modules above the house limit of about 600 lines.
+- The rebuilder keeps its per-level node words (16 x 303 bits) and cover
+  row words (16 x 208 bits) in flip-flops rather than RAM wrappers.
 - The ASAP7 platform has no one-read one-write macro deeper than 128 words
   or narrower than 64 bits. The run pools and the ECMP bucket lane copies
   use the packed RAM wrapper (two 26-bit banks or four 16-bit buckets per
   64-bit tile), so the full-size route build maps to 63,800
   fakeregfile_128x64 tiles (87,544 unpacked) and 3,347 fakeram7_2048x39
   tiles, counted from the wrapper geometry.
-- `make pnr` has one routed result (gr_cmd_decode, met). The route build at
-  the small parameter set has none: its detailed route was ended twice by
-  the out-of-memory killer at 7.7 GB while other builds shared the
-  machine. gr_nhop_lane and gr_acl_table first failed pin placement
-  and now get a larger die, and gr_lkfe first failed hold repair in clock
-  tree synthesis (-94.0 ps after 3,380 buffers) because every key bit
-  lands on a register while the port delays are taken from the ideal
-  clock. The route-ACL build is 96,434 cells even at the small parameter
-  set, too large to route here, and gr_alloc_buddy has 81,114 cells.
-  `make gates` checks no ECMP group, delete, ACL rule or back-pressure.
-- The cuckoo-move proofs are bounded (20 cycles from reset with free
-  commands, 140 and 120 cycles after a scripted opening), the allocator
-  proofs and the overlap proof are bounded (34 and 32 cycles).
-- `make coverage` now covers both builds in CI, and no complete run of it
-  has been made yet. On a partial set (19 of the 22 route tests and 8 of
-  the 19 route-ACL tests) the merged figures were 96.8% of lines and 96.2%
-  of branches, but two unit folders stayed below 90% of branches, so the
-  target is expected to fail until they are covered or their code is
-  shown unreachable. `rtl/alloc` (111 of 124) misses the pool-full and
-  limbo paths, which only the small-pool tests reach, and their testbench
-  is not built with coverage. `rtl/pkg` (6 of 8) has two unhit branches
-  that were not analysed. Code 14 (Table busy) was not hit in that set,
-  because acl_tuple, which returns it, was not among the tests run.
-- `make perf_loaded` and `make acl_load` (outside CI) now run on the
-  coverage builds of their testbenches, and their run times there have not
-  been measured.
-- `make ci` runs 87 steps. Its time with the coverage testbenches serving
-  as the test builds has not been measured yet (the figure is to be filled
-  in from the next clean-clone `bash .ci/run`). A clean-clone run with 77
-  steps, before this change, took 3,071 s (51 minutes) of make time on 8
-  cores, with the coverage step (1,590 s) outside the test builds and the
-  route-ACL coverage (about 45 minutes) outside CI. The longest chain is
-  now expected to be the route-ACL coverage build followed by perf_acl on
-  it, about 1,200 s and 1,000 s when each last ran alone, so the 30-minute
-  aim may still be missed.
-- The rebuilder keeps its per-level node words (16 x 303 bits) and cover
-  row words (16 x 208 bits) in flip-flops rather than RAM wrappers. It meets
-  timing before placement with them.
+- The RAM wrappers have no mutation rows, because the mutant runner and
+  the draw script do not cover rtl/prim and the RAM test.
+CI_PLACEHOLDER
