@@ -224,7 +224,9 @@ Commands
 --------
 
 A command is one or more 128-bit beats, and ``cmd_tlast`` marks its last
-beat. Every command gets exactly one completion. Beat 0 of every command
+beat. Every command gets exactly one completion, and it never leaves
+before the command's last beat has been taken, even when an error is
+found at an earlier beat. Beat 0 of every command
 carries the opcode in bits 7:0 and a tag in bits 23:8, which the
 completion returns. Bits 31:24 of beat 0 and every bit not listed below
 are reserved and ignored.
