@@ -115,6 +115,11 @@ elab:
 # runs longer than TEST_TIMEOUT seconds is stopped and fails.
 TEST_TIMEOUT ?= 3600
 
+# The two longest coverage runs share the machine with the mutant builds in
+# make ci, where they get as little as a third of a core, so they are given
+# more wall-clock time. Each still stops on its own cycle watchdog.
+test-perf_acl test-top_cover_v6: TEST_TIMEOUT := 5400
+
 test:
 	@mkdir -p $(RESULTS)
 	@rm -f $(foreach name,$(ALL_TESTS),$(RESULTS)/$(name).status)

@@ -113,9 +113,9 @@ Each figure names the make target whose run printed it.
 |---|---|---|---|
 | Lookup rate, route build | Two per clock with no bubble over 200,000 mixed keys while commands run | 0 bubbles on either lane over 200,000 IPv4 and IPv6 keys while 500 churn commands run | `make perf` |
 | Lookup rate, route-ACL build | The same | 0 bubbles on either lane over 200,000 IPv4 and IPv6 keys while 500 route commands and 5,327 rule commands run, with a rule hit in 131,093 results | `make perf` (perf_acl) |
-| Fixed latency | 88 cycles or less, both lanes, families and builds | 86 cycles on both lanes and both families, in the route build and in the route-ACL build | `make test` (top_lookup, top_acl_actions, top_acl_priority) |
-| Route command time | 960 cycles on average over /16 to /24 and /32 to /48 churn on a loaded table | 99 cycles over 2,000 churn commands, with 0 key bubbles, on the generated full-size table of 1,311,329 routes in 1,024 VRFs, loaded by backdoor into the pools and the allocator, with 885,546 checks and 0 failed; 96 cycles over 500 churn commands on a 2,568-route table; 128.5 cycles over the rebuilder's own churn with the shipped allocator | `make perf` (perf_loaded, perf), `make test-build` |
-| Recompression | Eight entries per cycle | A dense node of 256 entries is streamed in 32 cycles plus a fill of 4, whatever its run count. A /24 change into a node of 256 runs completes in 203 cycles, a /48 in 221 | `make test` (top_dense) |
+| Fixed latency | 88 cycles or less, both lanes, families and builds | 86 cycles on both lanes and both families, in the route build and in the route-ACL build, with the RAM latencies of the tile-group wrappers | `make test` (top_lookup, top_acl_actions, top_acl_priority) |
+| Route command time | 960 cycles on average over /16 to /24 and /32 to /48 churn on a loaded table | 103 cycles over 500 churn commands on a 2,568-route table; 160.0 cycles over the rebuilder's own churn with the shipped allocator. On the sources before the RAM latencies: 99 cycles over 2,000 churn commands, with 0 key bubbles, on the generated full-size table of 1,311,329 routes in 1,024 VRFs, loaded by backdoor into the pools and the allocator, with 885,546 checks and 0 failed | `make perf` (perf_loaded, perf), `make test-build` |
+| Recompression | Eight entries per cycle | A dense node of 256 entries is streamed in 32 cycles plus a fill of 4, whatever its run count. A /24 change into a node of 256 runs completes in 208 cycles, a /48 in 229 | `make test` (top_dense) |
 | Short prefix over a loaded VRF | Succeeds | A /3 added, replaced and deleted over an IPv6 VRF of 2,000 routes in 3,291 nodes in 34,070 cycles each, with lookups running; a /8 added over 1,024 /32 routes in 12,956 cycles and deleted in 12,951 | `make test` (top_cover_v6), `make test-build` |
 | Run memory | Generated full-size table at 85% of 56 Mbit or less per lane copy | 77.3% with a head and a tail block per dense node (102.9% with one block per node), and the table fits the package's pool depths at every level | `make encoding` |
 | Node memory | Reported beside the run memory | 95.3 Mbit per lane copy for the generated table | `make encoding` |
@@ -123,7 +123,7 @@ Each figure names the make target whose run printed it.
 | ACL load | Inserts succeed up to 90% load in every tuple table | Every one of the 32 tables filled by command to 1,052 of 1,168 slots (90%) with no refused insert, and lookups of a sample of each table's rules checked (34 minutes). In the unit test one table reached its first table-full at 1,138 rules | `make acl_load`, `make test-aclupd` |
 | Counter read | Bounded with two increments per clock | 6 cycles from dispatch, with both lanes incrementing every cycle | `make test-cnt` |
 | Completion wait | After the last table read of every older lookup | 86 cycles from the engine to the completion port | `make test-cmd` |
-| Clock | 384 MHz on ASAP7 | Met after synthesis, before placement, by gr_walk, gr_crc32, gr_lkfe, gr_nhop_lane, gr_cmd_decode, gr_cmd, gr_alloc_buddy, gr_cnt and gr_build. gr_pool fails before placement on its unbuffered tile nets. See doc/timing.rst for it and for the units without a figure | `make synth UNIT=...` |
+| Clock | 384 MHz on ASAP7 | Met after synthesis, before placement, by gr_walk, gr_crc32, gr_lkfe, gr_nhop_lane, gr_cmd_decode, gr_cmd, gr_alloc_buddy, gr_cnt and gr_build (on the sources before the RAM latencies), and by one lane copy of the level-8 node pool as a tile-group tree (+1,334.3 ps setup, +7.5 ps hold). The whole block and gr_pool have no figure on the tile-group wrappers. See doc/timing.rst | `make synth UNIT=...` |
 | Layout | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 384 MHz, minimum and maximum delays on every port; the whole block at a reduced size, the units below 40,000 cells at full size | gr_cmd_decode met: 4,641 of 4,641 nets routed, 0 DRC, setup +415.2 ps (WC), hold +25.2 ps (WC) and +26.5 ps (BC), 919 of 919 ports with both delays. The route build at the small parameter set reached detailed routing twice (after global route: setup +0.3 ps, hold +20.4 ps), and both times the out-of-memory killer ended the router at 7.7 GB on the shared machine. gr_nhop_lane, gr_lkfe, gr_acl_table and gr_cmd have no routed result, and the route-ACL build at the small parameter set (96,434 cells) is not laid out. See doc/timing.rst | `make pnr` (its flow call, on a copy of the sources) |
 | Gate-level test | The synthesized netlist passes one top-level test and, from X in Icarus, leaves reset with every control output known | Both builds at the small parameter set pass: 822 checks and 0 errors each, with every control output known from the first cycle after reset, ID read in that cycle, and 130 lookups of both families on both lanes checked after next-hop and route commands | `make gates` |
 | Code coverage | 90% of lines and branches | Route build: 97.4% of lines and 95.6% of branches after the listed exclusions, every cover point of the test plan hit, from the route-only target before both builds were merged. The merged figures are not measured yet | `make coverage` |
