@@ -400,6 +400,12 @@ mutants:
 	@$(MAKE) --no-print-directory -k $(MUTANT_STEPS) || true
 	@python3 dv/summary.py --title mutants $(RESULTS) /dev/null $(MUTANT_STEPS)
 
+# Each mutant of the rebuilder recompiles its whole testbench, which took
+# about 40 minutes when the machine was shared with the other CI steps, so a
+# mutant may take up to MUTANTS_TIMEOUT seconds. A time-out is never a kill.
+MUTANTS_TIMEOUT ?= 3600
+export MUTANTS_TIMEOUT
+
 mutants-%: test-%
 	$(call run_step,mutants-$*,python3 dv/mutants/run.py --build $(BUILD)/mutants/$* --jobs $(MUTANT_JOBS) \
 	  --results $(RESULTS) --test $* $(MUTANT_UNITS))
