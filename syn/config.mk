@@ -41,6 +41,14 @@ export SDC_FILE = $(SYN_DIR)/constraint.sdc
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 
+# Keep the hierarchy in synthesis
+# Every module is mapped once per parameter set, however many times it is
+# instantiated, so the tile groups of a deep table are mapped once per shape.
+# A flattened full-size block did not finish in ABC.
+ifeq ($(LAYOUT),)
+  export SYNTH_HIERARCHICAL = 1
+endif
+
 # Skip the timing and routability passes of global placement
 # They more than double the placement time of the allocator.
 export GPL_TIMING_DRIVEN = 0
