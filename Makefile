@@ -20,7 +20,7 @@ ACL_TOP_ALL := $(addprefix top_acl_,$(ACL_TOP_TESTS)) perf_acl
 ALL_TESTS += $(ACL_TOP_ALL)
 COVER_TOP_TESTS := cover_v6 cover_v4 cover_stall cover_reset
 ALL_TESTS += $(addprefix top_,$(COVER_TOP_TESTS))
-POOL_TOP_TESTS := exhaust limbo churn refill drain v6_path split32
+POOL_TOP_TESTS := exhaust limbo churn refill drain v6_path split32 drain_level2
 ALL_TESTS += $(addprefix top_pool_,$(POOL_TOP_TESTS))
 MUTANT_UNITS := alloc cmd lkfe nhop pool walk build acl cnt
 

@@ -377,8 +377,8 @@ Test           What it checks                                        Stimulus
                as they were
 =============  ====================================================  ================================
 
-Two more small-pool tests read nothing inside the design. They take the pool
-depths from the paragraph above and check only completions, lookups and
+Three more small-pool tests read nothing inside the design. They take the
+pool depths from the paragraph above and check only completions, lookups and
 registers.
 
 ================  ===================================================  ================================
@@ -397,7 +397,24 @@ Test              What it checks                                       Stimulus
                   register, RESERVE[1], RESERVE[2] and every lookup    under the sparse nodes until
                   as they were                                         RESERVE[1] holds less than 32
                                                                        words
+``drain_level2``  A delete that needs two blocks of 128 words is       Dense nodes of 191, 95, 95, 47,
+                  refused with Pool full at level 2 once the level-2   23, 23 and 11 runs under 2.1/16
+                  run pool cannot hold them even with every reserve    to 2.7/16 and sparse nodes of
+                  word. It leaves every occupancy register,            eight runs under 2.8/16 to
+                  RESERVE[1], RESERVE[2] and every lookup as they      2.30/16, each with x.1/24 to
+                  were, and the blocks that RESERVE[2] shows cannot    x.3/24 on one next hop. Then the
+                  hold the new array. Every earlier delete adds        delete of x.2/24 from 2.2/16 up
+                  exactly its growth to RUN_USED[2]. After every       until fewer than 256 words are
+                  route is deleted, the occupancy registers read       not in use, and last in 2.1/16
+                  their start values and both reserves are full
 ================  ===================================================  ================================
+
+Level 2 has too few nodes to drain its reserve with deletes that turn sparse
+nodes dense, which would take about 51 of them. A dense node of 3 x 2^k - 1
+runs grows by a third of its run words when a delete splits one of its runs,
+because its tail block doubles. ``drain_level2`` therefore fills most of the
+pool with such nodes. In its run, 18 of its 23 sparse nodes were turned
+dense before the pool could no longer hold the new array of 2.1/16.
 
 Cover points
 ------------
@@ -429,9 +446,6 @@ Not covered
 
 * Pool full on the shipped pool sizes, and Too large. Pool full is reached
   only in the small-pool build, and only at levels 1 and 2 of IPv4 routes.
-  A delete refused at level 2 is not run. Level 2 of the small-pool build has
-  32 nodes, while draining its reserve with deletes that turn sparse nodes
-  dense takes about 51 of them.
 * Codes 7, 8 and 9 belong to the route-ACL build.
 * The initialization time is checked against the bound of 6,500 cycles
   only. The 4,104 cycles that the specification gives for the shipped pool

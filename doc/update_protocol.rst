@@ -182,7 +182,9 @@ order (run_exhaust and reserve_refill). The top-level pool tests fill levels
 1 and 2 through route commands on a build with small pools, selected by the
 define GR_SMALL_POOLS of the testbench build (make test-top_pool_exhaust,
 test-top_pool_limbo, test-top_pool_churn, test-top_pool_refill and
-test-top_pool_drain).
+test-top_pool_drain). A delete refused because the reserve is drained is
+run at level 1 by test-top_pool_drain and at level 2 by
+test-top_pool_drain_level2.
 
 Models
 ------

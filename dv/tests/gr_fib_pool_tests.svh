@@ -847,6 +847,253 @@ task automatic test_pool_split32();
   pool_watch_on = 0;
 endtask
 
+// Level-2 nodes under 2.0.0.0/8 for the level-2 drain, one per second byte
+// A node of 2 m - 1 runs just below three times a power of two grows by a
+// third of its run words when a delete splits its first run, because the
+// tail block doubles. Such nodes fill the run pool in fewer nodes than
+// sparse nodes turned dense, which the 32 level-2 nodes could not do alone.
+localparam int unsigned SMALL_RUN_WORDS = 1024;
+localparam int unsigned DRAIN_FIRST = 2;
+localparam int unsigned DRAIN_TARGET = 1;
+localparam int unsigned DRAIN_ENTRY = 2;
+localparam int unsigned DRAIN_SPARSE_FIRST = 8;
+localparam int unsigned DRAIN_LAST = 30;
+int drain_hop[SMALL_LEVEL2_NODES][256];
+
+function automatic int unsigned drain_runs(int unsigned second);
+  int unsigned runs = 1;
+  for (int entry = 1; entry < 256; entry++)
+    if (drain_hop[second][entry] != drain_hop[second][entry-1]) runs++;
+  return runs;
+endfunction
+
+// Run words of a node, none while it is sparse
+function automatic int unsigned array_words(int unsigned runs);
+  int head;
+  int tail;
+  if (runs <= 8) return 0;
+  run_array_orders(runs, head, tail);
+  return (1 << head) + ((tail < 0) ? 0 : (1 << tail));
+endfunction
+
+// Runs of a node after the delete of its entry 2
+function automatic int unsigned drain_runs_after(int unsigned second);
+  int kept;
+  int unsigned runs;
+  kept = drain_hop[second][DRAIN_ENTRY];
+  drain_hop[second][DRAIN_ENTRY] = -1;
+  runs = drain_runs(second);
+  drain_hop[second][DRAIN_ENTRY] = kept;
+  return runs;
+endfunction
+
+function automatic int unsigned drain_nodes();
+  int unsigned nodes = 0;
+  for (int second = 1; second < SMALL_LEVEL2_NODES; second++) begin
+    bit used = 0;
+    for (int entry = 0; entry < 256; entry++) if (drain_hop[second][entry] != -1) used = 1;
+    if (used) nodes++;
+  end
+  return nodes;
+endfunction
+
+function automatic int unsigned drain_words();
+  int unsigned words = 0;
+  for (int second = 1; second < SMALL_LEVEL2_NODES; second++)
+    words += array_words(drain_runs(second));
+  return words;
+endfunction
+
+// Add one /24 of a drain node, and record it when it succeeds
+task automatic drain_add(int unsigned second, int unsigned entry, int unsigned hop,
+                         output bit refused);
+  logic [15:0] tag;
+  string what;
+  what = $sformatf("add %0d.%0d.%0d.0/24", DRAIN_FIRST, second, entry);
+  add_and_wait(DRAIN_FIRST, second, entry, 24, hop, tag);
+  refused = pool_full(tag);
+  if (refused) expect_code(tag, CODE_POOL_FULL, 2, what);
+  else begin
+    expect_code(tag, CODE_NONE, 0, what);
+    drain_hop[second][entry] = hop;
+  end
+endtask
+
+// Entries 1 to 3 on one next hop, then every odd entry up to 2 m - 1
+task automatic add_drain_node(int unsigned second, int unsigned pairs);
+  bit refused;
+  int unsigned runs;
+  string note;
+  refused = 0;
+  for (int entry = 1; entry <= 3 && !refused; entry++)
+    drain_add(second, entry, second % 64, refused);
+  for (int entry = 5; entry < 2 * pairs && !refused; entry += 2)
+    drain_add(second, entry, (second + entry) % 64, refused);
+  runs = drain_runs(second);
+  note = "";
+  if (refused) note = ", stopped by Pool full";
+  step($sformatf("node %0d.%0d.0.0/16 holds %0d runs in %0d words%s", DRAIN_FIRST, second, runs,
+                 array_words(runs), note));
+endtask
+
+// Eight runs with entries 1 to 3 on one next hop
+task automatic add_drain_sparse(int unsigned second);
+  int unsigned entry[6] = '{1, 2, 3, 10, 20, 255};
+  int unsigned hop[6] = '{5, 5, 5, 6, 7, 8};
+  bit refused;
+  refused = 0;
+  foreach (entry[i]) if (!refused) drain_add(second, entry[i], hop[i], refused);
+endtask
+
+// Check a refused delete of entry 2 and everything it must leave unchanged
+task automatic check_refused_drain(int unsigned second, logic [15:0] tag, occupancy_t earlier,
+                                   logic [31:0] kept[2]);
+  occupancy_t later;
+  int unsigned runs;
+  string what;
+  what = $sformatf("delete %0d.%0d.%0d.0/24", DRAIN_FIRST, second, DRAIN_ENTRY);
+  runs = drain_runs_after(second);
+  expect_code(tag, CODE_POOL_FULL, 2, what);
+  step($sformatf("%s refused, it needed %0d runs in %0d words with RESERVE[2] at %0d words",
+                 what, runs, array_words(runs), kept[1][31:16]));
+
+  // Check that the held reserve blocks cannot hold the new array
+  foreach (reserve_model[order]) reserve_model[order] = kept[1][16+order];
+  model.check(!reserve_model_take_array(runs), $sformatf(
+              "%s: a reserve of %0d words holds the %0d-run array", what, kept[1][31:16], runs));
+
+  // Probe every route, the refused one included
+  installed.push_back('{1, FAMILY_IPV4, 24, ipv4(DRAIN_FIRST, second, DRAIN_ENTRY, 0)});
+  repeat (500) @(negedge clk);
+  stop_feeder();
+  probe_routes();
+
+  // Compare the registers after limbo has drained
+  wait_limbo();
+  read_occupancy(later);
+  compare_occupancy(earlier, later, $sformatf("after the refused %s", what));
+  check_reserves_kept(kept, $sformatf("after the refused %s", what));
+endtask
+
+// A delete refused at level 2 once the level-2 reserve is drained
+task automatic test_pool_drain_level2();
+  // Node of 2 m - 1 runs for each second byte below the sparse nodes
+  int unsigned pairs[DRAIN_SPARSE_FIRST] = '{0, 96, 48, 48, 24, 12, 12, 6};
+  logic [15:0] tag;
+  occupancy_t start;
+  occupancy_t earlier;
+  occupancy_t later;
+  logic [31:0] kept[2];
+  logic [31:0] value;
+  logic [1:0] resp;
+  int unsigned need;
+  int unsigned deleted;
+  bit refused;
+  refused_setup();
+  foreach (drain_hop[second, entry]) drain_hop[second][entry] = -1;
+  start_feeder();
+  read_occupancy(start);
+  check_reserve_register(2, POOL_NODE_RESERVE, POOL_RUN_RESERVE);
+
+  step("dense nodes just below a doubling tail under 2.1/16 to 2.7/16");
+  for (int second = 1; second < DRAIN_SPARSE_FIRST; second++) add_drain_node(second, pairs[second]);
+
+  step($sformatf("sparse nodes of eight runs under 2.%0d/16 to 2.%0d/16", DRAIN_SPARSE_FIRST,
+                 DRAIN_LAST));
+  for (int second = DRAIN_SPARSE_FIRST; second <= DRAIN_LAST; second++) add_drain_sparse(second);
+
+  // Compare the occupancy with the nodes built
+  wait_limbo();
+  read_occupancy(later);
+  step($sformatf("NODE_USED[2] reads %0d and RUN_USED[2] %0d, expected %0d nodes and %0d words",
+                 later.node_used[2], later.run_used[2], start.node_used[2] + drain_nodes(),
+                 start.run_used[2] + drain_words()));
+  model.check(later.node_used[2] == start.node_used[2] + drain_nodes(), $sformatf(
+              "NODE_USED[2] after the build: expected %0d, seen %0d",
+              start.node_used[2] + drain_nodes(), later.node_used[2]));
+  model.check(later.run_used[2] == start.run_used[2] + drain_words(), $sformatf(
+              "RUN_USED[2] after the build: expected %0d, seen %0d",
+              start.run_used[2] + drain_words(), later.run_used[2]));
+  check_reserve_register(2, POOL_NODE_RESERVE, POOL_RUN_RESERVE);
+
+  // Split the first run of each node until the pool cannot hold the new
+  // array of 2.1/16 even with every reserve word. Each delete must add
+  // exactly its growth to RUN_USED[2].
+  need = array_words(drain_runs_after(DRAIN_TARGET));
+  step($sformatf("run-splitting deletes until fewer than %0d level-2 words are left", need));
+  refused = 0;
+  deleted = 0;
+  for (int second = DRAIN_TARGET + 1; second <= DRAIN_LAST && !refused; second++) begin
+    int unsigned growth;
+    read_occupancy(earlier);
+    if (SMALL_RUN_WORDS - earlier.run_used[2] < need) break;
+    registers.read(REG_RESERVE + 12'(4), kept[0], resp);
+    registers.read(REG_RESERVE + 12'(8), kept[1], resp);
+    growth = array_words(drain_runs_after(second)) - array_words(drain_runs(second));
+    feeder_focus = '{'{1, FAMILY_IPV4, 16, ipv4(DRAIN_FIRST, second, 0, 0)}};
+    feeder_focus_percent = 80;
+    delete_and_wait(DRAIN_FIRST, second, DRAIN_ENTRY, 24, tag);
+    wait_limbo();
+    if (pool_full(tag)) begin
+      refused = 1;
+      check_refused_drain(second, tag, earlier, kept);
+    end else begin
+      expect_code(tag, CODE_NONE, 0, $sformatf("delete %0d.%0d.%0d.0/24", DRAIN_FIRST, second,
+                                               DRAIN_ENTRY));
+      drain_hop[second][DRAIN_ENTRY] = -1;
+      deleted++;
+      read_occupancy(later);
+      registers.read(REG_RESERVE + 12'(8), value, resp);
+      step($sformatf("node 2.%0d/16 grew by %0d words, RUN_USED[2] %0d, RESERVE[2] %0d words",
+                     second, growth, later.run_used[2], value[31:16]));
+      model.check(later.run_used[2] == earlier.run_used[2] + growth, $sformatf(
+                  "delete 2.%0d.2.0/24: RUN_USED[2] expected %0d, seen %0d",
+                  second, earlier.run_used[2] + growth, later.run_used[2]));
+    end
+  end
+
+  // Delete entry 2 of 2.1/16, which needs two blocks of 128 words
+  if (!refused) begin
+    read_occupancy(earlier);
+    registers.read(REG_RESERVE + 12'(4), kept[0], resp);
+    registers.read(REG_RESERVE + 12'(8), kept[1], resp);
+    step($sformatf("%0d deletes done, RUN_USED[2] %0d and RESERVE[2] %0d, %0d words not in use",
+                   deleted, earlier.run_used[2], kept[1][31:16],
+                   SMALL_RUN_WORDS - earlier.run_used[2]));
+    model.check(kept[1][31:16] < 16'(POOL_RUN_RESERVE),
+                "the deletes did not take from the level-2 reserve");
+    feeder_focus = '{'{1, FAMILY_IPV4, 16, ipv4(DRAIN_FIRST, DRAIN_TARGET, 0, 0)}};
+    feeder_focus_percent = 90;
+    delete_and_wait(DRAIN_FIRST, DRAIN_TARGET, DRAIN_ENTRY, 24, tag);
+    check_refused_drain(DRAIN_TARGET, tag, earlier, kept);
+  end
+  feeder_focus.delete();
+  feeder_focus_percent = 70;
+
+  // Delete every route, the sparse nodes first, and look for leaked blocks
+  step("delete every route");
+  start_feeder();
+  for (int second = DRAIN_LAST; second >= 1; second--) begin
+    for (int entry = 0; entry < 256; entry++) begin
+      if (drain_hop[second][entry] != -1) begin
+        delete_and_wait(DRAIN_FIRST, second, entry, 24, tag);
+        expect_code(tag, CODE_NONE, 0, $sformatf("delete %0d.%0d.%0d.0/24", DRAIN_FIRST, second,
+                                                 entry));
+        drain_hop[second][entry] = -1;
+      end
+    end
+  end
+  wait_limbo();
+  read_occupancy(later);
+  compare_occupancy(start, later, "after every route was deleted");
+  check_reserve_register(1, POOL_NODE_RESERVE, POOL_RUN_RESERVE);
+  check_reserve_register(2, POOL_NODE_RESERVE, POOL_RUN_RESERVE);
+  stop_feeder();
+  probe_routes();
+  model.allow_capacity_errors = 0;
+  pool_watch_on = 0;
+endtask
+
 // Small-pool tests
 `GR_TEST("pool_exhaust", test_pool_exhaust())
 `GR_TEST("pool_limbo", test_pool_limbo())
@@ -855,3 +1102,4 @@ endtask
 `GR_TEST("pool_drain", test_pool_drain())
 `GR_TEST("pool_v6_path", test_pool_v6_path())
 `GR_TEST("pool_split32", test_pool_split32())
+`GR_TEST("pool_drain_level2", test_pool_drain_level2())
