@@ -175,9 +175,6 @@ Each figure names the make target whose run printed it.
   and gr_alloc_buddy has 81,114 cells. The level stage with the pools of
   level 8 has its top (`gr_level`) but has not been laid out. `make gates`
   checks no ECMP group, delete, ACL rule or back-pressure.
-- The small-pool tests have no refused delete at level 2. Draining the
-  level-2 reserve with deletes that turn sparse nodes dense takes about 51
-  of them, and the small-pool level 2 holds only 32 nodes.
 - The cuckoo-move proofs are bounded (20 cycles from reset with free
   commands, 160 and 150 cycles after a scripted opening), and the
   allocator proofs and the overlap proof are bounded (34 and 32 cycles).
