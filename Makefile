@@ -442,7 +442,7 @@ synth:
 	@echo "synth: $(UNIT) on ASAP7 at 2.604 ns"
 	$(SYN_MAKE) synth
 	$(SYN_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=1_3_timing
-	@grep -E "^(unit|cells|max|min) " $(BUILD)/syn/reports/asap7/$(UNIT)/base/1_synth_timing.rpt
+	@grep -E "^(unit|cells|max|min|path|inst) " $(BUILD)/syn/reports/asap7/$(UNIT)/base/1_synth_timing.rpt
 
 # Placement and placed timing of one unit, outside CI
 place-unit: synth

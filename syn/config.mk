@@ -111,6 +111,14 @@ ifneq ($(LAYOUT),)
   else ifeq ($(UNIT),gr_acl_table)
     export CORE_UTILIZATION = 5
   endif
+
+  # Time the ports from the clock tree of the neighboring units
+  # The value is the earliest sink latency, in ps, that clock tree synthesis
+  # gave the unit's own tree at BC. It is left out of make synth, whose clock
+  # is ideal.
+  ifeq ($(UNIT),gr_lkfe)
+    export PORT_CLOCK_LATENCY = 120
+  endif
 endif
 
 # Units

@@ -10,6 +10,18 @@ set ram_hold 50
 # Create the clock
 create_clock -name clk -period $clk_period [get_ports clk]
 
+# Time the ports from a virtual clock
+# The register at the far end of a port sits on the unit's own clock tree, so
+# the virtual clock carries its insertion delay (PORT_CLOCK_LATENCY in ps, 0
+# when unset). It must be a source latency, because OpenROAD drops the network
+# latency of a virtual clock after clock tree synthesis.
+set port_clock_latency 0
+if { [info exists ::env(PORT_CLOCK_LATENCY)] && $::env(PORT_CLOCK_LATENCY) ne "" } {
+  set port_clock_latency $::env(PORT_CLOCK_LATENCY)
+}
+create_clock -name port_clk -period $clk_period
+set_clock_latency -source $port_clock_latency [get_clocks port_clk]
+
 # Collect the port groups
 proc ports_of { variable_name } {
   if { ![info exists ::env($variable_name)] } {
@@ -44,24 +56,24 @@ foreach port [all_outputs] {
 # The earliest input is a register clock-to-output at the fast corner.
 set io_delay [expr { $clk_period * $io_budget }]
 if { [llength $logic_inputs] > 0 } {
-  set_input_delay -max $io_delay -clock clk $logic_inputs
-  set_input_delay -min $logic_input_min -clock clk $logic_inputs
+  set_input_delay -max $io_delay -clock port_clk $logic_inputs
+  set_input_delay -min $logic_input_min -clock port_clk $logic_inputs
 }
 if { [llength $logic_outputs] > 0 } {
-  set_output_delay -max $io_delay -clock clk $logic_outputs
-  set_output_delay -min 0 -clock clk $logic_outputs
+  set_output_delay -max $io_delay -clock port_clk $logic_outputs
+  set_output_delay -min 0 -clock port_clk $logic_outputs
 }
 
 # Model the RAM pins behind the ports
 # The macro models give one clock-to-output and one setup and hold time
 # at every corner, so the minimum and maximum values are those figures.
 if { [llength $ram_inputs] > 0 } {
-  set_input_delay -max $ram_clock_to_output -clock clk $ram_inputs
-  set_input_delay -min $ram_clock_to_output -clock clk $ram_inputs
+  set_input_delay -max $ram_clock_to_output -clock port_clk $ram_inputs
+  set_input_delay -min $ram_clock_to_output -clock port_clk $ram_inputs
 }
 if { [llength $ram_outputs] > 0 } {
-  set_output_delay -max $ram_setup -clock clk $ram_outputs
-  set_output_delay -min [expr { -$ram_hold }] -clock clk $ram_outputs
+  set_output_delay -max $ram_setup -clock port_clk $ram_outputs
+  set_output_delay -min [expr { -$ram_hold }] -clock port_clk $ram_outputs
 }
 
 # Drive the inputs like a unit output

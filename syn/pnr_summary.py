@@ -86,9 +86,10 @@ def sdc_delays(path):
             continue
         if words[0] == "create_clock":
             match = re.search(r"\[get_ports \{?([^}\]]+)\}?\]", line)
-            if match is None:
+            if match is not None:
+                clocks.update(match[1].split())
+            elif "-name" not in words:
                 raise ReportError(f"{path}: cannot parse '{line}'")
-            clocks.update(match[1].split())
         if words[0] not in ("set_input_delay", "set_output_delay"):
             continue
         match = re.search(r"\[get_ports \{([^}]+)\}\]\s*$", line)

@@ -52,6 +52,21 @@ group_path -name in2reg -from $inputs -to $registers
 group_path -name reg2out -from $registers -to $outputs
 group_path -name in2out -from $inputs -to $outputs
 
+# Give the slack, depth and ends of one path
+proc path_figures { path_end } {
+  set depth 0
+  foreach point [lrange [get_property $path_end points] 1 end] {
+    set pin [get_property $point pin]
+    if { ![get_property $pin is_port] && [get_property $pin direction] == "output" } {
+      incr depth
+    }
+  }
+  return [format "slack %8.1f ps depth %2d from %s to %s" \
+    [get_property $path_end slack] $depth \
+    [get_full_name [get_property $path_end startpoint]] \
+    [get_full_name [get_property $path_end endpoint]]]
+}
+
 # Describe the worst path of each group
 proc report_worst { report check corner } {
   set ends [find_timing_paths -path_delay $check -corner $corner \
@@ -61,20 +76,11 @@ proc report_worst { report check corner } {
     return
   }
   foreach path_end $ends {
-    set depth 0
-    foreach point [lrange [get_property $path_end points] 1 end] {
-      set pin [get_property $point pin]
-      if { ![get_property $pin is_port] && [get_property $pin direction] == "output" } {
-        incr depth
-      }
-    }
     set start [get_property $path_end startpoint]
     set end [get_property $path_end endpoint]
     set kind [expr { [get_property $start is_port] ? "in" : "reg" }]2
     append kind [expr { [get_property $end is_port] ? "out" : "reg" }]
-    note $report [format "%s %s %-7s slack %8.1f ps depth %2d from %s to %s" \
-      $check $corner $kind [get_property $path_end slack] $depth \
-      [get_full_name $start] [get_full_name $end]]
+    note $report [format "%s %s %-7s %s" $check $corner $kind [path_figures $path_end]]
   }
 }
 
@@ -110,6 +116,101 @@ proc report_tile_pins { report } {
 
 if { $macros > 0 } {
   report_tile_pins $report
+}
+
+# Collect the registers and tiles by name
+# Hierarchical synthesis flattens a module below its keep size into its
+# parent, so an instance path is joined by "/" or by "." and the patterns
+# accept both.
+proc cells_matching { pattern { skip_macros 0 } } {
+  set cells {}
+  foreach inst [[ord::get_db_block] getInsts] {
+    set master [$inst getMaster]
+    if { ![$master isSequential] || ($skip_macros && [$master getType] == "BLOCK") } {
+      continue
+    }
+    set name [$inst getName]
+    if { [regexp $pattern [string map {\\ {}} $name]] } {
+      lappend cells [get_cells $name]
+    }
+  }
+  return $cells
+}
+
+# Report the worst paths from one table's tiles into the next table
+proc report_table_path { report name starts ends } {
+  if { [llength $starts] == 0 || [llength $ends] == 0 } {
+    note $report "path $name none"
+    return
+  }
+  foreach {check corner} {max WC min BC} {
+    set path_ends [find_timing_paths -path_delay $check -corner $corner \
+      -from $starts -to $ends -group_path_count 1 -sort_by_slack]
+    if { [llength $path_ends] == 0 } {
+      note $report "path $name $check $corner none"
+    } else {
+      note $report [format "path %s %s %s %s" $name $check $corner \
+        [path_figures [lindex $path_ends 0]]]
+    }
+  }
+}
+
+report_table_path $report bucket_to_next_hop \
+  [cells_matching {(^|[./])u_bkt_ram[./].*u_tile$}] \
+  [cells_matching {(^|[./])u_nh_ram[./](.*[./])?u_group[./]} 1]
+report_table_path $report next_hop_to_queue \
+  [cells_matching {(^|[./])u_nh_ram[./].*u_tile$}] \
+  [cells_matching {(^|[./])u_resq[./]}]
+report_table_path $report run_to_node \
+  [cells_matching {(^|[./])u_pool[./](.*[./])?g_run_pair.*u_tile$}] \
+  [cells_matching {(^|[./])u_pool[./](.*[./])?g_node_lane.*u_group[./]} 1]
+
+# Report each unit of the whole block
+# A unit's figures are those of the worst path that ends in it.
+if { $::env(DESIGN_NAME) == "gr_fib" } {
+  set unit_cells [dict create]
+  set levels 0
+  foreach inst [$block getInsts] {
+    if { ![[$inst getMaster] isSequential] } {
+      continue
+    }
+    set name [$inst getName]
+    if { [regexp {^(u_\w+|g_level\[(\d+)\]\.u_\w+|g_acl\.u_\w+)[./]} \
+      [string map {\\ {}} $name] -> unit level] } {
+      dict lappend unit_cells $unit [get_cells $name]
+      if { $level != "" && $level >= $levels } {
+        set levels [expr { $level + 1 }]
+      }
+    }
+  }
+
+  set units {u_lkfe}
+  for { set level 0 } { $level < $levels } { incr level } {
+    lappend units "g_level\[$level\].u_walk0" "g_level\[$level\].u_walk1" "g_level\[$level\].u_pool"
+  }
+  lappend units u_nhop u_cmd u_build u_alloc
+  if { [string match "*ACL_EN 1*" $::env(VERILOG_TOP_PARAMS)] } {
+    lappend units g_acl.u_acl g_acl.u_aclupd g_acl.u_cnt
+  }
+
+  foreach unit $units {
+    if { ![dict exists $unit_cells $unit] } {
+      note $report "inst $unit none"
+      continue
+    }
+    set line "inst $unit"
+    foreach {check corner} {max WC min BC} {
+      set path_ends [find_timing_paths -path_delay $check -corner $corner \
+        -to [dict get $unit_cells $unit] -group_path_count 1 -sort_by_slack]
+      if { [llength $path_ends] == 0 } {
+        append line " $check $corner none"
+      } else {
+        append line [format " %s %s slack %8.1f ps" $check $corner \
+          [get_property [lindex $path_ends 0] slack]]
+      }
+    }
+    note $report $line
+  }
 }
 
 close $report
