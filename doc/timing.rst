@@ -84,6 +84,46 @@ Every port has a minimum and a maximum delay, and no path is excluded from timin
 
 The 40 ps minimum is the clock-to-output of a register at the fast corner. The 220 ps is the RAM clock-to-output, and the 50 ps figures are its setup and hold times. Inputs are driven by a BUFx2 cell.
 
+The port delays are counted from a virtual clock (``port_clk``) with the period of ``clk``. After clock tree synthesis the registers of a unit see the insertion delay of its tree, and the register at the other end of a port sits on the same tree. The virtual clock is therefore given that insertion delay as its source latency, which is set per unit by ``PORT_CLOCK_LATENCY`` (in ps) in ``syn/config.mk``. Without it, every input that reaches a register directly would need a whole insertion delay of hold buffers. The latency is set for the routed runs of ``make pnr`` only. When it is unset the virtual clock is ideal, so ``make synth`` gives the same slack as with ``clk``. Note that the SDC uses ``set_clock_latency -source``, because OpenROAD drops the network latency of a virtual clock after clock tree synthesis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - ``PORT_CLOCK_LATENCY``
+     - Origin
+   * - gr_lkfe
+     - 120 ps
+     - The earliest sink latency at BC after clock tree synthesis in ``make pnr UNIT=gr_lkfe`` (119.6 ps, with 236.1 ps for the latest sink at WC)
+
+One latency serves both corners, although the tree is about twice as slow at WC. A value near the earliest sink at BC keeps the input hold check pessimistic at both corners, and it costs hold buffers at WC. On the placed gr_lkfe with a new clock tree, the worst hold slack was as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Latency
+     - Input to register, BC
+     - Input to register, WC
+     - Register to output, BC
+     - Endpoints below 20 ps (BC, WC)
+   * - 0 ps
+     - -80.2 ps
+     - -138.2 ps
+     - +181.4 ps
+     - 1,621, 1,620
+   * - 120 ps
+     - +39.8 ps
+     - -18.2 ps
+     - +61.4 ps
+     - 0, 641
+   * - 236 ps
+     - +155.8 ps
+     - +97.8 ps
+     - -54.6 ps
+     - 1,089, 0
+
+Separate earliest and latest latencies (``set_clock_latency -source -min 120 -max 236``) were tried first. They charge the whole spread between the corners to every path from an input to an output, and clock tree synthesis then left a hold slack of -19.4 ps on ``acl_key`` after 532 hold buffers.
+
 At the top (``gr_fib``) every port is of the first two kinds: the key and result streams of both lanes, the command and completion streams, the AXI4-Lite port, ``irq`` and ``rst``. They all get the 30% budget.
 
 Results
@@ -622,6 +662,61 @@ Whole block
 The whole block has no timing figure, and it is a listed miss. Two full-size runs of the route build (``make synth UNIT=gr_fib``) were made, both on sources from before the packing of the pools, which held 87,512 fakeregfile_128x64 and 3,346 fakeram7_2048x39 instances. Almost all of the logic of that design was the tile selection and read multiplexers of these RAMs. The first, flat, was ended by signal 9 after 1 h 27 min in the SHARE pass of coarse synthesis, at a peak of 11.5 GB, while parallel testbench builds took up the machine's 23 GB. The second, with ``SYNTH_HIERARCHICAL=1``, was stopped after 2 h 24 min in the check pass that follows coarse synthesis (pass 6.6 of step 1_2), at 1.3 GB, to free the machine for the test runs. The packed route build has 63,800 fakeregfile_128x64 tiles, and its check passes are far shorter (see above), but it has not been run as a whole. A full-size run will need a machine of its own for several hours.
 
 A flat run of the route build with the small pools of the pool tests (``make synth UNIT=gr_fib_small``), on the same unpacked sources, passed coarse synthesis and reached ABC technology mapping after 2 h 35 min, at a peak of about 9.8 GB, and was still in ABC after 3 h 30 min, when it was stopped. The route-ACL build (``make synth UNIT=gr_fib_acl``) was not started, because it contains the whole route build. Timing of the block is therefore given unit by unit, and the full-size RAM tile trees are timed on their own.
+
+Reports of the whole block
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When you synthesize the whole block, ``syn/timing.tcl`` adds two kinds of lines to the report, and ``make synth`` prints them with the others. A ``path`` line gives the worst setup path at WC or the worst hold path at BC between two tables, in the format of the other path lines. The paths start at the clock pins of the tiles and end at the registers named below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - From
+     - To
+   * - ``bucket_to_next_hop``
+     - The ECMP bucket lane tiles (``u_bkt_ram``), through their read tree and the four-bucket select
+     - The tile-group registers of the next-hop table (``u_nh_ram``)
+   * - ``next_hop_to_queue``
+     - The next-hop tiles (``u_nh_ram``), through their read tree
+     - The registers and tiles of the result queue (``u_resq``)
+   * - ``run_to_node``
+     - The run pool tiles of every level (``g_run_pair``), through their read tree and the run decode
+     - The tile-group registers of the node lane copies of every level (``g_node_lane``)
+
+A design without the tiles or the registers of a path prints ``path <name> none``, and a design that has both but no path between them prints ``none`` in place of the figures. An ``inst`` line gives the worst setup slack at WC and the worst hold slack at BC of the paths that end at a register or tile of one unit instance: ``u_lkfe``, ``u_walk0``, ``u_walk1`` and ``u_pool`` of every level, ``u_nhop``, ``u_cmd``, ``u_build``, ``u_alloc``, and in the route-ACL build ``u_acl``, ``u_aclupd`` and ``u_cnt``. A path between two units counts for the unit that captures it, and paths into output ports are left out. An instance with no register prints ``inst <name> none``. Hierarchical synthesis flattens a unit below its keep size into the block, and the script finds its cells by the instance path in their names.
+
+The route build at the proof parameter set (``make synth UNIT=gr_fib_formal``) has no tile tree, so all three paths print ``none``. Its units gave the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Setup slack (WC)
+     - Hold slack (BC)
+   * - u_lkfe
+     - +1,147.0
+     - +51.2
+   * - g_level[0].u_walk0, u_walk1, u_pool
+     - +1,307.4, +1,368.2, +1,286.4
+     - +45.5, +45.5, +49.4
+   * - g_level[1].u_walk0, u_walk1, u_pool
+     - +1,620.0, +1,620.0, +1,603.4
+     - +48.0, +49.6, +50.2
+   * - u_nhop
+     - +1,243.3
+     - -1.7
+   * - u_cmd
+     - +1,078.6
+     - +46.9
+   * - u_build
+     - +1,197.6
+     - +36.7
+   * - u_alloc
+     - +945.8
+     - +17.8
+
+The -1.7 ps of ``u_nhop`` is a read address register of a result queue tile with no cell between them (``read_ptr`` to ``raddr_in``). No design that has been synthesized contains the three paths, so their lines have not been seen with figures. The tile and register patterns were checked with a separate script on the netlist of ``make synth UNIT=gr_level`` (level 8), where they find the 640 node tiles, the 32 run tiles and the group registers of both node lane copies, and report paths from those tiles into the walk registers.
 
 Routed layouts
 --------------

@@ -122,16 +122,20 @@ if { $macros > 0 } {
 # Hierarchical synthesis flattens a module below its keep size into its
 # parent, so an instance path is joined by "/" or by "." and the patterns
 # accept both.
-proc cells_matching { pattern { skip_macros 0 } } {
+set sequential {}
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { [$master isSequential] } {
+    lappend sequential [string map {\\ {}} [$inst getName]] [$inst getName] \
+      [expr { [$master getType] == "BLOCK" }]
+  }
+}
+
+proc cells_matching { sequential pattern { skip_macros 0 } } {
   set cells {}
-  foreach inst [[ord::get_db_block] getInsts] {
-    set master [$inst getMaster]
-    if { ![$master isSequential] || ($skip_macros && [$master getType] == "BLOCK") } {
-      continue
-    }
-    set name [$inst getName]
-    if { [regexp $pattern [string map {\\ {}} $name]] } {
-      lappend cells [get_cells $name]
+  foreach {name db_name macro} $sequential {
+    if { !($skip_macros && $macro) && [regexp $pattern $name] } {
+      lappend cells [get_cells $db_name]
     }
   }
   return $cells
@@ -156,28 +160,23 @@ proc report_table_path { report name starts ends } {
 }
 
 report_table_path $report bucket_to_next_hop \
-  [cells_matching {(^|[./])u_bkt_ram[./].*u_tile$}] \
-  [cells_matching {(^|[./])u_nh_ram[./](.*[./])?u_group[./]} 1]
+  [cells_matching $sequential {(^|[./])u_bkt_ram[./].*u_tile$}] \
+  [cells_matching $sequential {(^|[./])u_nh_ram[./](.*[./])?u_group[./]} 1]
 report_table_path $report next_hop_to_queue \
-  [cells_matching {(^|[./])u_nh_ram[./].*u_tile$}] \
-  [cells_matching {(^|[./])u_resq[./]}]
+  [cells_matching $sequential {(^|[./])u_nh_ram[./].*u_tile$}] \
+  [cells_matching $sequential {(^|[./])u_resq[./]}]
 report_table_path $report run_to_node \
-  [cells_matching {(^|[./])u_pool[./](.*[./])?g_run_pair.*u_tile$}] \
-  [cells_matching {(^|[./])u_pool[./](.*[./])?g_node_lane.*u_group[./]} 1]
+  [cells_matching $sequential {(^|[./])u_pool[./](.*[./])?g_run_pair.*u_tile$}] \
+  [cells_matching $sequential {(^|[./])u_pool[./](.*[./])?g_node_lane.*u_group[./]} 1]
 
 # Report each unit of the whole block
 # A unit's figures are those of the worst path that ends in it.
 if { $::env(DESIGN_NAME) == "gr_fib" } {
   set unit_cells [dict create]
   set levels 0
-  foreach inst [$block getInsts] {
-    if { ![[$inst getMaster] isSequential] } {
-      continue
-    }
-    set name [$inst getName]
-    if { [regexp {^(u_\w+|g_level\[(\d+)\]\.u_\w+|g_acl\.u_\w+)[./]} \
-      [string map {\\ {}} $name] -> unit level] } {
-      dict lappend unit_cells $unit [get_cells $name]
+  foreach {name db_name macro} $sequential {
+    if { [regexp {^(u_\w+|g_level\[(\d+)\]\.u_\w+|g_acl\.u_\w+)[./]} $name -> unit level] } {
+      dict lappend unit_cells $unit [get_cells $db_name]
       if { $level != "" && $level >= $levels } {
         set levels [expr { $level + 1 }]
       }
@@ -189,7 +188,7 @@ if { $::env(DESIGN_NAME) == "gr_fib" } {
     lappend units "g_level\[$level\].u_walk0" "g_level\[$level\].u_walk1" "g_level\[$level\].u_pool"
   }
   lappend units u_nhop u_cmd u_build u_alloc
-  if { [string match "*ACL_EN 1*" $::env(VERILOG_TOP_PARAMS)] } {
+  if { [info exists ::env(VERILOG_TOP_PARAMS)] && [string match "*ACL_EN 1*" $::env(VERILOG_TOP_PARAMS)] } {
     lappend units g_acl.u_acl g_acl.u_aclupd g_acl.u_cnt
   }
 
