@@ -96,7 +96,7 @@ The port delays are counted from a virtual clock (``port_clk``) with the period 
      - 120 ps
      - The earliest sink latency at BC after clock tree synthesis in ``make pnr UNIT=gr_lkfe`` (119.6 ps, with 236.1 ps for the latest sink at WC)
 
-One latency serves both corners, although the tree is about twice as slow at WC. A value near the earliest sink at BC keeps the input hold check pessimistic at both corners, and it costs hold buffers at WC. On the placed gr_lkfe with a new clock tree, the worst hold slack was as follows.
+One latency serves both corners, although the tree is slower at WC. A value near the earliest sink at BC keeps the input hold check pessimistic at both corners, and it costs hold buffers at WC. On the placed gr_lkfe with a new clock tree, the worst hold slack was as follows.
 
 .. list-table::
    :header-rows: 1
@@ -832,7 +832,7 @@ The detailed router took four iterations (971, 159, 69 and 0 violations). For th
      - The first run stopped in pin placement: at 40% utilization the die edge holds 1,940 of its 4,584 pins. With ``CORE_UTILIZATION = 6`` it reached detailed routing (setup +0.5 ps and hold +21.9 ps after global route, 116 hold buffers), where it was stopped at 5.4 GB to leave memory for gr_fib_formal
    * - gr_lkfe
      - 13,876
-     - The first run stopped in clock tree synthesis: hold repair reached its limit of 3,380 buffers (20% of the cells) with 1,621 register inputs failing and the worst at -94.0 ps. ``syn/hold_repair.tcl`` now lifts the limit. The second run is being placed
+     - The first run stopped in clock tree synthesis: hold repair reached its limit of 3,380 buffers (20% of the cells) with 1,621 register inputs failing and the worst at -94.0 ps. ``syn/hold_repair.tcl`` now lifts the limit. See the next table for the runs that followed
    * - gr_acl_table
      - 35,100, with 11,110 ports
      - Stopped before pin placement, because its die at 40% utilization is too small for its pins. ``CORE_UTILIZATION = 5`` is now set, and it has not been run again
@@ -840,7 +840,29 @@ The detailed router took four iterations (971, 159, 69 and 0 violations). For th
      - 41,555
      - Not started
 
-The hold failures of gr_lkfe come from the port constraints rather than from the logic. The port delays are given from the ideal clock, while the registers see the propagated clock, so every register that takes an input port directly needs the clock tree's insertion delay (about 120 ps at BC) in hold buffers. In gr_lkfe that is every key bit. In gr_fib_formal the hold buffers on ``rst`` also lie on the path from ``rst`` to ``s_axil_arready``, an input-to-output path that has 1,042 ps between the two 30% budgets, and that path sets the +0.3 ps. Modelling the neighbouring units' clock tree in the port delays would remove the buffers, but it changes the port budgets and is left to a decision on the constraints.
+The later runs of gr_lkfe were made with ``make pnr UNIT=gr_lkfe PNR_CORES=2``, and the runs with a port clock latency resumed the placement of the first of them from clock tree synthesis, with the latency written into its ``3_place.sdc``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port clock latency
+     - After clock tree synthesis
+     - After global route
+     - End
+   * - 0 (ideal)
+     - 7,014 hold buffers, 23,893 cells, setup +227.3 ps, hold +20.0 ps
+     - Setup +204.5 ps, hold +39.9 ps
+     - Stopped at 20% of the first detailed-route iteration (0 violations so far), because the machine's free memory fell below 3 GB
+   * - 120 ps (earliest) and 236 ps (latest)
+     - 532 hold buffers, 22,104 cells, setup +111.3 ps, hold -19.4 ps on ``acl_key[190]``
+     - Not reached
+     - Stopped in global route, because the hold slack showed that this latency pair does not fit the unit
+   * - 120 ps
+     - 652 hold buffers, 17,531 cells, setup +227.3 ps, hold +20.0 ps
+     - Setup +205.0 ps, hold +37.0 ps
+     - Detailed route running
+
+The hold failures of gr_lkfe came from the port constraints rather than from the logic. With the ideal port clock every register that takes an input port directly needs the clock tree's insertion delay in hold buffers, and in gr_lkfe that is every key bit. The virtual clock of section "Port constraints" takes most of them away. In gr_fib_formal the hold buffers on ``rst`` also lie on the path from ``rst`` to ``s_axil_arready``, an input-to-output path that has 1,042 ps between the two 30% budgets, and that path sets the +0.3 ps. No ``PORT_CLOCK_LATENCY`` has been set for gr_fib_formal yet.
 
 The following are not laid out.
 
