@@ -860,7 +860,7 @@ The later runs of gr_lkfe were made with ``make pnr UNIT=gr_lkfe PNR_CORES=2``, 
    * - 120 ps
      - 652 hold buffers, 17,531 cells, setup +227.3 ps, hold +20.0 ps
      - Setup +205.0 ps, hold +37.0 ps
-     - Stopped in the second detailed-route iteration after 66 minutes of routing, at 60% of it with 1,147 violations (the first iteration ended with 2,110), so no routed figures exist
+     - Stopped after about an hour of detailed routing, at 60% of the second iteration with 1,147 violations (the first iteration ended with 2,110), so no routed figures exist
 
 The hold failures of gr_lkfe came from the port constraints rather than from the logic. With the ideal port clock every register that takes an input port directly needs the clock tree's insertion delay in hold buffers, and in gr_lkfe that is every key bit. The virtual clock of section "Port constraints" takes most of them away. In gr_fib_formal the hold buffers on ``rst`` also lie on the path from ``rst`` to ``s_axil_arready``, an input-to-output path that has 1,042 ps between the two 30% budgets, and that path sets the +0.3 ps. No ``PORT_CLOCK_LATENCY`` has been set for gr_fib_formal yet.
 
