@@ -84,6 +84,46 @@ Every port has a minimum and a maximum delay, and no path is excluded from timin
 
 The 40 ps minimum is the clock-to-output of a register at the fast corner. The 220 ps is the RAM clock-to-output, and the 50 ps figures are its setup and hold times. Inputs are driven by a BUFx2 cell.
 
+The port delays are counted from a virtual clock (``port_clk``) with the period of ``clk``. After clock tree synthesis the registers of a unit see the insertion delay of its tree, and the register at the other end of a port sits on the same tree. The virtual clock is therefore given that insertion delay as its source latency, which is set per unit by ``PORT_CLOCK_LATENCY`` (in ps) in ``syn/config.mk``. Without it, every input that reaches a register directly would need a whole insertion delay of hold buffers. The latency is set for the routed runs of ``make pnr`` only. When it is unset the virtual clock is ideal, so ``make synth`` gives the same slack as with ``clk``. Note that the SDC uses ``set_clock_latency -source``, because OpenROAD drops the network latency of a virtual clock after clock tree synthesis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - ``PORT_CLOCK_LATENCY``
+     - Origin
+   * - gr_lkfe
+     - 120 ps
+     - The earliest sink latency at BC after clock tree synthesis in ``make pnr UNIT=gr_lkfe`` (119.6 ps, with 236.1 ps for the latest sink at WC)
+
+One latency serves both corners, although the tree is slower at WC. A value near the earliest sink at BC keeps the input hold check pessimistic at both corners, and it costs hold buffers at WC. On the placed gr_lkfe with a new clock tree, the worst hold slack was as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Latency
+     - Input to register, BC
+     - Input to register, WC
+     - Register to output, BC
+     - Endpoints below 20 ps (BC, WC)
+   * - 0 ps
+     - -80.2 ps
+     - -138.2 ps
+     - +181.4 ps
+     - 1,621, 1,620
+   * - 120 ps
+     - +39.8 ps
+     - -18.2 ps
+     - +61.4 ps
+     - 0, 641
+   * - 236 ps
+     - +155.8 ps
+     - +97.8 ps
+     - -54.6 ps
+     - 1,089, 0
+
+Separate earliest and latest latencies (``set_clock_latency -source -min 120 -max 236``) were tried first. They charge the whole spread between the corners to every path from an input to an output, and clock tree synthesis then left a hold slack of -19.4 ps on ``acl_key`` after 532 hold buffers.
+
 At the top (``gr_fib``) every port is of the first two kinds: the key and result streams of both lanes, the command and completion streams, the AXI4-Lite port, ``irq`` and ``rst``. They all get the 30% budget.
 
 Results
@@ -623,6 +663,61 @@ The whole block has no timing figure, and it is a listed miss. Two full-size run
 
 A flat run of the route build with the small pools of the pool tests (``make synth UNIT=gr_fib_small``), on the same unpacked sources, passed coarse synthesis and reached ABC technology mapping after 2 h 35 min, at a peak of about 9.8 GB, and was still in ABC after 3 h 30 min, when it was stopped. The route-ACL build (``make synth UNIT=gr_fib_acl``) was not started, because it contains the whole route build. Timing of the block is therefore given unit by unit, and the full-size RAM tile trees are timed on their own.
 
+Reports of the whole block
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When you synthesize the whole block, ``syn/timing.tcl`` adds two kinds of lines to the report, and ``make synth`` prints them with the others. A ``path`` line gives the worst setup path at WC or the worst hold path at BC between two tables, in the format of the other path lines. The paths start at the clock pins of the tiles and end at the registers named below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - From
+     - To
+   * - ``bucket_to_next_hop``
+     - The ECMP bucket lane tiles (``u_bkt_ram``), through their read tree and the four-bucket select
+     - The tile-group registers of the next-hop table (``u_nh_ram``)
+   * - ``next_hop_to_queue``
+     - The next-hop tiles (``u_nh_ram``), through their read tree
+     - The registers and tiles of the result queue (``u_resq``)
+   * - ``run_to_node``
+     - The run pool tiles of every level (``g_run_pair``), through their read tree and the run decode
+     - The tile-group registers of the node lane copies of every level (``g_node_lane``)
+
+A design without the tiles or the registers of a path prints ``path <name> none``, and a design that has both but no path between them prints ``none`` in place of the figures. An ``inst`` line gives the worst setup slack at WC and the worst hold slack at BC of the paths that end at a register or tile of one unit instance: ``u_lkfe``, ``u_walk0``, ``u_walk1`` and ``u_pool`` of every level, ``u_nhop``, ``u_cmd``, ``u_build``, ``u_alloc``, and in the route-ACL build ``u_acl``, ``u_aclupd`` and ``u_cnt``. A path between two units counts for the unit that captures it, and paths into output ports are left out. An instance with no register prints ``inst <name> none``. Hierarchical synthesis flattens a unit below its keep size into the block, and the script finds its cells by the instance path in their names.
+
+The route build at the proof parameter set (``make synth UNIT=gr_fib_formal``) has no tile tree, so all three paths print ``none``. Its units gave the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Setup slack (WC)
+     - Hold slack (BC)
+   * - u_lkfe
+     - +1,147.0
+     - +51.2
+   * - g_level[0].u_walk0, u_walk1, u_pool
+     - +1,307.4, +1,368.2, +1,286.4
+     - +45.5, +45.5, +49.4
+   * - g_level[1].u_walk0, u_walk1, u_pool
+     - +1,620.0, +1,620.0, +1,603.4
+     - +48.0, +49.6, +50.2
+   * - u_nhop
+     - +1,243.3
+     - -1.7
+   * - u_cmd
+     - +1,078.6
+     - +46.9
+   * - u_build
+     - +1,197.6
+     - +36.7
+   * - u_alloc
+     - +945.8
+     - +17.8
+
+The -1.7 ps of ``u_nhop`` is a read address register of a result queue tile with no cell between them (``read_ptr`` to ``raddr_in``). No design that has been synthesized contains the three paths, so their lines have not been seen with figures. The tile and register patterns were checked with a separate script on the netlist of ``make synth UNIT=gr_level`` (level 8), where they find the 640 node tiles, the 32 run tiles and the group registers of both node lane copies, and report paths from those tiles into the walk registers.
+
 Routed layouts
 --------------
 
@@ -737,7 +832,7 @@ The detailed router took four iterations (971, 159, 69 and 0 violations). For th
      - The first run stopped in pin placement: at 40% utilization the die edge holds 1,940 of its 4,584 pins. With ``CORE_UTILIZATION = 6`` it reached detailed routing (setup +0.5 ps and hold +21.9 ps after global route, 116 hold buffers), where it was stopped at 5.4 GB to leave memory for gr_fib_formal
    * - gr_lkfe
      - 13,876
-     - The first run stopped in clock tree synthesis: hold repair reached its limit of 3,380 buffers (20% of the cells) with 1,621 register inputs failing and the worst at -94.0 ps. ``syn/hold_repair.tcl`` now lifts the limit. The second run is being placed
+     - The first run stopped in clock tree synthesis: hold repair reached its limit of 3,380 buffers (20% of the cells) with 1,621 register inputs failing and the worst at -94.0 ps. ``syn/hold_repair.tcl`` now lifts the limit. See the next table for the runs that followed
    * - gr_acl_table
      - 35,100, with 11,110 ports
      - Stopped before pin placement, because its die at 40% utilization is too small for its pins. ``CORE_UTILIZATION = 5`` is now set, and it has not been run again
@@ -745,7 +840,29 @@ The detailed router took four iterations (971, 159, 69 and 0 violations). For th
      - 41,555
      - Not started
 
-The hold failures of gr_lkfe come from the port constraints rather than from the logic. The port delays are given from the ideal clock, while the registers see the propagated clock, so every register that takes an input port directly needs the clock tree's insertion delay (about 120 ps at BC) in hold buffers. In gr_lkfe that is every key bit. In gr_fib_formal the hold buffers on ``rst`` also lie on the path from ``rst`` to ``s_axil_arready``, an input-to-output path that has 1,042 ps between the two 30% budgets, and that path sets the +0.3 ps. Modelling the neighbouring units' clock tree in the port delays would remove the buffers, but it changes the port budgets and is left to a decision on the constraints.
+The later runs of gr_lkfe were made with ``make pnr UNIT=gr_lkfe PNR_CORES=2``, and the runs with a port clock latency resumed the placement of the first of them from clock tree synthesis, with the latency written into its ``3_place.sdc``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port clock latency
+     - After clock tree synthesis
+     - After global route
+     - End
+   * - 0 (ideal)
+     - 7,014 hold buffers, 23,893 cells, setup +227.3 ps, hold +20.0 ps
+     - Setup +204.5 ps, hold +39.9 ps
+     - Stopped at 20% of the first detailed-route iteration (0 violations so far), because the machine's free memory fell below 3 GB
+   * - 120 ps (earliest) and 236 ps (latest)
+     - 532 hold buffers, 22,104 cells, setup +111.3 ps, hold -19.4 ps on ``acl_key[190]``
+     - Not reached
+     - Stopped in global route, because the hold slack showed that this latency pair does not fit the unit
+   * - 120 ps
+     - 652 hold buffers, 17,531 cells, setup +227.3 ps, hold +20.0 ps
+     - Setup +205.0 ps, hold +37.0 ps
+     - Stopped after about an hour of detailed routing, at 60% of the second iteration with 1,147 violations (the first iteration ended with 2,110), so no routed figures exist
+
+The hold failures of gr_lkfe came from the port constraints rather than from the logic. With the ideal port clock every register that takes an input port directly needs the clock tree's insertion delay in hold buffers, and in gr_lkfe that is every key bit. The virtual clock of section "Port constraints" takes most of them away. In gr_fib_formal the hold buffers on ``rst`` also lie on the path from ``rst`` to ``s_axil_arready``, an input-to-output path that has 1,042 ps between the two 30% budgets, and that path sets the +0.3 ps. No ``PORT_CLOCK_LATENCY`` has been set for gr_fib_formal yet.
 
 The following are not laid out.
 
