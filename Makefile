@@ -438,11 +438,20 @@ SYN_MAKE = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/syn \
 	UNIT=$(UNIT) NUM_CORES=3
 
+# The whole block and gr_nhop are synthesized around one netlist per
+# tile-group shape (syn/block_synth.sh), because the front end would make a
+# module of every one of their thousands of groups.
+BLOCK_UNITS := gr_fib gr_fib_acl gr_nhop
+
 synth:
 	@echo "synth: $(UNIT) on ASAP7 at 2.604 ns"
+ifneq ($(filter $(UNIT),$(BLOCK_UNITS)),)
+	FLOW_HOME=$(FLOW_HOME) syn/block_synth.sh $(UNIT) $(CURDIR)/$(BUILD)/syn
+else
 	$(SYN_MAKE) synth
 	$(SYN_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=1_3_timing
 	@grep -E "^(unit|cells|max|min|path|inst) " $(BUILD)/syn/reports/asap7/$(UNIT)/base/1_synth_timing.rpt
+endif
 
 # Placement and placed timing of one unit, outside CI
 place-unit: synth

@@ -47,6 +47,7 @@ export PLACE_DENSITY = 0.60
 # A flattened full-size block did not finish in ABC.
 ifeq ($(LAYOUT),)
   export SYNTH_HIERARCHICAL = 1
+  export SYNTH_MINIMUM_KEEP_SIZE = 2000
 endif
 
 # Skip the timing and routability passes of global placement
@@ -194,6 +195,11 @@ else ifeq ($(UNIT),gr_fib_acl)
   export DESIGN_NAME = gr_fib
   export VERILOG_TOP_PARAMS = ACL_EN 1
   export SYNTH_MEMORY_MAX_BITS = 8192
+else ifneq ($(filter $(UNIT),gr_ram_rf_group gr_ram_sp_group),)
+  # One tile-group shape of a block, synthesized once for all its instances
+  export DESIGN_NAME = $(UNIT)
+  export VERILOG_TOP_PARAMS = $(SHAPE_PARAMS)
+  export SYNTH_HIERARCHICAL = 0
 else ifeq ($(filter $(UNIT),$(LAYOUT_UNITS)),)
   $(error Unknown UNIT $(UNIT))
 endif

@@ -1,0 +1,35 @@
+# Whole-block read with one module per tile-group shape
+
+yosys -import
+
+# Read the cells and macros
+read_liberty -overwrite -setattr liberty_cell -lib {*}$::env(LIB_FILES)
+read_liberty -overwrite -setattr liberty_cell -unit_delay -wb -ignore_miss_func -ignore_buses {*}$::env(LIB_FILES)
+
+# Elaborate with the tile groups left as black boxes
+# The front end makes one module per instance, so the thousands of groups of
+# the full-size block would each be synthesized on their own. Each group
+# shape is synthesized once as its own unit instead.
+set slang_args [list -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions \
+  --allow-toplevel-iface-ports --top $::env(DESIGN_NAME) {*}$::env(VERILOG_DEFINES)]
+foreach module {gr_ram_rf_group gr_ram_sp_group fakeregfile_128x64 fakeram7_2048x39} {
+  lappend slang_args --blackboxed-module $module
+}
+dict for {key value} $::env(VERILOG_TOP_PARAMS) {
+  lappend slang_args -G "$key=$value"
+}
+read_slang {*}$slang_args {*}$::env(VERILOG_FILES)
+setattr -unset init
+
+# Give every group shape a module of its own
+set raw $::env(RESULTS_DIR)/block_raw.il
+set fixed $::env(RESULTS_DIR)/block_shapes.il
+write_rtlil $raw
+exec python3 $::env(SYN_DIR)/block_shapes.py $raw $fixed $::env(RESULTS_DIR)/block_shapes.txt >@ stdout
+design -reset
+read_rtlil $fixed
+file delete $raw $fixed
+
+hierarchy -check -top $::env(DESIGN_NAME)
+opt_clean -purge
+write_rtlil $::env(RESULTS_DIR)/1_1_yosys_canonicalize.rtlil

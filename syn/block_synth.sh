@@ -1,0 +1,62 @@
+#!/usr/bin/env bash
+# Block synthesis with one netlist per tile-group shape
+set -euo pipefail
+
+unit=$1
+work=$2
+repo=$(cd "$(dirname "$0")/.." && pwd)
+shape_jobs=${SHAPE_JOBS:-3}
+
+orfs() {
+  TMPDIR=/tmp make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$repo/syn/config.mk" "$@"
+}
+setting() {
+  orfs WORK_HOME="$work" UNIT="$unit" "print-$1" | sed "s/^$1: //"
+}
+
+# Take the flow's settings for the unit
+export SYN_DIR=$repo/syn
+for name in LIB_FILES RESULTS_DIR LOG_DIR REPORTS_DIR DESIGN_NAME VERILOG_FILES VERILOG_DEFINES \
+  VERILOG_TOP_PARAMS WC_LIB_FILES BC_LIB_FILES SDC_FILE; do
+  export "$name=$(setting $name)"
+done
+mkdir -p "$RESULTS_DIR" "$LOG_DIR" "$REPORTS_DIR"
+
+# Elaborate the block and list its group shapes
+echo "block: reading $unit, log in $LOG_DIR/1_1_block_read.log"
+orfs WORK_HOME="$work" UNIT="$unit" "$RESULTS_DIR/clock_period.txt" > /dev/null
+yosys -q -l "$LOG_DIR/1_1_block_read.log" -c "$repo/syn/block_read.tcl"
+touch "$RESULTS_DIR/1_1_yosys_canonicalize.rtlil"
+cat "$RESULTS_DIR/block_shapes.txt"
+
+# Synthesize every shape on its own, a few at a time
+shape_netlists=()
+mkdir -p "$work/shapes"
+while read -r shape kind count params; do
+  (
+    orfs WORK_HOME="$work/shapes/$shape" UNIT="$kind" SHAPE_PARAMS="$params" synth \
+      > "$work/shapes/$shape.log" 2>&1 || { echo "block: shape $shape failed, see $work/shapes/$shape.log"; exit 1; }
+    netlist=$work/shapes/$shape/results/asap7/$kind/base/1_2_yosys.v
+    sed -e "s/^module $kind(/module $shape(/" "$netlist" > "$work/shapes/$shape.v"
+    grep -q "^module $shape(" "$work/shapes/$shape.v" || { echo "block: no module $kind in $netlist"; exit 1; }
+    echo "block: shape $shape synthesized"
+  ) &
+  shape_netlists+=("$work/shapes/$shape.v")
+  while [ "$(jobs -rp | wc -l)" -ge "$shape_jobs" ]; do
+    wait -n
+  done
+done < "$RESULTS_DIR/block_shapes.txt"
+
+# Synthesize the block around the shapes
+echo "block: synthesizing $unit, log in $LOG_DIR/1_2_yosys.log"
+orfs WORK_HOME="$work" UNIT="$unit" "$RESULTS_DIR/1_2_yosys.v"
+status=0
+while [ "$(jobs -rp | wc -l)" -gt 0 ]; do
+  wait -n || status=1
+done
+[ "$status" -eq 0 ] || { echo "block: a shape failed"; exit 1; }
+
+# Time the block with every shape
+export BLOCK_NETLISTS="$RESULTS_DIR/1_2_yosys.v ${shape_netlists[*]}"
+export BLOCK_REPORT=$REPORTS_DIR/block_timing.rpt
+sta -no_init -exit "$repo/syn/block_timing.tcl" | tee "$LOG_DIR/block_timing.log"

@@ -1,0 +1,133 @@
+# Block timing of the synthesized netlist and its group shapes
+
+define_corners WC BC
+foreach lib $::env(WC_LIB_FILES) {
+  read_liberty -corner WC $lib
+}
+foreach lib $::env(BC_LIB_FILES) {
+  read_liberty -corner BC $lib
+}
+foreach netlist $::env(BLOCK_NETLISTS) {
+  read_verilog $netlist
+}
+link_design $::env(DESIGN_NAME)
+read_sdc $::env(SDC_FILE)
+
+# Leave the reset port out of the timing before placement
+# The synchronous reset reaches every control register of the block from one
+# port, and its buffer tree is built in placement. Before that the unbuffered
+# net would hide every other path.
+set_false_path -from [get_ports rst]
+
+set report [open $::env(BLOCK_REPORT) w]
+proc note { report line } {
+  puts $line
+  puts $report $line
+}
+
+# Count the cells and macros
+set cells 0
+set macros 0
+foreach inst [get_cells -hierarchical *] {
+  if { [get_property $inst is_hierarchical] } {
+    continue
+  }
+  incr cells
+  if { [string match "fake*" [get_property $inst ref_name]] } {
+    incr macros
+  }
+}
+note $report "unit $::env(DESIGN_NAME) cells $cells macros $macros"
+
+# Give the slack, depth and ends of one path
+proc path_figures { path_end } {
+  set depth 0
+  foreach point [lrange [get_property $path_end points] 1 end] {
+    set pin [get_property $point pin]
+    if { ![get_property $pin is_port] && [get_property $pin direction] == "output" } {
+      incr depth
+    }
+  }
+  return [format "slack %8.1f ps depth %2d from %s to %s" [get_property $path_end slack] $depth \
+    [get_full_name [get_property $path_end startpoint]] [get_full_name [get_property $path_end endpoint]]]
+}
+
+proc report_worst { report label check corner args } {
+  set ends [find_timing_paths -path_delay $check -corner $corner -group_path_count 1 \
+    -sort_by_slack {*}$args]
+  if { [llength $ends] == 0 } {
+    note $report "$label $check $corner none"
+  } else {
+    note $report "$label $check $corner [path_figures [lindex $ends 0]]"
+  }
+}
+
+# Report the whole block
+report_worst $report block max WC
+report_worst $report block min BC
+
+# Collect the registers and tiles by name
+# Hierarchical synthesis flattens a module below its keep size into its
+# parent, so an instance path is joined by "/" or by "." and the patterns
+# accept both.
+set sequential {}
+foreach inst [all_registers -cells] {
+  lappend sequential [get_full_name $inst] $inst [string match "fake*" [get_property $inst ref_name]]
+}
+
+proc cells_matching { sequential pattern { skip_macros 0 } } {
+  set cells {}
+  foreach {name inst macro} $sequential {
+    if { !($skip_macros && $macro) && [regexp $pattern $name] } {
+      lappend cells $inst
+    }
+  }
+  return $cells
+}
+
+# Report the worst paths from one table's tiles into the next table
+proc report_table_path { report name starts ends } {
+  if { [llength $starts] == 0 || [llength $ends] == 0 } {
+    note $report "path $name none"
+    return
+  }
+  foreach {check corner} {max WC min BC} {
+    report_worst $report "path $name" $check $corner -from $starts -to $ends
+  }
+}
+
+report_table_path $report bucket_to_next_hop \
+  [cells_matching $sequential {(^|[./])u_bkt_ram[./].*u_tile$}] \
+  [cells_matching $sequential {(^|[./])u_nh_ram[./](.*[./])?u_group[./]} 1]
+report_table_path $report next_hop_to_queue \
+  [cells_matching $sequential {(^|[./])u_nh_ram[./].*u_tile$}] \
+  [cells_matching $sequential {(^|[./])u_resq[./]}]
+report_table_path $report run_to_node \
+  [cells_matching $sequential {(^|[./])u_pool[./](.*[./])?g_run_pair.*u_tile$}] \
+  [cells_matching $sequential {(^|[./])u_pool[./](.*[./])?g_node_lane.*u_group[./]} 1]
+
+# Report each unit of the block
+# A unit's figures are those of the worst path that ends in it.
+set unit_cells [dict create]
+foreach {name inst macro} $sequential {
+  if { [regexp {^(u_\w+|g_level\[\d+\]\.u_\w+|g_lane\[\d+\]\.u_\w+|g_acl\.u_\w+)[./]} $name -> unit] } {
+    dict lappend unit_cells $unit $inst
+  }
+}
+foreach unit [lsort -dictionary [dict keys $unit_cells]] {
+  set line "inst $unit"
+  foreach {check corner} {max WC min BC} {
+    set ends [find_timing_paths -path_delay $check -corner $corner \
+      -to [dict get $unit_cells $unit] -group_path_count 1 -sort_by_slack]
+    if { [llength $ends] == 0 } {
+      append line " $check $corner none"
+    } else {
+      append line [format " %s %s slack %8.1f ps" $check $corner [get_property [lindex $ends 0] slack]]
+    }
+  }
+  note $report $line
+}
+
+close $report
+report_checks -path_delay max -corner WC -group_path_count 3 >> $::env(BLOCK_REPORT)
+report_checks -path_delay min -corner BC -group_path_count 3 >> $::env(BLOCK_REPORT)
