@@ -10,7 +10,8 @@ ROUTE_F := rtl/gr_fib_route.f
 RUMUR_CFLAGS := -O2 -mcx16
 
 RESULTS := $(BUILD)/results
-UNIT_TESTS := cmd nhop_upd lookup walk alloc build build_model ram cnt aclupd_smoke acl aclupd
+UNIT_TESTS := cmd nhop_upd lookup walk alloc build build_model ram cnt aclupd_smoke acl aclupd \
+	aclupd_lat1 aclupd_lat5
 TOP_TESTS := registers smoke lookup route errors ecmp barrier reset random1 random2 random3 fill fanout dense \
 	blocks_v4 blocks_v6 blocks_cover ecmp_race hash_change ipv4_upper ready_valid init_time unsupported
 ACL_TOP_TESTS := smoke lookup random1 reset registers actions priority ranges tuple stash commit \
@@ -160,6 +161,10 @@ test-aclupd_smoke:
 
 test-aclupd:
 	$(call run_test,aclupd,h_aclupd_tb,$(MAKE) -C dv/unit/aclupd test BUILD=$(abspath $(BUILD))/h_aclupd_tb)
+
+# The rule engine at bucket latencies of 1 and 5, around the shipped 2
+test-aclupd_lat1 test-aclupd_lat5: test-aclupd_lat%:
+	$(call run_test,aclupd_lat$*,h_aclupd_lat$*_tb,$(MAKE) -C dv/unit/aclupd test ACL_LAT=$* BUILD=$(abspath $(BUILD))/h_aclupd_lat$*_tb)
 
 # The classifier's generated C++ is large, so its slow code builds without optimization
 # Keep OPT_SLOW different from OPT_FAST. With equal levels the two precompiled

@@ -447,6 +447,10 @@ package gr_pkg;
 `ifdef GR_FORMAL_LAT
   localparam int unsigned ACL_WR_LAT = 2;
   localparam int unsigned ACL_RD_LAT = 3;
+`elsif GR_TB_ACL_LAT
+  // One latency for reads and writes, set by the rule engine's testbench
+  localparam int unsigned ACL_WR_LAT = `GR_TB_ACL_LAT;
+  localparam int unsigned ACL_RD_LAT = `GR_TB_ACL_LAT;
 `else
   localparam int unsigned ACL_WR_LAT = max_lat(ram_1r1w_lat(ACL_BUCKET_BITS, ACL_BUCKETS),
                                                ram_sp_lat(ACL_BUCKET_BITS, ACL_BUCKETS));

@@ -12,9 +12,14 @@ TB_FILES  := dv/unit/aclupd/gr_aclupd_tb.vlt dv/unit/aclupd/gr_aclupd_tb_pkg.sv 
              formal/gr_cuckoo_sva.sv dv/unit/aclupd/gr_aclupd_tb.sv
 SOURCES   := $(addprefix $(ROOT)/,$(RTL_FILES) $(TB_FILES)) $(ROOT)/dv/unit/aclupd/gr_aclupd_tests.svh
 
+# ACL_LAT sets the bucket read and write latencies, which otherwise follow
+# the shipped geometry
+ACL_LAT   ?=
+LAT_FLAGS := $(if $(ACL_LAT),-DGR_TB_ACL_LAT=$(ACL_LAT))
+
 # The design is linted on its own, so its warnings do not stop the testbench build
 VERILATOR_FLAGS := --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique -j $(JOBS) \
-                   --unroll-count 4 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+                   --unroll-count 4 $(LAT_FLAGS) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 .PHONY: test build clean
 

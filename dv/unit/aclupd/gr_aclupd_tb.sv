@@ -14,16 +14,19 @@ module gr_aclupd_tb;
   // Every control-copy read past the first cycle of read latency adds a
   // cycle: one for an insert into a free slot or a delete, two per move
   // (the search read and the execution read) and two more for the home
-  // read and the write of the new rule.
+  // read and the write of the new rule. A command whose last bucket write
+  // comes right before its completion waits for that write to land, which
+  // costs a cycle for every cycle of write latency past two.
   localparam int unsigned READ_EXTRA = ACL_CTL_RD_LAT - 1;
-  localparam int unsigned CYCLES_INSERT_FREE = 8 + READ_EXTRA;
-  localparam int unsigned CYCLES_INSERT_BASE = 11 + 2 * READ_EXTRA;
+  localparam int unsigned LAND_EXTRA = (ACL_WR_LAT > 2) ? ACL_WR_LAT - 2 : 0;
+  localparam int unsigned CYCLES_INSERT_FREE = 8 + READ_EXTRA + LAND_EXTRA;
+  localparam int unsigned CYCLES_INSERT_BASE = 11 + 2 * READ_EXTRA + LAND_EXTRA;
   localparam int unsigned CYCLES_PER_MOVE = 9 + 2 * READ_EXTRA;
   localparam int unsigned CYCLES_TABLE_FULL_MAX = 392 + (ACL_MAX_MOVES + 1) * READ_EXTRA;
   localparam int unsigned CYCLES_INSERT_REFUSED = 6;
-  localparam int unsigned CYCLES_DELETE = 5 + READ_EXTRA;
+  localparam int unsigned CYCLES_DELETE = 5 + READ_EXTRA + LAND_EXTRA;
   localparam int unsigned CYCLES_DELETE_STASH = 4;
-  localparam int unsigned CYCLES_NORMALIZE_BASE = 2;
+  localparam int unsigned CYCLES_NORMALIZE_BASE = 2 + LAND_EXTRA;
   localparam int unsigned CYCLES_PER_ENTRY = 3 + READ_EXTRA;
   localparam int unsigned CYCLES_NOTHING_STAGED = 1;
   localparam int unsigned CYCLES_TUPLE = 2;
@@ -77,6 +80,8 @@ module gr_aclupd_tb;
 
   landing_t landing[ACL_WR_LAT];
   landing_t write;
+  bit write_seen;
+  longint unsigned last_write_cycle;
 
   // Reference model
   rule_entry_t rules[int unsigned];
@@ -195,6 +200,14 @@ module gr_aclupd_tb;
       $display("[%0d] ERROR %s", cycle, message);
     end
     errors++;
+  endfunction
+
+  // Require every bucket write presented so far to land by the end of a cycle
+  function automatic void check_landed(string what, longint unsigned by_cycle);
+    if (write_seen && (last_write_cycle + ACL_WR_LAT - 1 > by_cycle)) begin
+      error($sformatf("%s in cycle %0d, before the bucket write of cycle %0d lands in cycle %0d",
+                      what, by_cycle, last_write_cycle, last_write_cycle + ACL_WR_LAT - 1));
+    end
   endfunction
 
   // Shadow access
@@ -798,6 +811,9 @@ module gr_aclupd_tb;
       end
     end
     if (tbl_if.committed_gen != gen_seen) begin
+      if (!rst && !in_reset) begin
+        check_landed("generation flip", cycle - 1);
+      end
       gen_seen = tbl_if.committed_gen;
       full_check_pending = 1'b1;
     end
@@ -817,6 +833,10 @@ module gr_aclupd_tb;
       write.valid = 1'b0;
     end
     landing[0] = write;
+    if (write.valid) begin
+      write_seen = 1'b1;
+      last_write_cycle = cycle;
+    end
 
     // Follow reset and initialization
     if (rst) begin
@@ -907,6 +927,7 @@ module gr_aclupd_tb;
             error("commit completed before the generation switched");
           end
           flight_latency = cycle - flight_dispatch;
+          check_landed($sformatf("%s completion", flight.opcode.name()), cycle);
         end else if (cmd_if.cpl_data != flight_cpl) begin
           error("completion changed while it waited for cpl_ready");
         end
@@ -951,6 +972,7 @@ module gr_aclupd_tb;
       if (!checking && !after_init_pending) begin
         error("command taken before ACL initialization is done");
       end
+      check_landed($sformatf("%s taken", cmd_if.cmd_data.opcode.name()), cycle - 1);
       dispatch();
     end
   endfunction
@@ -1209,6 +1231,8 @@ module gr_aclupd_tb;
     foreach (landing[stage]) begin
       landing[stage] = '0;
     end
+    write_seen = 1'b0;
+    last_write_cycle = 0;
     in_reset = 1'b0;
     ready_seen = 1'b0;
     reset_release_cycle = 0;
