@@ -586,6 +586,14 @@ Commit or discard with nothing staged   1
 Tuple                                   2
 ======================================  ================================
 
+A command offers its completion only from the cycle in which its last
+bucket write lands in the tables, so a lookup admitted after the
+completion sees every change of the command, and the next command is
+accepted only after that cycle. The times above hold at the shipped bucket
+write latency of 2. At a write latency L above 2, an insert that succeeds,
+a delete of a rule in a bucket and a commit or discard take up to L - 2
+more cycles.
+
 After reset the rule engine clears its rule directory, and its command
 ready rises 4,098 cycles after reset ends.
 

@@ -837,6 +837,34 @@ Not covered in the route-ACL build
 * The 16-cycle bound on a counter read and the cycle bounds of the rule
   engine are not measured.
 
+Rule engine unit test at three write latencies
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit testbench of the rule engine (``dv/unit/aclupd``) is built three
+times, each into its own folder, and all three runs are part of
+``UNIT_TESTS``.
+
+=====================  ===============  ==========================================
+Target                 Bucket latency   Build folder
+=====================  ===============  ==========================================
+``test-aclupd``        2 (shipped)      ``$(BUILD)/h_aclupd_tb``
+``test-aclupd_lat1``   1                ``$(BUILD)/h_aclupd_lat1_tb``
+``test-aclupd_lat5``   5                ``$(BUILD)/h_aclupd_lat5_tb``
+=====================  ===============  ==========================================
+
+The two other latencies come from the define ``GR_TB_ACL_LAT``, which the
+testbench makefile sets from ``ACL_LAT`` and which gives ``ACL_WR_LAT`` and
+``ACL_RD_LAT`` that one value. No other build uses it. The cases are the same
+at every latency, and the expected command times follow the latency.
+
+A bucket write presented in cycle t lands at the end of cycle
+t + ``ACL_WR_LAT`` - 1. Besides the model checks, the testbench fails a run
+when a completion is first offered in a cycle before the last bucket write
+has landed, when a command is accepted before that cycle has ended, and when
+the committed generation flips before every earlier write has landed. The
+rule engine's checker (``dv/chk/gr_aclupd_chk.sv``) asserts the same three
+rules in the smoke test and the route-ACL build.
+
 Continuous integration
 ----------------------
 

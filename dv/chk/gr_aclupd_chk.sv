@@ -14,6 +14,7 @@ module gr_aclupd_chk
     input logic                                 cpl_ready,
     input cpl_t                                 cpl_data,
     input logic                                 init_done,
+    input logic                                 committed_gen,
     input logic [$clog2(ACL_STAGE_DEPTH+1)-1:0] staged,
     input logic [                          1:0] ctl_rd_en,
     input logic                                 ctl_wr_en,
@@ -34,6 +35,8 @@ module gr_aclupd_chk
   localparam int unsigned TABLE_SLOTS = BUCKET_SLOTS + ACL_STASH;
   localparam int unsigned NUMBER_W = $clog2(TABLE_SLOTS);
   localparam int unsigned MOVE_W = $clog2(ACL_MAX_MOVES + 2);
+  localparam int unsigned WAIT_W = $clog2(ACL_WR_LAT + 1);
+  localparam bit WRITE_SPANS = ACL_WR_LAT > 1;
 
   logic                      outstanding;
   logic    [      TAG_W-1:0] outstanding_tag;
@@ -48,6 +51,11 @@ module gr_aclupd_chk
   logic    [  SLOT_ID_W-1:0] dst_id;
   logic    [ACL_TABLE_W-1:0] src_table;
   logic    [ACL_TABLE_W-1:0] dst_table;
+  logic    [     WAIT_W-1:0] write_wait;
+  logic                      landed;
+  logic                      landed_q;
+  logic                      gen_q;
+  logic                      reset_q;
 
   assign {src_table, src_id} = move_src;
   assign {dst_table, dst_id} = move_dst;
@@ -108,6 +116,26 @@ module gr_aclupd_chk
     end
   end
 
+  // Count the cycles until the last bucket write lands
+  // A write presented in cycle t lands at the end of cycle t + ACL_WR_LAT - 1.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      write_wait <= '0;
+    end else if (ctl_wr_en) begin
+      write_wait <= WAIT_W'(ACL_WR_LAT - 1);
+    end else if (write_wait != '0) begin
+      write_wait <= write_wait - 1'b1;
+    end
+  end
+
+  assign landed = write_wait <= WAIT_W'(1) && !(WRITE_SPANS && ctl_wr_en);
+
+  always_ff @(posedge clk) begin
+    landed_q <= landed;
+    gen_q <= committed_gen;
+    reset_q <= rst;
+  end
+
   // No transfer in reset
   a_idle_in_reset :
   assert property (@(posedge clk) rst |-> !cmd_ready && !cpl_valid);
@@ -151,6 +179,17 @@ module gr_aclupd_chk
   assert property (@(posedge clk) disable iff (rst)
       outstanding && outstanding_opcode != OP_ACL_INSERT |-> age < AGE_W'(OTHER_CYCLES));
 
+  // Bucket writes land before the completion, the next command and the generation flip
+  a_cpl_after_writes :
+  assert property (@(posedge clk) disable iff (rst) cpl_valid |-> landed);
+
+  a_cmd_after_writes :
+  assert property (@(posedge clk) disable iff (rst) cmd_ready |-> write_wait == '0);
+
+  a_flip_after_writes :
+  assert property (@(posedge clk) disable iff (rst)
+      !reset_q && committed_gen != gen_q |-> landed_q);
+
   // Single-port RAMs
   a_ctl_single_port :
   assert property (@(posedge clk) disable iff (rst) !(ctl_wr_en && ctl_rd_en != '0));
@@ -192,6 +231,7 @@ bind gr_aclupd gr_aclupd_chk #(
     .cpl_ready        (cmd.cpl_ready),
     .cpl_data         (cmd.cpl_data),
     .init_done        (csr.acl_init_done),
+    .committed_gen    (csr.acl_committed_gen),
     .staged           (csr.acl_staged),
     .ctl_rd_en        (ctl_rd_en),
     .ctl_wr_en        (wr_en),

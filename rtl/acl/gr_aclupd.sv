@@ -196,6 +196,7 @@ module gr_aclupd
   logic        [ACL_CTL_RD_LAT-1:0]                    ctl_pending;
   logic                                                ctl_done;
   logic        [        LAND_W-1:0]                    land_q;
+  logic                                                landed;
   logic        [   ACL_TABLE_W-1:0]                    ctl_rd_table;
   logic        [               1:0]                    ctl_rd_en;
   logic        [               1:0][ACL_BUCKET_AW-1:0] ctl_rd_bucket;
@@ -272,8 +273,10 @@ module gr_aclupd
   // Handshakes
   // Gate both with rst, because the state reads idle or complete in the
   // first reset cycle and no transfer may happen while reset is asserted.
+  // Hold the completion until the last bucket write lands, so that a
+  // lookup after the completion sees every change of the command.
   assign cmd.cmd_ready = (state == S_IDLE) && !rst;
-  assign cmd.cpl_valid = (state == S_CPL) && !rst;
+  assign cmd.cpl_valid = (state == S_CPL) && landed && !rst;
 
   always_comb begin
     cmd.cpl_data = '0;
@@ -623,7 +626,7 @@ module gr_aclupd
         end
 
         S_SWEEP_WAIT: begin
-          if (dir_init_done) begin
+          if (dir_init_done && landed) begin
             init_done_q <= 1'b1;
             state <= S_IDLE;
           end
@@ -782,17 +785,15 @@ module gr_aclupd
           state <= S_CPL;
         end
 
-        // The generation flips once, before any slot is rewritten
-        // It waits for the staged bucket writes to land in the lane copies,
-        // because the lanes sample the generation with the tiles.
+        // The generation flips once, before any slot is rewritten. The
+        // staged bucket writes have landed by then, because the command
+        // before the commit held its completion until they had.
         S_NORM_START: begin
-          if (land_q <= LAND_W'(1)) begin
-            if (cmd_q.opcode == OP_ACL_COMMIT) begin
-              committed_gen_q <= ~committed_gen_q;
-            end
-            norm_index_q <= '0;
-            state <= S_NORM_READ;
+          if (cmd_q.opcode == OP_ACL_COMMIT) begin
+            committed_gen_q <= ~committed_gen_q;
           end
+          norm_index_q <= '0;
+          state <= S_NORM_READ;
         end
 
         S_NORM_READ: begin
@@ -829,7 +830,7 @@ module gr_aclupd
         end
 
         S_CPL: begin
-          if (cmd.cpl_ready) begin
+          if (cmd.cpl_valid && cmd.cpl_ready) begin
             state <= S_IDLE;
           end
         end
@@ -893,7 +894,7 @@ module gr_aclupd
 
   assign ctl_done = ctl_pending[ACL_CTL_RD_LAT-1];
 
-  // Count the cycles until the last bucket write lands in the lane copies
+  // Count the cycles until the last bucket write lands in every copy
   always_ff @(posedge clk) begin
     if (rst) begin
       land_q <= '0;
@@ -903,6 +904,8 @@ module gr_aclupd
       land_q <= land_q - 1'b1;
     end
   end
+
+  assign landed = land_q <= LAND_W'(1);
 
   // Step the victim choice
   always_ff @(posedge clk) begin

@@ -149,10 +149,6 @@ Each figure names the make target whose run printed it.
   entries per level) derive a write latency of 2 from their depth but are
   still built as flat one-cycle arrays, because the allocator's node path
   expects its data one cycle after the read.
-- With a bucket write latency above 2, which the shipped geometry never
-  gives, the rule engine completes a command and takes the next one before
-  its last write has reached the tables. The rule engine's testbench shows
-  this at latency 5.
 - The tile-group registers load only on a hit, so that synthesis keeps one
   copy per group, and they cost area: about 3,500 write-data registers for
   a lane copy of the level-8 node pool, and about 56,000 for one of the
