@@ -2,6 +2,7 @@
 
 module gr_aclupd
   import gr_pkg::*;
+  import gr_aclupd_pkg::*;
 (
     input logic             clk,
     input logic             rst,
@@ -10,98 +11,10 @@ module gr_aclupd
           gr_csr_if.aclupd  csr
 );
 
-  localparam int unsigned INDEX_W = (ACL_STASH_W > ACL_SLOT_W) ? ACL_STASH_W : ACL_SLOT_W;
-  localparam int unsigned STAGE_COUNT_W = $clog2(ACL_STAGE_DEPTH + 1);
-  localparam int unsigned STAGE_INDEX_W = $clog2(ACL_STAGE_DEPTH);
-  localparam int unsigned PATH_LENGTH_W = $clog2(ACL_MAX_MOVES + 1);
-  localparam int unsigned PATH_INDEX_W = $clog2(ACL_MAX_MOVES);
   localparam int unsigned FILL_W = $clog2(2 * ACL_BUCKETS * ACL_SLOTS + ACL_STASH + 1);
-  localparam int unsigned CANDIDATES = 2 * ACL_SLOTS;
-  localparam int unsigned CANDIDATE_W = $clog2(CANDIDATES);
   localparam int unsigned LFSR_W = 16;
   localparam logic [LFSR_W-1:0] LFSR_SEED = 16'hACE1;
   localparam int unsigned LAND_W = $clog2(ACL_WR_LAT + 1);
-
-  typedef struct packed {
-    logic [ACL_TABLE_W-1:0]   table_id;
-    logic                     stash;
-    logic                     way;
-    logic [ACL_BUCKET_AW-1:0] bucket;
-    logic [INDEX_W-1:0]       index;
-  } location_t;
-
-  typedef struct packed {
-    logic      present;
-    location_t location;
-  } dir_entry_t;
-
-  localparam int unsigned LOC_W = $bits(location_t);
-  localparam int unsigned DIR_W = $bits(dir_entry_t);
-
-  typedef enum logic [4:0] {
-    S_SWEEP,
-    S_SWEEP_WAIT,
-    S_IDLE,
-    S_INS_START,
-    S_INS_DIR,
-    S_INS_HASH,
-    S_INS_READ,
-    S_INS_PICK,
-    S_PATH_HASH,
-    S_PATH_READ,
-    S_PATH_PICK,
-    S_EXEC_READ,
-    S_EXEC_DATA,
-    S_EXEC_WRITE,
-    S_DEL_START,
-    S_DEL_DIR,
-    S_DEL_DATA,
-    S_DEL_DECIDE,
-    S_NORM_START,
-    S_NORM_READ,
-    S_NORM_DATA,
-    S_NORM_WRITE,
-    S_TUPLE,
-    S_CPL
-  } state_e;
-
-  // Lowest set bit of a mask
-  function automatic logic [CANDIDATE_W-1:0] first_set(input logic [CANDIDATES-1:0] mask);
-    logic [CANDIDATE_W-1:0] choice;
-    choice = '0;
-    for (int index = CANDIDATES - 1; index >= 0; index--) begin
-      if (mask[index]) begin
-        choice = CANDIDATE_W'(index);
-      end
-    end
-    return choice;
-  endfunction
-
-  // First set bit at or after a pseudo-random start, wrapping around
-  function automatic logic [CANDIDATE_W-1:0] rotate_pick(input logic [CANDIDATES-1:0] mask,
-                                                         input logic [CANDIDATE_W-1:0] start);
-    logic [CANDIDATE_W-1:0] choice;
-    logic [CANDIDATE_W-1:0] index;
-    logic found;
-    choice = '0;
-    found  = 1'b0;
-    for (int offset = 0; offset < CANDIDATES; offset++) begin
-      index = start + CANDIDATE_W'(offset);
-      if (!found && mask[index]) begin
-        choice = index;
-        found  = 1'b1;
-      end
-    end
-    return choice;
-  endfunction
-
-  function automatic acl_bucket_t replace_slot(
-      input acl_bucket_t word, input logic [ACL_SLOT_W-1:0] index, input acl_slot_t slot);
-    acl_bucket_t result;
-    result = word;
-    result[index] = slot;
-    return result;
-  endfunction
 
   // Rule checks that need the table's tuple
   /* verilator lint_off UNUSEDSIGNAL */
@@ -142,25 +55,19 @@ module gr_aclupd
   logic                                                cmd_fire;
   acl_tuple_t                                          table_tuple;
   acl_slot_t                                           new_slot;
+  acl_bucket_t [               1:0]                    words_q;
+  logic                                                insert_step;
 
   // Insert and path search
   logic                                                field_bad_q;
   logic                                                present_q;
-  logic        [               1:0][ACL_BUCKET_AW-1:0] home_bucket_q;
-  acl_bucket_t [               1:0]                    words_q;
   logic                                                cur_way_q;
-  logic        [ ACL_BUCKET_AW-1:0]                    cur_bucket_q;
-  logic        [    CANDIDATES-1:0]                    home_free;
-  logic        [     ACL_SLOTS-1:0]                    cur_free;
-  logic        [     ACL_SLOTS-1:0]                    cur_eligible;
-  logic        [   CANDIDATE_W-1:0]                    home_choice;
-  // The choice wraps over a doubled mask, so its top bit is not a slot.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        [   CANDIDATE_W-1:0]                    cur_choice;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic        [    ACL_SLOT_W-1:0]                    cur_free_slot;
+  logic                                                hash_done;
+  logic                                                home_has_free;
   logic                                                home_way;
-  logic        [    ACL_SLOT_W-1:0]                    home_slot;
+  logic        [ ACL_BUCKET_AW-1:0]                    cur_bucket;
+  logic        [    ACL_SLOT_W-1:0]                    cur_free_slot;
+  logic        [ PATH_LENGTH_W-1:0]                    path_length;
   logic                                                path_end_free;
   logic                                                path_end_stash;
 
@@ -169,27 +76,17 @@ module gr_aclupd
   logic                                                exec_new_q;
   location_t                                           dest_q;
   location_t                                           src_location;
-  acl_slot_t                                           carry;
 
   // Delete and normalization
   location_t                                           dir_location_q;
   logic        [ STAGE_INDEX_W-1:0]                    norm_index_q;
-  location_t                                           focus;
-  acl_slot_t                                           focus_slot;
-  acl_slot_t                                           norm_slot;
-  logic                                                norm_change;
+  logic                                                focus_stash;
+  slot_state_e                                         focus_state;
   logic                                                norm_last;
-
-  // Hash pipeline
-  logic                                                hash_start;
-  // Only the hashed fields of the rule reach the pipeline.
+  // Observed by the cover module
   /* verilator lint_off UNUSEDSIGNAL */
-  acl_rule_t                                           hash_rule;
+  logic                                                norm_change;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                                hash_done;
-  logic        [ ACL_BUCKET_AW-1:0]                    hash_bucket0;
-  logic        [ ACL_BUCKET_AW-1:0]                    hash_bucket1;
-  logic        [ ACL_BUCKET_AW-1:0]                    hash_alt_bucket;
 
   // Control copy
   logic                                                ctl_issue;
@@ -241,19 +138,6 @@ module gr_aclupd
   logic                                                stage_rd_void;
   location_t                                           stage_rd_location;
 
-  // Path registers
-  logic                                                path_clear;
-  logic        [ PATH_LENGTH_W-1:0]                    path_length;
-  logic                                                path_push;
-  logic                                                path_push_way;
-  logic        [ ACL_BUCKET_AW-1:0]                    path_push_bucket;
-  logic        [    ACL_SLOT_W-1:0]                    path_push_slot;
-  logic                                                path_probe;
-  logic        [     ACL_SLOTS-1:0]                    on_path;
-  logic                                                path_rd_way;
-  logic        [ ACL_BUCKET_AW-1:0]                    path_rd_bucket;
-  logic        [    ACL_SLOT_W-1:0]                    path_rd_slot;
-
   // Counter changes
   logic                                                fill_up;
   logic                                                fill_down;
@@ -265,6 +149,9 @@ module gr_aclupd
   logic                                                move_src_valid;
   logic                                                move_dst_occupied;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  gr_aclupd_req_if insert_req ();
+  gr_aclupd_req_if norm_req ();
 
   assign cmd_fire = cmd.cmd_valid && cmd.cmd_ready;
   assign table_tuple = tuple_q[cmd_q.acl_table];
@@ -309,297 +196,45 @@ module gr_aclupd
     accepted_rule.dst &= prefix_mask(accepted_rule.family, accepted_rule.dst_len);
   end
 
-  // Free and eligible slots of the buckets read
+  // Take the ports of the step from its unit
+  assign insert_step = state inside {S_INS_START, S_INS_DIR, S_INS_HASH, S_INS_READ, S_INS_PICK,
+      S_PATH_HASH, S_PATH_READ, S_PATH_PICK, S_EXEC_READ, S_EXEC_DATA, S_EXEC_WRITE};
+
+  assign ctl_issue = insert_step ? insert_req.ctl_issue : norm_req.ctl_issue;
+  assign ctl_rd_table = insert_step ? insert_req.ctl_rd_table : norm_req.ctl_rd_table;
+  assign ctl_rd_en = insert_step ? insert_req.ctl_rd_en : norm_req.ctl_rd_en;
+  assign ctl_rd_bucket = insert_step ? insert_req.ctl_rd_bucket : norm_req.ctl_rd_bucket;
+  assign wr_table = insert_step ? insert_req.wr_table : norm_req.wr_table;
+  assign wr_way = insert_step ? insert_req.wr_way : norm_req.wr_way;
+  assign wr_data = insert_step ? insert_req.wr_data : norm_req.wr_data;
+  assign stash_wr_en = insert_step ? insert_req.stash_wr_en : norm_req.stash_wr_en;
+  assign stash_wr_index = insert_step ? insert_req.stash_wr_index : norm_req.stash_wr_index;
+  assign stash_wr_data = insert_step ? insert_req.stash_wr_data : norm_req.stash_wr_data;
+  assign stash_rd_table = insert_step ? insert_req.stash_rd_table : norm_req.stash_rd_table;
+  assign stash_rd_index = insert_step ? insert_req.stash_rd_index : norm_req.stash_rd_index;
+  assign dir_rd_en = insert_step ? insert_req.dir_rd_en : norm_req.dir_rd_en;
+  assign dir_rd_id = insert_step ? insert_req.dir_rd_id : norm_req.dir_rd_id;
+  assign dir_wr_en = insert_step ? insert_req.dir_wr_en : norm_req.dir_wr_en;
+  assign dir_wr_id = insert_step ? insert_req.dir_wr_id : norm_req.dir_wr_id;
+  assign dir_wr_data = insert_step ? insert_req.dir_wr_data : norm_req.dir_wr_data;
+  assign stage_add = insert_step ? insert_req.stage_add : norm_req.stage_add;
+  assign stage_add_void = insert_step ? insert_req.stage_add_void : norm_req.stage_add_void;
+  assign stage_add_location =
+      insert_step ? insert_req.stage_add_location : norm_req.stage_add_location;
+  assign stage_relocate = insert_step ? insert_req.stage_relocate : norm_req.stage_relocate;
+  assign stage_clear = insert_step ? insert_req.stage_clear : norm_req.stage_clear;
+  assign fill_up = insert_step ? insert_req.fill_up : norm_req.fill_up;
+  assign fill_down = insert_step ? insert_req.fill_down : norm_req.fill_down;
+  assign fill_table = insert_step ? insert_req.fill_table : norm_req.fill_table;
+
+  // Write every table and way of one bucket during the sweep
+  assign wr_en = (state == S_SWEEP) || (insert_step ? insert_req.wr_en : norm_req.wr_en);
+  assign wr_all = state == S_SWEEP;
   always_comb begin
-    for (int slot = 0; slot < ACL_SLOTS; slot++) begin
-      home_free[slot] = words_q[0][slot].state == SLOT_FREE;
-      home_free[ACL_SLOTS+slot] = words_q[1][slot].state == SLOT_FREE;
-      cur_free[slot] = words_q[cur_way_q][slot].state == SLOT_FREE;
+    wr_bucket = insert_step ? insert_req.wr_bucket : norm_req.wr_bucket;
+    if (state == S_SWEEP) begin
+      wr_bucket = sweep_bucket;
     end
-  end
-
-  // Skip slots that the path already holds. Executing a path through one slot
-  // twice would overwrite a rule that had just moved there.
-  assign cur_eligible = ~cur_free & ~on_path;
-
-  // Take the first free home slot, or else start the path at a random one
-  always_comb begin
-    if (home_free != '0) begin
-      home_choice = first_set(home_free);
-    end else begin
-      home_choice = rotate_pick('1, lfsr[CANDIDATE_W-1:0]);
-    end
-  end
-
-  assign {home_way, home_slot} = home_choice;
-  assign cur_free_slot = ACL_SLOT_W'(first_set(CANDIDATES'(cur_free)));
-  assign cur_choice = rotate_pick({cur_eligible, cur_eligible}, lfsr[CANDIDATE_W-1:0]);
-  assign path_end_free = cur_free != '0;
-  assign path_end_stash = path_length == PATH_LENGTH_W'(ACL_MAX_MOVES) || cur_eligible == '0;
-  assign hash_alt_bucket = cur_way_q ? hash_bucket1 : hash_bucket0;
-
-  // Slot that a delete or a normalization step works on
-  always_comb begin
-    focus = (state == S_DEL_DIR || state == S_DEL_DATA || state == S_DEL_DECIDE) ?
-        dir_location_q : stage_rd_location;
-    if (state == S_DEL_DIR) begin
-      focus = dir_rd_data.location;
-    end
-    focus_slot = focus.stash ? stash_rd_data : words_q[focus.way][focus.index[ACL_SLOT_W-1:0]];
-  end
-
-  // Stash entry of the delete, the normalization step or the path end
-  always_comb begin
-    stash_rd_table = cmd_q.acl_table;
-    stash_rd_index = dest_q.index[ACL_STASH_W-1:0];
-    if (state == S_DEL_DECIDE || state == S_NORM_WRITE) begin
-      stash_rd_table = focus.table_id;
-      stash_rd_index = focus.index[ACL_STASH_W-1:0];
-    end
-  end
-
-  // New state of a staged slot after a commit or a discard
-  always_comb begin
-    norm_slot   = focus_slot;
-    norm_change = 1'b1;
-    unique case (focus_slot.state)
-      SLOT_INS: norm_slot.state = (cmd_q.opcode == OP_ACL_COMMIT) ? SLOT_LIVE : SLOT_FREE;
-      SLOT_DEL: norm_slot.state = (cmd_q.opcode == OP_ACL_COMMIT) ? SLOT_FREE : SLOT_LIVE;
-      default:  norm_change = 1'b0;
-    endcase
-  end
-
-  assign norm_last = STAGE_COUNT_W'(norm_index_q) == stage_count - 1'b1;
-
-  // Source of the current move, from the path registers
-  always_comb begin
-    src_location = '0;
-    src_location.table_id = cmd_q.acl_table;
-    src_location.way = path_rd_way;
-    src_location.bucket = path_rd_bucket;
-    src_location.index = INDEX_W'(path_rd_slot);
-    carry = exec_new_q ? new_slot : words_q[path_rd_way][path_rd_slot];
-  end
-
-  // Drive the RAM, stash, directory and list ports of each state
-  always_comb begin
-    hash_start = 1'b0;
-    hash_rule = cmd_q.acl_rule;
-    ctl_issue = 1'b0;
-    ctl_rd_table = cmd_q.acl_table;
-    ctl_rd_en = '0;
-    ctl_rd_bucket = '0;
-    wr_en = 1'b0;
-    wr_all = 1'b0;
-    wr_table = cmd_q.acl_table;
-    wr_way = 1'b0;
-    wr_bucket = '0;
-    wr_data = '0;
-    stash_wr_en = 1'b0;
-    stash_wr_index = '0;
-    stash_wr_data = carry;
-    dir_rd_en = 1'b0;
-    dir_rd_id = cmd_q.acl_rule.id;
-    dir_wr_en = 1'b0;
-    dir_wr_id = cmd_q.acl_rule.id;
-    dir_wr_data = '0;
-    stage_add = 1'b0;
-    stage_add_void = 1'b0;
-    stage_add_location = '0;
-    stage_relocate = 1'b0;
-    stage_clear = 1'b0;
-    path_clear = 1'b0;
-    path_push = 1'b0;
-    path_push_way = 1'b0;
-    path_push_bucket = '0;
-    path_push_slot = '0;
-    path_probe = 1'b0;
-    fill_up = 1'b0;
-    fill_down = 1'b0;
-    fill_table = cmd_q.acl_table;
-    move_valid = 1'b0;
-    move_src_valid = 1'b0;
-    move_dst_occupied = 1'b0;
-
-    unique case (state)
-      S_SWEEP: begin
-        wr_en = 1'b1;
-        wr_all = 1'b1;
-        wr_bucket = sweep_bucket;
-      end
-
-      S_INS_START: begin
-        dir_rd_en  = 1'b1;
-        hash_start = 1'b1;
-        path_clear = 1'b1;
-      end
-
-      S_INS_HASH: begin
-        if (hash_done && !field_bad_q && !present_q && !stage_full) begin
-          ctl_issue = 1'b1;
-          ctl_rd_en = 2'b11;
-          ctl_rd_bucket = {hash_bucket1, hash_bucket0};
-        end
-      end
-
-      S_INS_PICK: begin
-        if (home_free != '0) begin
-          wr_en = 1'b1;
-          wr_way = home_way;
-          wr_bucket = home_bucket_q[home_way];
-          wr_data = replace_slot(words_q[home_way], home_slot, new_slot);
-          dir_wr_en = 1'b1;
-          dir_wr_data = '{
-              present: 1'b1,
-              location: '{
-                  cmd_q.acl_table,
-                  1'b0,
-                  home_way,
-                  home_bucket_q[home_way],
-                  INDEX_W'(home_slot)
-              }
-          };
-          stage_add = 1'b1;
-          stage_add_location = dir_wr_data.location;
-          fill_up = 1'b1;
-        end else begin
-          path_push = 1'b1;
-          path_push_way = home_way;
-          path_push_bucket = home_bucket_q[home_way];
-          path_push_slot = home_slot;
-          hash_start = 1'b1;
-          hash_rule = words_q[home_way][home_slot].rule;
-        end
-      end
-
-      S_PATH_HASH: begin
-        if (hash_done) begin
-          ctl_issue = 1'b1;
-          ctl_rd_en[cur_way_q] = 1'b1;
-          ctl_rd_bucket[cur_way_q] = hash_alt_bucket;
-          path_probe = 1'b1;
-        end
-      end
-
-      S_PATH_PICK: begin
-        if (!path_end_free && !path_end_stash) begin
-          path_push = 1'b1;
-          path_push_way = cur_way_q;
-          path_push_bucket = cur_bucket_q;
-          path_push_slot = cur_choice[ACL_SLOT_W-1:0];
-          hash_start = 1'b1;
-          hash_rule = words_q[cur_way_q][cur_choice[ACL_SLOT_W-1:0]].rule;
-        end
-      end
-
-      S_EXEC_READ: begin
-        ctl_issue = 1'b1;
-        if (!exec_new_q) begin
-          ctl_rd_en[path_rd_way] = 1'b1;
-          ctl_rd_bucket[path_rd_way] = path_rd_bucket;
-        end
-        if (!dest_q.stash) begin
-          ctl_rd_en[dest_q.way] = 1'b1;
-          ctl_rd_bucket[dest_q.way] = dest_q.bucket;
-        end
-      end
-
-      // Write the moved rule to its new place, whose old rule already moved
-      S_EXEC_WRITE: begin
-        if (dest_q.stash) begin
-          stash_wr_en = 1'b1;
-          stash_wr_index = dest_q.index[ACL_STASH_W-1:0];
-          move_dst_occupied = stash_rd_data.state != SLOT_FREE;
-        end else begin
-          wr_en = 1'b1;
-          wr_way = dest_q.way;
-          wr_bucket = dest_q.bucket;
-          wr_data = replace_slot(words_q[dest_q.way], dest_q.index[ACL_SLOT_W-1:0], carry);
-          move_dst_occupied = words_q[dest_q.way][dest_q.index[ACL_SLOT_W-1:0]].state != SLOT_FREE;
-        end
-        dir_wr_en = 1'b1;
-        dir_wr_id = carry.rule.id;
-        dir_wr_data = '{present: 1'b1, location: dest_q};
-        move_valid = 1'b1;
-        move_src_valid = !exec_new_q;
-        if (exec_new_q) begin
-          stage_add = 1'b1;
-          stage_add_location = dest_q;
-          fill_up = 1'b1;
-        end else begin
-          stage_relocate = 1'b1;
-        end
-      end
-
-      S_DEL_START: begin
-        dir_rd_en = 1'b1;
-      end
-
-      S_DEL_DIR: begin
-        ctl_rd_table = focus.table_id;
-        if (dir_rd_valid && dir_rd_data.present && !focus.stash) begin
-          ctl_issue = 1'b1;
-          ctl_rd_en[focus.way] = 1'b1;
-          ctl_rd_bucket[focus.way] = focus.bucket;
-        end
-      end
-
-      S_DEL_DECIDE: begin
-        wr_table   = focus.table_id;
-        fill_table = focus.table_id;
-        if (focus_slot.state != SLOT_DEL && focus_slot.state != SLOT_FREE && !stage_full) begin
-          stage_add = 1'b1;
-          stage_add_location = focus;
-          stash_wr_en = focus.stash;
-          stash_wr_index = focus.index[ACL_STASH_W-1:0];
-          wr_en = !focus.stash;
-          wr_way = focus.way;
-          wr_bucket = focus.bucket;
-          if (focus_slot.state == SLOT_INS) begin
-            stash_wr_data = '{state: SLOT_FREE, gen: focus_slot.gen, rule: focus_slot.rule};
-            stage_add_void = 1'b1;
-            dir_wr_en = 1'b1;
-            fill_down = 1'b1;
-          end else begin
-            stash_wr_data = '{state: SLOT_DEL, gen: ~committed_gen_q, rule: focus_slot.rule};
-          end
-          wr_data = replace_slot(words_q[focus.way], focus.index[ACL_SLOT_W-1:0], stash_wr_data);
-        end
-      end
-
-      S_NORM_READ: begin
-        ctl_rd_table = focus.table_id;
-        stage_clear  = stage_rd_void && norm_last;
-        if (!stage_rd_void && !focus.stash) begin
-          ctl_issue = 1'b1;
-          ctl_rd_en[focus.way] = 1'b1;
-          ctl_rd_bucket[focus.way] = focus.bucket;
-        end
-      end
-
-      S_NORM_WRITE: begin
-        wr_table   = focus.table_id;
-        fill_table = focus.table_id;
-        if (norm_change) begin
-          stash_wr_en = focus.stash;
-          stash_wr_index = focus.index[ACL_STASH_W-1:0];
-          stash_wr_data = norm_slot;
-          wr_en = !focus.stash;
-          wr_way = focus.way;
-          wr_bucket = focus.bucket;
-          wr_data = replace_slot(words_q[focus.way], focus.index[ACL_SLOT_W-1:0], norm_slot);
-          if (norm_slot.state == SLOT_FREE) begin
-            dir_wr_en = 1'b1;
-            dir_wr_id = focus_slot.rule.id;
-            fill_down = 1'b1;
-          end
-        end
-        stage_clear = norm_last;
-      end
-
-      default: begin
-      end
-    endcase
   end
 
   // Sequence each command
@@ -688,7 +323,7 @@ module gr_aclupd
         end
 
         S_INS_PICK: begin
-          if (home_free != '0) begin
+          if (home_has_free) begin
             state <= S_CPL;
           end else begin
             cur_way_q <= ~home_way;
@@ -716,7 +351,7 @@ module gr_aclupd
           dest_q.table_id <= cmd_q.acl_table;
           if (path_end_free) begin
             dest_q.way <= cur_way_q;
-            dest_q.bucket <= cur_bucket_q;
+            dest_q.bucket <= cur_bucket;
             dest_q.index <= INDEX_W'(cur_free_slot);
             state <= S_EXEC_READ;
           end else if (path_end_stash) begin
@@ -777,7 +412,7 @@ module gr_aclupd
         end
 
         S_DEL_DECIDE: begin
-          if (focus_slot.state == SLOT_DEL || focus_slot.state == SLOT_FREE) begin
+          if (focus_state == SLOT_DEL || focus_state == SLOT_FREE) begin
             code_q <= ERR_NOT_FOUND;
           end else if (stage_full) begin
             code_q <= ERR_STAGE_FULL;
@@ -801,7 +436,7 @@ module gr_aclupd
             norm_index_q <= norm_index_q + 1'b1;
             state <= norm_last ? S_CPL : S_NORM_READ;
           end else begin
-            state <= focus.stash ? S_NORM_WRITE : S_NORM_DATA;
+            state <= focus_stash ? S_NORM_WRITE : S_NORM_DATA;
           end
         end
 
@@ -851,12 +486,6 @@ module gr_aclupd
     end
     if ((state == S_INS_DIR) && dir_rd_valid) begin
       present_q <= dir_rd_data.present;
-    end
-    if (state == S_INS_HASH) begin
-      home_bucket_q <= {hash_bucket1, hash_bucket0};
-    end
-    if (state == S_PATH_HASH) begin
-      cur_bucket_q <= hash_alt_bucket;
     end
     if (state == S_DEL_DIR) begin
       dir_location_q <= dir_rd_data.location;
@@ -916,21 +545,59 @@ module gr_aclupd
     end
   end
 
-  gr_aclupd_hash u_hash (
-      .clk     (clk),
-      .rst     (rst),
-      .start   (hash_start),
-      .tuple   (table_tuple),
-      // Ports hash by their low bound, which is the port when exact
-      .vrf     (hash_rule.vrf),
-      .src     (hash_rule.src),
-      .dst     (hash_rule.dst),
-      .protocol(hash_rule.protocol),
-      .sport   (hash_rule.sport_lo),
-      .dport   (hash_rule.dport_lo),
-      .done    (hash_done),
-      .bucket0 (hash_bucket0),
-      .bucket1 (hash_bucket1)
+  gr_aclupd_insert u_insert (
+      .clk              (clk),
+      .rst              (rst),
+      .state            (state),
+      .table_id         (cmd_q.acl_table),
+      .tuple            (table_tuple),
+      .new_slot         (new_slot),
+      .field_bad        (field_bad_q),
+      .present          (present_q),
+      .stage_full       (stage_full),
+      .words            (words_q),
+      .cur_way          (cur_way_q),
+      .pick_start       (lfsr[CANDIDATE_W-1:0]),
+      .exec_index       (exec_index_q),
+      .exec_new         (exec_new_q),
+      .dest             (dest_q),
+      .stash_rd_state   (stash_rd_data.state),
+      .req              (insert_req.unit),
+      .hash_done        (hash_done),
+      .home_has_free    (home_has_free),
+      .home_way         (home_way),
+      .cur_bucket       (cur_bucket),
+      .cur_free_slot    (cur_free_slot),
+      .path_length      (path_length),
+      .path_end_free    (path_end_free),
+      .path_end_stash   (path_end_stash),
+      .src_location     (src_location),
+      .move_valid       (move_valid),
+      .move_src_valid   (move_src_valid),
+      .move_dst_occupied(move_dst_occupied)
+  );
+
+  gr_aclupd_norm u_norm (
+      .state            (state),
+      .table_id         (cmd_q.acl_table),
+      .rule_id          (cmd_q.acl_rule.id),
+      .commit           (cmd_q.opcode == OP_ACL_COMMIT),
+      .committed_gen    (committed_gen_q),
+      .stage_full       (stage_full),
+      .words            (words_q),
+      .dir_rd_valid     (dir_rd_valid),
+      .dir_rd_data      (dir_rd_data),
+      .dir_location     (dir_location_q),
+      .stage_count      (stage_count),
+      .norm_index       (norm_index_q),
+      .stage_rd_void    (stage_rd_void),
+      .stage_rd_location(stage_rd_location),
+      .stash_rd_data    (stash_rd_data),
+      .req              (norm_req.unit),
+      .focus_stash      (focus_stash),
+      .focus_state      (focus_state),
+      .norm_change      (norm_change),
+      .norm_last        (norm_last)
   );
 
   gr_aclupd_ctl u_ctl (
@@ -995,25 +662,6 @@ module gr_aclupd
       .rd_index     (norm_index_q),
       .rd_void      (stage_rd_void),
       .rd_location  (stage_rd_location)
-  );
-
-  gr_aclupd_path u_path (
-      .clk         (clk),
-      .rst         (rst),
-      .clear       (path_clear),
-      .length      (path_length),
-      .push        (path_push),
-      .push_way    (path_push_way),
-      .push_bucket (path_push_bucket),
-      .push_slot   (path_push_slot),
-      .probe       (path_probe),
-      .probe_way   (cur_way_q),
-      .probe_bucket(hash_alt_bucket),
-      .on_path     (on_path),
-      .rd_index    (exec_index_q),
-      .rd_way      (path_rd_way),
-      .rd_bucket   (path_rd_bucket),
-      .rd_slot     (path_rd_slot)
   );
 
 endmodule

@@ -7,7 +7,10 @@ JOBS  ?= 2
 RTL_FILES := rtl/pkg/gr_pkg.sv rtl/if/gr_cmd_if.sv rtl/if/gr_acl_tbl_if.sv rtl/if/gr_csr_if.sv \
              rtl/prim/gr_ram_or_tree.sv rtl/prim/gr_ram_rf_group.sv rtl/prim/gr_ram_sp_group.sv \
              rtl/prim/gr_ram_sp.sv rtl/prim/gr_ram_1r1w.sv rtl/lkfe/gr_crc32.sv \
-             $(patsubst $(ROOT)/%,%,$(wildcard $(ROOT)/rtl/acl/gr_acl_pkg.sv $(ROOT)/rtl/acl/gr_aclupd*.sv))
+             rtl/acl/gr_acl_pkg.sv rtl/acl/gr_aclupd_pkg.sv rtl/if/gr_aclupd_req_if.sv \
+             rtl/acl/gr_aclupd_hash.sv rtl/acl/gr_aclupd_dir.sv rtl/acl/gr_aclupd_path.sv \
+             rtl/acl/gr_aclupd_stage.sv rtl/acl/gr_aclupd_stash.sv rtl/acl/gr_aclupd_ctl.sv \
+             rtl/acl/gr_aclupd_insert.sv rtl/acl/gr_aclupd_norm.sv rtl/acl/gr_aclupd.sv
 TB_FILES  := dv/unit/aclupd/gr_aclupd_tb.vlt dv/unit/aclupd/gr_aclupd_tb_pkg.sv \
              formal/gr_cuckoo_sva.sv dv/unit/aclupd/gr_aclupd_tb.sv
 SOURCES   := $(addprefix $(ROOT)/,$(RTL_FILES) $(TB_FILES)) $(ROOT)/dv/unit/aclupd/gr_aclupd_tests.svh

@@ -8,12 +8,16 @@ rtl/prim/gr_ram_rf_group.sv
 rtl/prim/gr_ram_sp_group.sv
 rtl/prim/gr_ram_sp.sv
 rtl/lkfe/gr_crc32.sv
+rtl/acl/gr_aclupd_pkg.sv
+rtl/if/gr_aclupd_req_if.sv
 rtl/acl/gr_aclupd_hash.sv
 rtl/acl/gr_aclupd_ctl.sv
 rtl/acl/gr_aclupd_dir.sv
 rtl/acl/gr_aclupd_stage.sv
 rtl/acl/gr_aclupd_path.sv
 rtl/acl/gr_aclupd_stash.sv
+rtl/acl/gr_aclupd_insert.sv
+rtl/acl/gr_aclupd_norm.sv
 rtl/acl/gr_aclupd.sv
 dv/chk/gr_aclupd_chk.sv
 dv/unit/aclupd_smoke/gr_aclupd_smoke_tb.sv

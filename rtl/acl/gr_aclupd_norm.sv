@@ -1,0 +1,175 @@
+// ACL rule delete and normalization
+
+module gr_aclupd_norm
+  import gr_pkg::*;
+  import gr_aclupd_pkg::*;
+(
+    // Step and command
+    input state_e                          state,
+    input logic        [  ACL_TABLE_W-1:0] table_id,
+    input logic        [    RULE_ID_W-1:0] rule_id,
+    input logic                            commit,
+    input logic                            committed_gen,
+    input logic                            stage_full,
+    input acl_bucket_t [              1:0] words,
+    input logic                            dir_rd_valid,
+    input dir_entry_t                      dir_rd_data,
+    input location_t                       dir_location,
+    input logic        [STAGE_COUNT_W-1:0] stage_count,
+    input logic        [STAGE_INDEX_W-1:0] norm_index,
+    input logic                            stage_rd_void,
+    input location_t                       stage_rd_location,
+    input acl_slot_t                       stash_rd_data,
+
+    // Requests of the delete and normalization steps
+    gr_aclupd_req_if.unit req,
+
+    // Slot worked on and its new state
+    output logic        focus_stash,
+    output slot_state_e focus_state,
+    output logic        norm_change,
+    output logic        norm_last
+);
+
+  location_t focus;
+  acl_slot_t focus_slot;
+  acl_slot_t norm_slot;
+
+  // Slot that a delete or a normalization step works on
+  always_comb begin
+    focus = (state == S_DEL_DIR || state == S_DEL_DATA || state == S_DEL_DECIDE) ?
+        dir_location : stage_rd_location;
+    if (state == S_DEL_DIR) begin
+      focus = dir_rd_data.location;
+    end
+    focus_slot = focus.stash ? stash_rd_data : words[focus.way][focus.index[ACL_SLOT_W-1:0]];
+  end
+
+  assign focus_stash = focus.stash;
+  assign focus_state = focus_slot.state;
+
+  // New state of a staged slot after a commit or a discard
+  always_comb begin
+    norm_slot   = focus_slot;
+    norm_change = 1'b1;
+    unique case (focus_slot.state)
+      SLOT_INS: norm_slot.state = commit ? SLOT_LIVE : SLOT_FREE;
+      SLOT_DEL: norm_slot.state = commit ? SLOT_FREE : SLOT_LIVE;
+      default:  norm_change = 1'b0;
+    endcase
+  end
+
+  assign norm_last = STAGE_COUNT_W'(norm_index) == stage_count - 1'b1;
+
+  // Stash entry of the delete or the normalization step
+  always_comb begin
+    req.stash_rd_table = table_id;
+    req.stash_rd_index = '0;
+    if (state == S_DEL_DECIDE || state == S_NORM_WRITE) begin
+      req.stash_rd_table = focus.table_id;
+      req.stash_rd_index = focus.index[ACL_STASH_W-1:0];
+    end
+  end
+
+  // Drive the ports of each delete and normalization step
+  always_comb begin
+    req.ctl_issue = 1'b0;
+    req.ctl_rd_table = table_id;
+    req.ctl_rd_en = '0;
+    req.ctl_rd_bucket = '0;
+    req.wr_en = 1'b0;
+    req.wr_table = table_id;
+    req.wr_way = 1'b0;
+    req.wr_bucket = '0;
+    req.wr_data = '0;
+    req.stash_wr_en = 1'b0;
+    req.stash_wr_index = '0;
+    req.stash_wr_data = '0;
+    req.dir_rd_en = 1'b0;
+    req.dir_rd_id = rule_id;
+    req.dir_wr_en = 1'b0;
+    req.dir_wr_id = rule_id;
+    req.dir_wr_data = '0;
+    req.stage_add = 1'b0;
+    req.stage_add_void = 1'b0;
+    req.stage_add_location = '0;
+    req.stage_relocate = 1'b0;
+    req.stage_clear = 1'b0;
+    req.fill_up = 1'b0;
+    req.fill_down = 1'b0;
+    req.fill_table = table_id;
+
+    unique case (state)
+      S_DEL_START: begin
+        req.dir_rd_en = 1'b1;
+      end
+
+      S_DEL_DIR: begin
+        req.ctl_rd_table = focus.table_id;
+        if (dir_rd_valid && dir_rd_data.present && !focus.stash) begin
+          req.ctl_issue = 1'b1;
+          req.ctl_rd_en[focus.way] = 1'b1;
+          req.ctl_rd_bucket[focus.way] = focus.bucket;
+        end
+      end
+
+      S_DEL_DECIDE: begin
+        req.wr_table   = focus.table_id;
+        req.fill_table = focus.table_id;
+        if (focus_slot.state != SLOT_DEL && focus_slot.state != SLOT_FREE && !stage_full) begin
+          req.stage_add = 1'b1;
+          req.stage_add_location = focus;
+          req.stash_wr_en = focus.stash;
+          req.stash_wr_index = focus.index[ACL_STASH_W-1:0];
+          req.wr_en = !focus.stash;
+          req.wr_way = focus.way;
+          req.wr_bucket = focus.bucket;
+          if (focus_slot.state == SLOT_INS) begin
+            req.stash_wr_data = '{state: SLOT_FREE, gen: focus_slot.gen, rule: focus_slot.rule};
+            req.stage_add_void = 1'b1;
+            req.dir_wr_en = 1'b1;
+            req.fill_down = 1'b1;
+          end else begin
+            req.stash_wr_data = '{state: SLOT_DEL, gen: ~committed_gen, rule: focus_slot.rule};
+          end
+          req.wr_data =
+              replace_slot(words[focus.way], focus.index[ACL_SLOT_W-1:0], req.stash_wr_data);
+        end
+      end
+
+      S_NORM_READ: begin
+        req.ctl_rd_table = focus.table_id;
+        req.stage_clear  = stage_rd_void && norm_last;
+        if (!stage_rd_void && !focus.stash) begin
+          req.ctl_issue = 1'b1;
+          req.ctl_rd_en[focus.way] = 1'b1;
+          req.ctl_rd_bucket[focus.way] = focus.bucket;
+        end
+      end
+
+      S_NORM_WRITE: begin
+        req.wr_table   = focus.table_id;
+        req.fill_table = focus.table_id;
+        if (norm_change) begin
+          req.stash_wr_en = focus.stash;
+          req.stash_wr_index = focus.index[ACL_STASH_W-1:0];
+          req.stash_wr_data = norm_slot;
+          req.wr_en = !focus.stash;
+          req.wr_way = focus.way;
+          req.wr_bucket = focus.bucket;
+          req.wr_data = replace_slot(words[focus.way], focus.index[ACL_SLOT_W-1:0], norm_slot);
+          if (norm_slot.state == SLOT_FREE) begin
+            req.dir_wr_en = 1'b1;
+            req.dir_wr_id = focus_slot.rule.id;
+            req.fill_down = 1'b1;
+          end
+        end
+        req.stage_clear = norm_last;
+      end
+
+      default: begin
+      end
+    endcase
+  end
+
+endmodule
