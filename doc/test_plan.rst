@@ -859,9 +859,10 @@ at every latency, and the expected command times follow the latency.
 
 A bucket write presented in cycle t lands at the end of cycle
 t + ``ACL_WR_LAT`` - 1. Besides the model checks, the testbench fails a run
-when a completion is first offered in a cycle before the last bucket write
-has landed, when a command is accepted before that cycle has ended, and when
-the committed generation flips before every earlier write has landed. The
+when a completion is first offered in a cycle at whose end the last bucket
+write has not landed, when a command is accepted in or before the cycle in
+which that write lands, and when the committed generation flips before every
+earlier write has landed. The
 rule engine's checker (``dv/chk/gr_aclupd_chk.sv``) asserts the same three
 rules in the smoke test and the route-ACL build.
 
