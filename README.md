@@ -149,10 +149,6 @@ Each figure names the make target whose run printed it.
   entries per level) derive a write latency of 2 from their depth but are
   still built as flat one-cycle arrays, because the allocator's node path
   expects its data one cycle after the read.
-- With a bucket write latency above 2, which the shipped geometry never
-  gives, the rule engine completes a command and takes the next one before
-  its last write has reached the tables. The rule engine's testbench shows
-  this at latency 5.
 - The tile-group registers load only on a hit, so that synthesis keeps one
   copy per group, and they cost area: about 3,500 write-data registers for
   a lane copy of the level-8 node pool, and about 56,000 for one of the
@@ -178,8 +174,8 @@ Each figure names the make target whose run printed it.
 - The cuckoo-move proofs are bounded (20 cycles from reset with free
   commands, 160 and 150 cycles after a scripted opening), and the
   allocator proofs and the overlap proof are bounded (34 and 32 cycles).
-- gr_build.sv (about 1,180 lines of logic) and gr_aclupd.sv (about 880)
-  are still single modules above the house limit of about 600 lines.
+- gr_build.sv (about 1,180 lines of logic) is still a single module above
+  the house limit of about 600 lines.
 - The rebuilder keeps its per-level node words (16 x 303 bits) and cover
   row words (16 x 208 bits) in flip-flops rather than RAM wrappers.
 - The ASAP7 platform has no one-read one-write macro deeper than 128 words
