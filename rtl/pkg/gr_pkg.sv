@@ -61,7 +61,10 @@ package gr_pkg;
   // 56 Mbit per copy (2,258,483 words). Run depths are whole multiples of
   // 64 blocks of 256 words, or below 16,384 words.
   // GR_SMALL_POOLS selects pools that a testbench can fill with a few
-  // hundred routes. It is never set in the shipped build.
+  // hundred routes. GR_TREE_POOLS selects pools small enough to simulate on
+  // the tile models, with the level-1 node pool and the level-2 run pool
+  // deep enough to be trees of several tile groups. Neither is set in the
+  // shipped build.
 `ifdef GR_SMALL_POOLS
   localparam int unsigned NODE_DEPTH[LEVELS] = '{
       2048, 64, 32, 256, 256, 256, 256, 256,
@@ -69,6 +72,15 @@ package gr_pkg;
   };
   localparam int unsigned RUN_DEPTH[LEVELS] = '{
       32768, 1024, 1024, 2048, 2048, 2048, 2048, 2048,
+      2048, 2048, 2048, 2048, 2048, 2048, 2048, 2048
+  };
+`elsif GR_TREE_POOLS
+  localparam int unsigned NODE_DEPTH[LEVELS] = '{
+      2048, 2048, 768, 768, 512, 512, 256, 256,
+      256, 256, 256, 256, 256, 256, 256, 256
+  };
+  localparam int unsigned RUN_DEPTH[LEVELS] = '{
+      32768, 4096, 98304, 2048, 4096, 4096, 2048, 2048,
       2048, 2048, 2048, 2048, 2048, 2048, 2048, 2048
   };
 `else
@@ -311,6 +323,22 @@ package gr_pkg;
   localparam level_table_t NODE_WR_LAT = '{1, 9, 2, 1, 3, 1, 2, 1, 1, 2, 1, 3, 1, 2, 1, 9};
   localparam level_table_t NODE_RD_LAT = NODE_WR_LAT;
   localparam level_table_t RUN_WR_LAT = '{9, 1, 3, 2, 1, 9, 1, 2, 3, 1, 2, 1, 9, 1, 2, 1};
+  localparam level_table_t RUN_RD_LAT = RUN_WR_LAT;
+`elsif GR_TREE_POOLS
+  // Put a register inside the read tree of the level-1 node lane copies.
+  // Its run pool reads in one cycle, so the stage stays at five cycles.
+  localparam int unsigned TREE_REG_LEVEL = 1;
+
+  function automatic level_table_t node_rd_lat_table();
+    level_table_t table_lat;
+    table_lat = node_lat_table();
+    table_lat[TREE_REG_LEVEL] += 1;
+    return table_lat;
+  endfunction
+
+  localparam level_table_t NODE_WR_LAT = node_lat_table();
+  localparam level_table_t NODE_RD_LAT = node_rd_lat_table();
+  localparam level_table_t RUN_WR_LAT = run_lat_table();
   localparam level_table_t RUN_RD_LAT = RUN_WR_LAT;
 `else
   localparam level_table_t NODE_WR_LAT = node_lat_table();
