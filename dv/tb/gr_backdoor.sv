@@ -5,6 +5,50 @@
 module gr_backdoor;
   import gr_pkg::*;
 
+`ifdef GR_ASAP7_MACROS
+  // Stop any test that loads a table image
+  // The tile models hold the tables behind group registers and tile rows,
+  // so a build with the macro mapping loads its tables by command only.
+  function automatic void no_backdoor(input string call);
+    $fatal(1, "gr_backdoor: %s has no backdoor into the tile models", call);
+  endfunction
+
+  function automatic void take_run_block(input int unsigned level, input int unsigned base,
+                                         input int unsigned words);
+    no_backdoor("take_run_block");
+  endfunction
+
+  function automatic bit load_allocator(input int unsigned node_count[LEVELS]);
+    no_backdoor("load_allocator");
+    return 1'b0;
+  endfunction
+
+  function automatic void write_root(input logic family, input logic [VRF_W-1:0] vrf,
+                                     input node_t node, input root_ext_t ext);
+    no_backdoor("write_root");
+  endfunction
+
+  function automatic void write_node(input int unsigned level, input int unsigned index,
+                                     input node_t node);
+    no_backdoor("write_node");
+  endfunction
+
+  function automatic void write_run(input int unsigned level, input int unsigned addr,
+                                    input run_t word);
+    no_backdoor("write_run");
+  endfunction
+
+  function automatic void write_next_hop(input int unsigned index,
+                                         input logic [NH_DATA_W-1:0] data);
+    no_backdoor("write_next_hop");
+  endfunction
+
+  function automatic void write_bucket(input int unsigned group, input int unsigned bucket,
+                                       input logic [NH_W-1:0] member);
+    no_backdoor("write_bucket");
+  endfunction
+`else
+
   localparam int unsigned RUN_SLOTS = LEVELS * RUN_BANKS;
 
   // Run words, one step per level and bank
@@ -401,6 +445,7 @@ module gr_backdoor;
     endcase
     g_bucket[0].g_step.visit(32'(addr), member);
   endfunction
+`endif
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

@@ -362,6 +362,7 @@ module gr_fib_tb;
 
     drain(200000);
     report_latency();
+    check_latency();
     model.report_cover();
     finish_run();
   end

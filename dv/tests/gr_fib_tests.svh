@@ -311,6 +311,38 @@ function automatic void report_latency();
     );
 endfunction
 
+// Check one fixed latency per lane and family when +max_latency is given
+// Every lane must return results, and with +both_families each lane must
+// return results of both families.
+function automatic void check_latency();
+  int unsigned limit;
+  bit both;
+  if (!$value$plusargs("max_latency=%d", limit)) return;
+  both = $test$plusargs("both_families");
+  for (int lane = 0; lane < 2; lane++) begin
+    model.check(latency_count[lane][0] + latency_count[lane][1] != 0,
+                $sformatf("lane %0d: no result for the fixed-latency check", lane));
+    for (int family = 0; family < 2; family++) begin
+      if (latency_count[lane][family] == 0) begin
+        model.check(!both, $sformatf("lane %0d %s: no result for the fixed-latency check", lane,
+                                     family != 0 ? "IPv6" : "IPv4"));
+        continue;
+      end
+      model.check(latency_min[lane][family] == latency_max[lane][family] &&
+                      latency_max[lane][family] <= limit, $sformatf(
+                  "lane %0d %s: latency %0d to %0d over %0d results, fixed and at most %0d",
+                  lane,
+                  family != 0 ? "IPv6" : "IPv4",
+                  latency_min[lane][family],
+                  latency_max[lane][family],
+                  latency_count[lane][family],
+                  limit
+                  ));
+    end
+  end
+  $display("fixed latency checked against %0d cycles on both lanes", limit);
+endfunction
+
 // Load a generated table through the backdoor and into the model
 task automatic load_image(string routes_path, string image_path, string groups_path);
   int file;
