@@ -22,6 +22,8 @@ COVER_TOP_TESTS := cover_v6 cover_v4 cover_stall cover_reset
 ALL_TESTS += $(addprefix top_,$(COVER_TOP_TESTS))
 POOL_TOP_TESTS := exhaust limbo churn refill drain v6_path split32
 ALL_TESTS += $(addprefix top_pool_,$(POOL_TOP_TESTS))
+TILE_TOP_TESTS := lookup perf ecmp_race acl_commit
+ALL_TESTS += $(addprefix tiles_,$(TILE_TOP_TESTS))
 MUTANT_UNITS := alloc cmd lkfe nhop pool walk build acl cnt
 
 .PHONY: all ci lint elab test perf perf_loaded mutants formal synth place-unit model encoding clean acl_load acl_top
@@ -63,11 +65,11 @@ endef
 # Tests, proofs and mutants share one job pool. A step that cannot start
 # because what it needs failed to build has no status and counts as failed.
 # Make starts the goals in the order given, so the longest chains come
-# first: the two coverage testbench builds with their longest tests, the
-# small-pool build, the rebuilder test with its mutants, and the allocator
+# first: the tile-model build with its longest test, the two coverage
+# testbench builds with their longest tests, the small-pool build, the rebuilder test with its mutants, and the allocator
 # proofs. The short steps fill the cores that remain, and the coverage step
 # only merges the data of the test steps, so it comes last.
-CI_FIRST = test-perf_acl test-top_cover_v6 test-top_acl_counters test-top_acl_commit test-top_acl_random1 \
+CI_FIRST = test-tiles_perf test-perf_acl test-top_cover_v6 test-top_acl_counters test-top_acl_commit test-top_acl_random1 \
 	test-top_pool_churn mutants-build formal-gr_alloc.prove formal-gr_alloc.cover \
 	$(filter-out mutants-build,$(MUTANT_STEPS)) test-build_model elab test-top_cover_v4 test-top_cover_stall test-perf
 CI_STEPS = $(CI_FIRST) $(filter-out $(CI_FIRST),$(addprefix test-,$(ALL_TESTS)) $(FORMAL_STEPS)) lint ci-coverage
@@ -366,6 +368,38 @@ $(POOL_TOP_TB): $(TB_DEPENDS)
 test-top_pool_%: $(POOL_TOP_TB)
 	$(call run_test,top_pool_$*,top_pool,$(call cover_run,$(POOL_TOP_TB) +verilator+rand+reset+2,$(POOL_TOP_DIR)/cov/top_pool_$*.dat) +test=pool_$* +seed=1)
 
+# Route-ACL testbench on the tile models
+# The RAM wrappers map to the tile models of dv/unit/ram and the pools take
+# the GR_TREE_POOLS depths, so the root, level-1 node, level-2 run, next-hop,
+# ECMP bucket and ACL bucket tables are trees of tile groups. The backdoor
+# cannot reach the tiles, so every test here loads its tables by command.
+# Each run checks one fixed latency per lane and family of at most 88 cycles.
+TILE_TOP_DIR := $(BUILD)/top_tiles
+TILE_TOP_TB := $(TILE_TOP_DIR)/obj/Vgr_fib_tb
+TILE_MODELS := dv/unit/ram/fakeregfile_128x64.sv dv/unit/ram/fakeram7_2048x39.sv
+RUN_TILE_TOP = $(TILE_TOP_TB) +verilator+rand+reset+2
+
+$(TILE_TOP_TB): $(TB_DEPENDS) $(TILE_MODELS)
+	@mkdir -p $(TILE_TOP_DIR)
+	@echo "top: building the route-ACL testbench on the tile models with coverage"
+	@start=$$(date +%s); \
+	  VERILATOR_OPT_FAST=-O1 $(VERILATOR) --binary --timing --timescale 1ns/1ps --assert \
+	  --x-assign unique --x-initial unique $(COVERAGE_FLAGS) -j $(TOP_JOBS) --output-groups 0 \
+	  -MAKEFLAGS "OPT_SLOW=-O0" -Wno-fatal -DGR_TB_ACL -DGR_ASAP7_MACROS -DGR_TREE_POOLS \
+	  rtl/lint.vlt +incdir+dv/tests --top-module gr_fib_tb --Mdir $(TILE_TOP_DIR)/obj \
+	  $(TILE_MODELS) $(ACL_TOP_SOURCES) $(ROUTE_COVERS) $(ACL_COVERS) \
+	  > $(TILE_TOP_DIR)/build.log 2>&1 || { tail -n 40 $(TILE_TOP_DIR)/build.log; exit 1; }; \
+	  echo "top: tile-model testbench built in $$(( $$(date +%s) - start )) s"
+
+test-tiles_%: $(TILE_TOP_TB) $(TABLES)/done
+	$(call run_test,tiles_$*,top_tiles,$(call cover_run,$(RUN_TILE_TOP),$(TILE_TOP_DIR)/cov/tiles_$*.dat) $(TILE_ARGS_$*) +max_latency=88)
+
+TILE_ARGS_lookup := +test=lookup +seed=1 +both_families
+TILE_ARGS_perf := +test=perf +seed=1 +table=$(TABLES)/small.routes +churn_file=$(TABLES)/small_churn.cmds \
+	+keys=120000 +both_families
+TILE_ARGS_ecmp_race := +test=ecmp_race +seed=1
+TILE_ARGS_acl_commit := +test=acl_commit +seed=1
+
 # Pool exhaustion and the limbo retry need pools small enough to fill
 test-build_model:
 	$(call run_test,build_model,build,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) -DGR_TB_ALLOC_MODEL --Mdir $(BUILD)/build/obj_model --top-module tb_build -Idv/unit/build -f dv/unit/build/tb_build.f -o tb_build && $(BUILD)/build/obj_model/tb_build +verilator+rand+reset+2)
@@ -545,7 +579,7 @@ clean:
 # that make coverage only merges them, and in make ci it waits for those test
 # steps instead of running the tests again. The figures count every file
 # under rtl/ after the exclusions of each build, merged per file over the
-# route, route-ACL and small-pool builds. Lines and branches must each reach
+# route, route-ACL, small-pool and tile-model builds. Lines and branches must each reach
 # COV_MIN percent over the RTL, and every cover point must be hit. Each unit
 # folder's figure is printed beside it, and a folder below COV_MIN is named
 # but does not fail the target. A test that failed leaves no data file and
@@ -557,16 +591,18 @@ COV_ROUTE = --build route $(TOP_DIR) dv/coverage_exclusions.txt "$(COV_TESTS)"
 COV_ACL = --build acl $(ACL_TOP_DIR) dv/coverage_acl_exclusions.txt "$(ACL_COV_TESTS)"
 POOL_COV_TESTS := $(addprefix top_pool_,$(POOL_TOP_TESTS))
 COV_POOL = --build pool $(POOL_TOP_DIR) dv/coverage_exclusions.txt "$(POOL_COV_TESTS)"
+TILE_COV_TESTS := $(addprefix tiles_,$(TILE_TOP_TESTS))
+COV_TILES = --build tiles $(TILE_TOP_DIR) dv/coverage_acl_exclusions.txt "$(TILE_COV_TESTS)"
 COV_REPORT = python3 dv/coverage.py --results $(RESULTS) --out $(BUILD)/cov --min $(COV_MIN)
 
 .PHONY: coverage coverage_acl ci-coverage
 
 coverage:
 	@mkdir -p $(RESULTS)
-	@rm -f $(foreach name,$(COV_TESTS) $(ACL_COV_TESTS) $(POOL_COV_TESTS),$(RESULTS)/$(name).status)
-	@start=$$(date +%s); $(MAKE) --no-print-directory -k $(addprefix test-,$(ACL_COV_TESTS) $(COV_TESTS) $(POOL_COV_TESTS)) || true; \
+	@rm -f $(foreach name,$(COV_TESTS) $(ACL_COV_TESTS) $(POOL_COV_TESTS) $(TILE_COV_TESTS),$(RESULTS)/$(name).status)
+	@start=$$(date +%s); $(MAKE) --no-print-directory -k $(addprefix test-,$(TILE_COV_TESTS) $(ACL_COV_TESTS) $(COV_TESTS) $(POOL_COV_TESTS)) || true; \
 	  echo "coverage: tests ended after $$(( $$(date +%s) - start )) s"
-	$(COV_REPORT) $(COV_ROUTE) $(COV_ACL) $(COV_POOL)
+	$(COV_REPORT) $(COV_ROUTE) $(COV_ACL) $(COV_POOL) $(COV_TILES)
 
 # The route-ACL build on its own
 coverage_acl:
@@ -576,5 +612,5 @@ coverage_acl:
 	$(COV_REPORT) $(COV_ACL)
 
 # Coverage as one step of make ci, after the test steps that give its data
-ci-coverage: $(addprefix test-,$(COV_TESTS) $(ACL_COV_TESTS) $(POOL_COV_TESTS))
-	$(call run_step,coverage,$(COV_REPORT) $(COV_ROUTE) $(COV_ACL) $(COV_POOL))
+ci-coverage: $(addprefix test-,$(COV_TESTS) $(ACL_COV_TESTS) $(POOL_COV_TESTS) $(TILE_COV_TESTS))
+	$(call run_step,coverage,$(COV_REPORT) $(COV_ROUTE) $(COV_ACL) $(COV_POOL) $(COV_TILES))

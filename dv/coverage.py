@@ -62,7 +62,7 @@ ACL_POINTS = [
     ("Commit in flight, new view", ["log:new_views"]),
 ]
 
-POINT_SETS = {"route": PLAN_POINTS, "acl": ACL_POINTS, "pool": ()}
+POINT_SETS = {"route": PLAN_POINTS, "acl": ACL_POINTS, "pool": (), "tiles": ()}
 
 LOG_COVER = re.compile(
     r"cover: (\d+) results with a change in flight, (\d+) old and (\d+) new answers")
