@@ -41,6 +41,10 @@ Plusarg                 Meaning
 ``+trace``              Print every command and completion as the model sees it
 ``+print_limit=<n>``    Failures printed in full (default 40)
 ``+finish``             End a passing run with ``$finish`` (needed for coverage)
+``+max_latency=<n>``    At the end, check one fixed latency of at most n cycles per
+                        lane and family, with results on both lanes
+``+both_families``      With ``+max_latency``, also require results of both
+                        families on each lane
 ======================  ==========================================================
 
 Run every binary with ``+verilator+rand+reset+2`` so that the design starts
@@ -398,6 +402,65 @@ Test              What it checks                                       Stimulus
                   as they were                                         RESERVE[1] holds less than 32
                                                                        words
 ================  ===================================================  ================================
+
+Tile-model tests
+~~~~~~~~~~~~~~~~
+
+Every other top-level build uses the flop arrays of the RAM wrappers. The
+tile-model testbench is the route-ACL testbench built with
+``GR_ASAP7_MACROS`` and the tile models of ``dv/unit/ram``, so that each
+array of more than 4,096 bits is made of fakeregfile_128x64 and
+fakeram7_2048x39 tiles, and deep tables are trees of tile groups (section
+"RAM tile trees" of the timing page). At full size this build would hold
+far more tiles than a simulation can carry, so it also defines
+``GR_TREE_POOLS``. That define changes only the depths of the node and run
+pools, and keeps the tile and group sizes of the shipped build. It also adds
+one cycle to the read latency of the level-1 node lane copies, so that one
+table has a register inside its read tree. The latencies follow from the
+geometry, so the fixed latency stays at 86 cycles.
+
+=====================  ===================================  ================  ========================
+Table                  Lane copy                            Control copy      Latency (read, write)
+=====================  ===================================  ================  ========================
+Root table             96 tiles in 4 groups                 9 tiles, 1 group  2, 2
+Level-1 node pool      80 tiles in 3 groups, with the       8 tiles, 1 group  3, 2 (lane), 2, 2
+(2,048 nodes)          group read register                                    (control)
+Level-2 run pool       Per bank pair, 96 tiles in 3 groups  Per bank, 6       2, 2
+(98,304 words)                                              tiles, 1 group
+Next-hop table         512 tiles in 16 groups               None              2, 2
+ECMP buckets           1,024 tiles in 32 groups             Per bank, 32      2, 2
+                                                            tiles, 1 group
+ACL buckets (each      54 tiles in 2 groups                 44 tiles,         2, 2
+table and way)                                              1 group
+=====================  ===================================  ================  ========================
+
+The other pools are flat tile arrays or flop arrays with a latency of 1.
+The level-0 run pool keeps its 32,768 words. The other node pools hold 256
+to 768 nodes and the other run pools 2,048 or 4,096 words, enough for the
+small generated table and its churn. A control copy of at most 32 tiles takes the table's write
+latency, so it is a tree of one group with its group registers. Note that
+the ECMP bucket control copy cannot have more groups, because its depth is
+fixed by the 4,096 groups of 128 buckets.
+
+The backdoor cannot reach the tiles, so in this build it stops any test
+that loads a table image, and every test here builds its tables by command.
+You run each test with ``make test-tiles_<name>``. Each run passes
+``+max_latency=88``.
+
+==============  ====================================================  ================================
+Test            What it checks                                        Stimulus
+==============  ====================================================  ================================
+``lookup``      The ``lookup`` test on a table of 400 routes in 8     As in the route build, with
+                VRFs built by command, with a fixed latency on both   ``+both_families``
+                lanes and both families
+``perf``        The ``perf`` test: the small table loaded by          120,000 keys over both lanes,
+                command, then the churn trace with keys at two per    ``+both_families``
+                clock, no key bubble and the command time
+``ecmp_race``   The ``ecmp_race`` test: member add and remove of one  As in the route build
+                group with lookups of that group at full rate
+``acl_commit``  The ``acl_commit`` test: rule inserts, deletes and    As in the route-ACL build
+                commits with keys on both lanes
+==============  ====================================================  ================================
 
 Cover points
 ------------
@@ -846,16 +909,17 @@ check is a make target of its own, and ``make ci`` runs all of them in one
 task (``formal-<file>.<task>``, for example ``formal-gr_alloc.prove``), the
 mutants of each catching test (``mutants-<test>``, for example
 ``mutants-build``) and the coverage report. Make starts the goals in the
-order given, so the longest chains are named first: the two coverage
-testbench builds with their longest tests (``perf_acl`` and ``cover_v6``),
+order given, so the longest chains are named first: the tile-model build
+with its ``perf`` test, the two coverage testbench builds with their longest
+tests (``perf_acl`` and ``cover_v6``),
 the small-pool build, the rebuilder test with its mutants, and the allocator
 proofs. The coverage step comes last, because it only waits for the
 top-level test steps and merges their data files. The mutant
 runner takes further jobs from the make jobserver as they come free. Without
 a jobserver it runs ``MUTANT_JOBS`` at a time.
 
-Each top-level testbench variant (route, route-ACL and small pools) is built
-once and shared by all of its tests. The route and route-ACL variants are
+Each top-level testbench variant (route, route-ACL, small pools and tile
+models) is built once and shared by all of its tests. Every variant is
 built with coverage, so their test runs are also the coverage runs and no
 top-level test runs twice. A unit testbench is built once by its
 test target and reused by the seeds and parameter sets of that target. A
