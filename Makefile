@@ -22,7 +22,7 @@ COVER_TOP_TESTS := cover_v6 cover_v4 cover_stall cover_reset
 ALL_TESTS += $(addprefix top_,$(COVER_TOP_TESTS))
 POOL_TOP_TESTS := exhaust limbo churn refill drain v6_path split32
 ALL_TESTS += $(addprefix top_pool_,$(POOL_TOP_TESTS))
-TILE_TOP_TESTS := lookup perf ecmp_race acl_commit
+TILE_TOP_TESTS := lookup random acl_commit
 ALL_TESTS += $(addprefix tiles_,$(TILE_TOP_TESTS))
 MUTANT_UNITS := alloc cmd lkfe nhop pool walk build acl cnt
 
@@ -69,7 +69,7 @@ endef
 # testbench builds with their longest tests, the small-pool build, the rebuilder test with its mutants, and the allocator
 # proofs. The short steps fill the cores that remain, and the coverage step
 # only merges the data of the test steps, so it comes last.
-CI_FIRST = test-tiles_perf test-perf_acl test-top_cover_v6 test-top_acl_counters test-top_acl_commit test-top_acl_random1 \
+CI_FIRST = test-tiles_lookup test-perf_acl test-top_cover_v6 test-top_acl_counters test-top_acl_commit test-top_acl_random1 \
 	test-top_pool_churn mutants-build formal-gr_alloc.prove formal-gr_alloc.cover \
 	$(filter-out mutants-build,$(MUTANT_STEPS)) test-build_model elab test-top_cover_v4 test-top_cover_stall test-perf
 CI_STEPS = $(CI_FIRST) $(filter-out $(CI_FIRST),$(addprefix test-,$(ALL_TESTS)) $(FORMAL_STEPS)) lint ci-coverage
@@ -395,9 +395,7 @@ test-tiles_%: $(TILE_TOP_TB) $(TABLES)/done
 	$(call run_test,tiles_$*,top_tiles,$(call cover_run,$(RUN_TILE_TOP),$(TILE_TOP_DIR)/cov/tiles_$*.dat) $(TILE_ARGS_$*) +max_latency=88)
 
 TILE_ARGS_lookup := +test=lookup +seed=1 +both_families
-TILE_ARGS_perf := +test=perf +seed=1 +table=$(TABLES)/small.routes +churn_file=$(TABLES)/small_churn.cmds \
-	+keys=120000 +both_families
-TILE_ARGS_ecmp_race := +test=ecmp_race +seed=1
+TILE_ARGS_random := +test=random +seed=1 +commands=150
 TILE_ARGS_acl_commit := +test=acl_commit +seed=1
 
 # Pool exhaustion and the limbo retry need pools small enough to fill

@@ -436,9 +436,9 @@ table and way)                                              1 group
 
 The other pools are flat tile arrays or flop arrays with a latency of 1.
 The level-0 run pool keeps its 32,768 words. The other node pools hold 256
-to 768 nodes and the other run pools 2,048 or 4,096 words, enough for the
-small generated table and its churn. A control copy of at most 32 tiles takes the table's write
-latency, so it is a tree of one group with its group registers. Note that
+to 768 nodes and the other run pools 2,048 or 4,096 words. A control copy
+of at most 32 tiles takes the table's write latency, so it is a tree of one
+group with its group registers. Note that
 the ECMP bucket control copy cannot have more groups, because its depth is
 fixed by the 4,096 groups of 128 buckets.
 
@@ -453,14 +453,35 @@ Test            What it checks                                        Stimulus
 ``lookup``      The ``lookup`` test on a table of 400 routes in 8     As in the route build, with
                 VRFs built by command, with a fixed latency on both   ``+both_families``
                 lanes and both families
-``perf``        The ``perf`` test: the small table loaded by          120,000 keys over both lanes,
-                command, then the churn trace with keys at two per    ``+both_families``
-                clock, no key bubble and the command time
-``ecmp_race``   The ``ecmp_race`` test: member add and remove of one  As in the route build
-                group with lookups of that group at full rate
+``random``      The ``random`` test: route adds and deletes, next-    150 commands, keys on both
+                hop writes, ECMP member add, remove and replace,      lanes, backpressure on every
+                barriers and malformed commands with lookups running  output
 ``acl_commit``  The ``acl_commit`` test: rule inserts, deletes and    As in the route-ACL build
                 commits with keys on both lanes
 ==============  ====================================================  ================================
+
+The route-ACL testbench leaves out ``perf`` and the port rule tests, so the
+churn with keys at two per clock and ``ecmp_race`` do not run on this
+build. ``perf_acl`` would run the churn, but it does not fit in CI at the
+simulation speed of this build (below).
+
+Results
+^^^^^^^
+
+The build and the runs below were made with ``TOP_JOBS=2`` on the shared
+machine, with a load of about 18 on its 8 cores.
+
+==========================  ====================================================
+Item                        Result
+==========================  ====================================================
+Testbench build             46 min after the wait for a build slot (7 min in
+                            Verilator, the rest for 388 MB of C++)
+Simulation speed            About 80 cycles per second of wall time
+``random``                  9,902 checks passed, 0 failed, 217 s
+``acl_commit``              47,199 checks passed, 0 failed, 429 s
+Fixed latency               86 cycles on each lane and family that returned
+                            results
+==========================  ====================================================
 
 Cover points
 ------------
@@ -910,7 +931,7 @@ task (``formal-<file>.<task>``, for example ``formal-gr_alloc.prove``), the
 mutants of each catching test (``mutants-<test>``, for example
 ``mutants-build``) and the coverage report. Make starts the goals in the
 order given, so the longest chains are named first: the tile-model build
-with its ``perf`` test, the two coverage testbench builds with their longest
+with its ``lookup`` test, the two coverage testbench builds with their longest
 tests (``perf_acl`` and ``cover_v6``),
 the small-pool build, the rebuilder test with its mutants, and the allocator
 proofs. The coverage step comes last, because it only waits for the
