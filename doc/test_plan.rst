@@ -476,12 +476,26 @@ Item                        Result
 ==========================  ====================================================
 Testbench build             46 min after the wait for a build slot (7 min in
                             Verilator, the rest for 388 MB of C++)
-Simulation speed            About 80 cycles per second of wall time
+Simulation speed            About 80 to 120 cycles per second of wall time
+``lookup``                  47,453 checks passed, 0 failed, 871 s
 ``random``                  9,902 checks passed, 0 failed, 217 s
 ``acl_commit``              47,199 checks passed, 0 failed, 429 s
 Fixed latency               86 cycles on each lane and family that returned
-                            results
+                            results (in ``lookup``, 4,094 to 4,631 IPv4 and
+                            2,102 to 2,329 IPv6 results per lane)
+Coverage of this build      ``rtl/prim`` 35 of 35 lines and 47 of 48 branches,
+                            ``rtl/pkg`` 103 of 107 lines and 6 of 8 branches,
+                            all RTL 1,643 of 1,836 lines and 807 of 926
+                            branches, over the three tests
 ==========================  ====================================================
+
+The coverage figures come from ``dv/coverage.py`` on the data of this build
+alone. The merge with the route, route-ACL and small-pool builds was not
+run. The branch of ``gr_ram_sp_group`` that clears the row select after a
+read in another group is not reached, because every single-port copy in
+this geometry is a tree of one group. In ``gr_pkg.sv`` the tail block arm
+of ``dense_run_addr()``, the slice beyond the family's last level in
+``level_slice()`` and the arms of ``acl_slot_visible()`` are shown unhit.
 
 Cover points
 ------------
