@@ -66,9 +66,10 @@ endef
 # because what it needs failed to build has no status and counts as failed.
 # Make starts the goals in the order given, so the longest chains come
 # first: the tile-model build with its longest test, the two coverage
-# testbench builds with their longest tests, the small-pool build, the rebuilder test with its mutants, and the allocator
-# proofs. The short steps fill the cores that remain, and the coverage step
-# only merges the data of the test steps, so it comes last.
+# testbench builds with their longest tests, the small-pool build, the
+# rebuilder test with its mutants, and the allocator proofs. The short
+# steps fill the cores that remain, and the coverage step only merges the
+# data of the test steps, so it comes last.
 CI_FIRST = test-tiles_lookup test-perf_acl test-top_cover_v6 test-top_acl_counters test-top_acl_commit test-top_acl_random1 \
 	test-top_pool_churn mutants-build formal-gr_alloc.prove formal-gr_alloc.cover \
 	$(filter-out mutants-build,$(MUTANT_STEPS)) test-build_model elab test-top_cover_v4 test-top_cover_stall test-perf
@@ -577,10 +578,10 @@ clean:
 # that make coverage only merges them, and in make ci it waits for those test
 # steps instead of running the tests again. The figures count every file
 # under rtl/ after the exclusions of each build, merged per file over the
-# route, route-ACL, small-pool and tile-model builds. Lines and branches must each reach
-# COV_MIN percent over the RTL, and every cover point must be hit. Each unit
-# folder's figure is printed beside it, and a folder below COV_MIN is named
-# but does not fail the target. A test that failed leaves no data file and
+# route, route-ACL, small-pool and tile-model builds. Lines and branches
+# must each reach COV_MIN percent over the RTL, and every cover point must be
+# hit. Each unit folder's figure is printed beside it, and a folder below
+# COV_MIN is named but does not fail the target. A test that failed leaves no data file and
 # fails the target.
 COV_MIN ?= 90
 COV_TESTS := $(addprefix top_,$(TOP_TESTS) $(COVER_TOP_TESTS)) perf
