@@ -438,9 +438,9 @@ The other pools are flat tile arrays or flop arrays with a latency of 1.
 The level-0 run pool keeps its 32,768 words. The other node pools hold 256
 to 768 nodes and the other run pools 2,048 or 4,096 words. A control copy
 of at most 32 tiles takes the table's write latency, so it is a tree of one
-group with its group registers. Note that
-the ECMP bucket control copy cannot have more groups, because its depth is
-fixed by the 4,096 groups of 128 buckets.
+group with its group registers. Note that the ECMP bucket control copy
+cannot have more groups, because its depth is fixed by the 4,096 groups of
+128 buckets.
 
 The backdoor cannot reach the tiles, so in this build it stops any test
 that loads a table image, and every test here builds its tables by command.
