@@ -87,8 +87,9 @@ and encoding model in `doc/table_model.rst`, the verification plan in
 | `make elab` | Yosys reads both builds through read_slang and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | Every unit and top-level test and both performance runs, with a summary line. The route and route-ACL top-level tests run on testbenches built with coverage, which also give `make coverage` its data |
 | `make test-<name>` | One test, for example `make test-aclupd` or `make test-top_route` |
+| `make test-tiles_<name>` | One test on the route-ACL testbench built on the tile models with the `GR_TREE_POOLS` depths (`lookup`, `random`, `acl_commit`), with the fixed-latency check |
 | `make perf` | The performance runs alone: keys at two per clock while commands run, on a small table in both builds and on the loaded full-size table (perf_loaded, outside CI) |
-| `make coverage` | The route, route-ACL and small-pool top-level tests on their coverage builds, merged per file, against 90% of lines and of branches over the RTL after the exclusions in `dv/coverage_exclusions.txt` and `dv/coverage_acl_exclusions.txt`, with every cover point of both builds hit. Each unit folder's figure is printed beside it |
+| `make coverage` | The route, route-ACL, small-pool and tile-model top-level tests on their coverage builds, merged per file, against 90% of lines and of branches over the RTL after the exclusions in `dv/coverage_exclusions.txt` and `dv/coverage_acl_exclusions.txt`, with every cover point of both builds hit. Each unit folder's figure is printed beside it |
 | `make coverage_acl` | The same for the route-ACL build alone |
 | `make formal` | The SymbiYosys proofs at the small parameter set (doc/formal.rst); `make formal-<file>.<task>` runs one |
 | `make mutants` | The mutation table's one-line faults, one step per catching test (`make mutants-build` runs the rebuilder's), each after its unit test, whose result is the baseline |
@@ -113,7 +114,7 @@ Each figure names the make target whose run printed it.
 |---|---|---|---|
 | Lookup rate, route build | Two per clock with no bubble over 200,000 mixed keys while commands run | 0 bubbles on either lane over 200,000 IPv4 and IPv6 keys while 500 churn commands run | `make perf` |
 | Lookup rate, route-ACL build | The same | 0 bubbles on either lane over 200,000 IPv4 and IPv6 keys while 500 route commands and 5,327 rule commands run, with a rule hit in 131,093 results | `make perf` (perf_acl) |
-| Fixed latency | 88 cycles or less, both lanes, families and builds | 86 cycles on both lanes and both families, in the route build and in the route-ACL build, with the RAM latencies of the tile-group wrappers | `make test` (top_lookup, top_acl_actions, top_acl_priority) |
+| Fixed latency | 88 cycles or less, both lanes, families and builds | 86 cycles on both lanes and both families, in the route build and in the route-ACL build, with the RAM latencies of the tile-group wrappers, and in the route-ACL build on the tile models with the `GR_TREE_POOLS` depths | `make test` (top_lookup, top_acl_actions, top_acl_priority, tiles_lookup) |
 | Route command time | 960 cycles on average over /16 to /24 and /32 to /48 churn on a loaded table | 103 cycles over 500 churn commands on a 2,568-route table; 160.0 cycles over the rebuilder's own churn with the shipped allocator; 106 cycles over 2,000 churn commands, with 0 key bubbles on either lane, on the generated full-size table of 1,311,329 routes in 1,024 VRFs, loaded by backdoor into the pools and the allocator, with 941,854 checks and 0 failed | `make perf_loaded`, `make perf` (perf), `make test-build` |
 | Recompression | Eight entries per cycle | A dense node of 256 entries is streamed in 32 cycles plus a fill of 4, whatever its run count. A /24 change into a node of 256 runs completes in 208 cycles, a /48 in 229 | `make test` (top_dense) |
 | Short prefix over a loaded VRF | Succeeds | A /3 added, replaced and deleted over an IPv6 VRF of 2,000 routes in 3,291 nodes in 34,070 cycles each, with lookups running; a /8 added over 1,024 /32 routes in 12,956 cycles and deleted in 12,951 | `make test` (top_cover_v6), `make test-build` |
