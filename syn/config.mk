@@ -195,6 +195,12 @@ else ifeq ($(UNIT),gr_fib_acl)
   export DESIGN_NAME = gr_fib
   export VERILOG_TOP_PARAMS = ACL_EN 1
   export SYNTH_MEMORY_MAX_BITS = 8192
+else ifeq ($(UNIT),gr_levels)
+  # Two adjacent level stages with their pools, 2 and 3 by default, which
+  # hold the deepest run pool and the deepest node pool
+  export DESIGN_NAME = gr_levels_syn
+  export VERILOG_TOP_PARAMS = LEVEL $(or $(POOL_LEVEL),2)
+  export SYNTH_MEMORY_MAX_BITS = 8192
 else ifneq ($(filter $(UNIT),gr_ram_rf_group gr_ram_sp_group),)
   # One tile-group shape of a block, synthesized once for all its instances
   export DESIGN_NAME = $(UNIT)
