@@ -1,4 +1,5 @@
 rtl/pkg/gr_pkg.sv
+rtl/build/gr_build_pkg.sv
 rtl/if/gr_acl_res_if.sv
 rtl/if/gr_acl_key_if.sv
 rtl/if/gr_alloc_if.sv
@@ -34,6 +35,12 @@ rtl/cmd/gr_cmd_decode.sv
 rtl/cmd/gr_cmd_drain.sv
 rtl/cmd/gr_csr.sv
 rtl/build/gr_build.sv
+rtl/build/gr_build_ctrl.sv
+rtl/build/gr_build_walk.sv
+rtl/build/gr_build_stream.sv
+rtl/build/gr_build_shadow.sv
+rtl/build/gr_build_cover.sv
+rtl/build/gr_build_port.sv
 rtl/build/gr_build_collect.sv
 rtl/build/gr_build_lanes.sv
 rtl/build/gr_build_fetch.sv

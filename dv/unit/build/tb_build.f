@@ -1,5 +1,6 @@
 dv/unit/build/tb_build.vlt
 rtl/pkg/gr_pkg.sv
+rtl/build/gr_build_pkg.sv
 rtl/if/gr_cmd_if.sv
 rtl/if/gr_pool_ctl_if.sv
 rtl/if/gr_alloc_if.sv
@@ -16,6 +17,12 @@ rtl/build/gr_build_fetch.sv
 rtl/build/gr_build_collect.sv
 rtl/build/gr_build_runbuf.sv
 rtl/build/gr_build_lanes.sv
+rtl/build/gr_build_ctrl.sv
+rtl/build/gr_build_walk.sv
+rtl/build/gr_build_stream.sv
+rtl/build/gr_build_shadow.sv
+rtl/build/gr_build_cover.sv
+rtl/build/gr_build_port.sv
 rtl/build/gr_build.sv
 rtl/alloc/gr_alloc_node.sv
 rtl/alloc/gr_alloc_buddy.sv
