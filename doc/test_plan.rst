@@ -568,7 +568,7 @@ The following code can be reached by a test, but no test reaches it yet.
 =================================================  ==============================================
 Code                                               Test that would reach it
 =================================================  ==============================================
-``gr_build.sv`` 719 to 732 and 828 to 837,         Pool full, the limbo retry and the abort that
+``gr_build_ctrl.sv`` 248 to 263 and 369 to 375,    Pool full, the limbo retry and the abort that
 ``gr_alloc.sv`` 284 and 335 to 349,                follows it. The small-pool tests aim at this
 ``gr_alloc_buddy.sv`` 462 to 465 and 482 to 492,   code but fail today
 ``gr_alloc_node.sv`` 51 and 88,

@@ -40,7 +40,7 @@ A unit whose ports are interfaces is taken as top directly, and its interface si
    * - gr_alloc
      - gr_alloc
    * - gr_build
-     - gr_build_syn
+     - gr_build_syn, with the rebuilder modules ``gr_build_*``
    * - gr_pool
      - gr_pool, LEVEL from ``POOL_LEVEL`` (2 by default)
    * - gr_acl, gr_aclupd, gr_cnt

@@ -64,6 +64,28 @@ pool-full error still leaves the tables unchanged. The command completes
 after its last write, in place or published, and the drain that follows
 it.
 
+The rebuilder is split into the modules below. The control module holds
+the command state machine and the level in work, and the others follow its
+state.
+
+=====================  ====================================================
+Module                 Contents
+=====================  ====================================================
+``gr_build``           Connections of the modules below, the per-level
+                       control-copy ports and the allocator port
+``gr_build_ctrl``      Command state machine, command fields and completion
+``gr_build_walk``      Path walk and the captured node, pointer and path
+                       entry of every level
+``gr_build_stream``    Node stream, the change to each entry and the
+                       rebuilt runs (``gr_build_fetch``,
+                       ``gr_build_lanes``, ``gr_build_collect``)
+``gr_build_shadow``    Allocated blocks, copy of the rebuilt runs, new node
+                       word, retired blocks and publish word
+``gr_build_cover``     In-place rewrite of the covered descendants
+``gr_build_port``      Control-copy requests and their read and write
+                       latencies
+=====================  ====================================================
+
 Epochs
 ------
 

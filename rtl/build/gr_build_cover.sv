@@ -1,4 +1,4 @@
-// Route rebuilder in-place rewrite of covered descendants
+// Route rebuilder in-place rewrite
 
 module gr_build_cover
   import gr_pkg::*;

@@ -182,8 +182,8 @@ Each figure names the make target whose run printed it.
 - The cuckoo-move proofs are bounded (20 cycles from reset with free
   commands, 160 and 150 cycles after a scripted opening), and the
   allocator proofs and the overlap proof are bounded (34 and 32 cycles).
-- gr_build.sv (about 1,180 lines of logic) and gr_aclupd.sv (about 880)
-  are still single modules above the house limit of about 600 lines.
+- gr_aclupd.sv (about 880 lines of logic) is still a single module above
+  the house limit of about 600 lines.
 - The rebuilder keeps its per-level node words (16 x 303 bits) and cover
   row words (16 x 208 bits) in flip-flops rather than RAM wrappers.
 - The ASAP7 platform has no one-read one-write macro deeper than 128 words
