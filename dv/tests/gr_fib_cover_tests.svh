@@ -201,8 +201,8 @@ task automatic test_cover_reset();
 
   // Time the reset by the first write in place
   start = cycle;
-  while (!dut.u_build.cover_changed_q && cycle - start < 200000) @(negedge clk);
-  model.check(dut.u_build.cover_changed_q, "the /8 add started its writes in place");
+  while (!dut.u_build.u_ctrl.cover_changed_q && cycle - start < 200000) @(negedge clk);
+  model.check(dut.u_build.u_ctrl.cover_changed_q, "the /8 add started its writes in place");
   repeat (random.below(50)) @(negedge clk);
   step("reset in the middle of the /8 add");
   stop_feeder();
