@@ -22,7 +22,7 @@ COVER_TOP_TESTS := cover_v6 cover_v4 cover_stall cover_reset
 ALL_TESTS += $(addprefix top_,$(COVER_TOP_TESTS))
 POOL_TOP_TESTS := exhaust limbo churn refill drain v6_path split32
 ALL_TESTS += $(addprefix top_pool_,$(POOL_TOP_TESTS))
-MUTANT_UNITS := alloc cmd lkfe nhop pool walk build acl cnt
+MUTANT_UNITS := alloc cmd lkfe nhop pool walk build acl cnt prim
 
 .PHONY: all ci lint elab test perf perf_loaded mutants formal synth place-unit model encoding clean acl_load acl_top
 
@@ -391,7 +391,7 @@ test-ram:
 # MUTANT_JOBS mutants at a time, with the jobs taken from the pool of the
 # calling make when there is one.
 MUTANT_JOBS ?= 3
-MUTANT_TESTS := build cmd acl aclupd lookup walk alloc nhop_upd cnt
+MUTANT_TESTS := build cmd acl aclupd lookup walk alloc nhop_upd cnt ram
 MUTANT_STEPS := $(addprefix mutants-,$(MUTANT_TESTS))
 
 mutants:

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 # Mutant line draw
 
+import argparse
 import pathlib
 import re
 import subprocess
@@ -18,6 +19,12 @@ PER_CLASS = 15
 # gets a share of its own on top of them.
 ACL_UNITS = ["acl", "aclupd", "cnt"]
 UNIT_SHARE = 3
+
+# The RAM wrappers are caught by the RAM test, and their lines are shuffled
+# apart from those of the other units, so that the earlier draws stay as
+# they were. Half of their share is control.
+WRAPPER_UNITS = ["prim"]
+WRAPPER_SHARE = 6
 
 RANDOM_SOURCE = "grenoble-fib-mutants"
 COLUMNS = ["id", "file", "line", "old", "new", "operator", "class", "test", "status"]
@@ -248,6 +255,8 @@ def unit_of(file):
 
 
 def unit_sources(unit):
+    if unit == "prim":
+        return sorted((ROOT / "rtl" / "prim").glob("gr_ram_*.sv"))
     if unit == "aclupd":
         return sorted((ROOT / "rtl" / "acl").glob("gr_aclupd*.sv"))
     paths = sorted((ROOT / "rtl" / unit).glob("*.sv"))
@@ -260,6 +269,8 @@ def catching_test(path):
     unit = unit_of(path)
     if unit in ACL_UNITS:
         return unit
+    if unit == "prim":
+        return "ram"
     if unit == "lkfe":
         return "lookup/tb_gr_lkfe"
     if unit == "pool":
@@ -291,9 +302,9 @@ def classify(code, tokens):
     return "control" if CONTROL_NAME.search(name) else "datapath"
 
 
-def candidates(operators):
-    """Yield every line that some operator can mutate, with its class and fault."""
-    for unit in UNITS + ACL_UNITS:
+def candidates(operators, units):
+    """Yield every line of the units that some operator can mutate, with its class and fault."""
+    for unit in units:
         for path in unit_sources(unit):
             relative = path.relative_to(ROOT)
             in_comment = False
@@ -344,15 +355,31 @@ def is_active(row):
 
 
 def main():
+    parser = argparse.ArgumentParser(description="Draw mutant lines into the mutation table")
+    parser.add_argument("units", nargs="*", help="draw only for these units (default every unit)")
+    arguments = parser.parse_args()
+    known = UNITS + ACL_UNITS + WRAPPER_UNITS
+    unknown = [unit for unit in arguments.units if unit not in known]
+    if unknown:
+        print(f"draw: unknown units {' '.join(unknown)}, known are {' '.join(known)}")
+        return 1
+    wanted = arguments.units or known
+
     operators = load_operators()
     table = read_table()
     taken = {(row["file"], row["old"]) for row in table}
-    pool = [row for row in candidates(operators) if (row["file"], row["old"]) not in taken]
-    print(f"draw: {len(pool)} candidate lines, {len(table)} rows already in the table")
+    groups = [UNITS + ACL_UNITS, WRAPPER_UNITS]
+    pools = [[row for row in candidates(operators, units) if (row["file"], row["old"]) not in taken]
+             for units in groups]
+    print(f"draw: {sum(len(pool) for pool in pools)} candidate lines, "
+          f"{len(table)} rows already in the table, drawing for {' '.join(wanted)}")
 
-    # Shuffle each class once for both draws
-    queues = {kind: shuffle([row for row in pool if row["class"] == kind])
-              for kind in ("control", "datapath")}
+    # Shuffle each class of each group once for every draw
+    queues = {}
+    for kind in ("control", "datapath"):
+        queues[kind] = []
+        for pool in pools:
+            queues[kind] += shuffle([row for row in pool if row["class"] == kind])
     next_id = len(table) + 1
     added = []
 
@@ -366,7 +393,7 @@ def main():
         print(f"draw: {row['id']} {kind:8} {row['operator']:16} {row['file']}:{row['line']}")
 
     # Fill each class of the route units
-    for kind in ("control", "datapath"):
+    for kind in ("control", "datapath") if set(UNITS) & set(wanted) else ():
         # Count the active rows of this class per unit
         active = [row for row in table
                   if row["class"] == kind and is_active(row) and unit_of(row["file"]) in UNITS]
@@ -375,7 +402,7 @@ def main():
             per_unit[unit_of(row["file"])] += 1
 
         # Take lines from the unit with the fewest rows, in shuffled order
-        queue = [row for row in queues[kind] if row["unit"] in UNITS]
+        queue = [row for row in queues[kind] if row["unit"] in UNITS and row["unit"] in wanted]
         print(f"draw: {kind}, {len(queue)} route candidates, {len(active)} active route rows")
         units = list(dict.fromkeys(row["unit"] for row in queue))
         need = PER_CLASS - len(active)
@@ -393,7 +420,7 @@ def main():
             return 1
 
     # Give each ACL unit its share, taking the class with fewer active rows
-    for unit in ACL_UNITS:
+    for unit in [unit for unit in ACL_UNITS if unit in wanted]:
         while True:
             rows = [row for row in table + added if is_active(row)]
             own = [row for row in rows if unit_of(row["file"]) == unit]
@@ -401,6 +428,20 @@ def main():
                 break
             control = sum(row["class"] == "control" for row in rows)
             order = ["control", "datapath"] if 2 * control <= len(rows) else ["datapath", "control"]
+            picks = [(row, kind) for kind in order for row in queues[kind] if row["unit"] == unit]
+            if not picks:
+                print(f"draw: only {len(own)} rows could be drawn for {unit}")
+                return 1
+            take(*picks[0])
+
+    # Give each wrapper unit its share, half of it control
+    for unit in [unit for unit in WRAPPER_UNITS if unit in wanted]:
+        while True:
+            own = [row for row in table + added if is_active(row) and unit_of(row["file"]) == unit]
+            if len(own) >= WRAPPER_SHARE:
+                break
+            control = sum(row["class"] == "control" for row in own)
+            order = ["control", "datapath"] if 2 * control <= len(own) else ["datapath", "control"]
             picks = [(row, kind) for kind in order for row in queues[kind] if row["unit"] == unit]
             if not picks:
                 print(f"draw: only {len(own)} rows could be drawn for {unit}")

@@ -36,6 +36,7 @@ TESTS = {
     "aclupd": ("aclupd", ""),
     "aclupd_smoke": ("aclupd_smoke", ""),
     "cnt": ("cnt", ""),
+    "ram": ("ram", ""),
 }
 
 print_lock = threading.Lock()
