@@ -242,7 +242,7 @@ The counts are worked out from the wrapper geometry. For ``gr_nhop`` they agree 
 
 The node word is 303 bits since dense nodes hold a head and a tail block. A node entry of levels 1 to 15 still takes five tile columns in a lane copy and eight in the control copy. A root entry (node word and root extension, 322 bits) takes six columns in each of the two lane copies and nine in the control copy, one more than the 297-bit entry of the single-block word. This adds 32 fakeregfile_128x64 tiles and one fakeram7_2048x39 tile to level 0. Yosys reports the same counts for ``gr_pool`` after elaboration, at level 0 (448 and 25 tiles, against 416 and 24 before) and at level 1 (2,560 and 144, unchanged).
 
-``make test-ram`` builds its testbench twice, once with the tile models of ``dv/unit/ram/`` and ``GR_ASAP7_MACROS`` and once with the flop arrays, and runs both in one step. Each of its 38 cases drives one wrapper and keeps its own model of the array. A case writes the first, the last and two other words of every tile row, reads and writes one word in the same cycle and reads it again in the next, reads back to back from the first and the last rows inward, writes a packed wrapper under every bank mask, and then mixes random reads, writes and idle cycles. The read data is compared in every cycle with the last read that is due, so a read that arrives a cycle early or late, or data that does not hold, is counted as a mismatch. A case that makes no check fails. Three faults were planted once by hand, each in a copy of the wrappers, and each made the macro build of the test fail: the register inside the tree left out (38,983 mismatches in the 12 cases with that register), the tile writes taken from the group inputs a cycle early (15,822 mismatches), and the row select of a single-port group not cleared by a read to another group (24,911 mismatches).
+``make test-ram`` builds its testbench twice, once with the tile models of ``dv/unit/ram/`` and ``GR_ASAP7_MACROS`` and once with the flop arrays, and runs both in one step. Each of its 39 cases drives one wrapper and keeps its own model of the array. A case writes the first, the last and two other words of every tile row, reads and writes one word in the same cycle and reads it again in the next, reads back to back from the first and the last rows inward, writes a packed wrapper under every bank mask, and then mixes random reads, writes and idle cycles. The read data is compared in every cycle with the last read that is due, so a read that arrives a cycle early or late, or data that does not hold, is counted as a mismatch. A case that makes no check fails. Three faults were planted once by hand, each in a copy of the wrappers, and each made the macro build of the test fail: the register inside the tree left out (38,983 mismatches in the 12 cases with that register), the tile writes taken from the group inputs a cycle early (15,822 mismatches), and the row select of a single-port group not cleared by a read to another group (24,911 mismatches).
 
 .. list-table::
    :header-rows: 1
@@ -279,6 +279,10 @@ The node word is 303 bits since dense nodes hold a head and a tail block. A node
      - ``gr_ram_1r1w_pack`` 16 x 4,500, four banks
      - Two groups of 32 and 4 rows
      - Default (2, 2) and (2, 3)
+   * - five
+     - ``gr_ram_1r1w_pack`` 26 x 3,000, five banks
+     - Three groups of 10, 10 and 4 rows of three columns
+     - Default (2, 2)
 
 Two trees of the full-size design are timed on their own, with the wrapper ports budgeted like the ports of a unit. ``make synth UNIT=gr_node_lane`` takes one lane copy of the level-8 node pool, and ``make synth UNIT=gr_run_pair`` one bank pair of the level-2 run pool, both at their default latencies of 2.
 

@@ -15,7 +15,8 @@ module tb_gr_ram;
   localparam int unsigned NARROW = DEEP_SP + COMBOS;
   localparam int unsigned PAIR = NARROW + 2;
   localparam int unsigned QUAD = PAIR + 3;
-  localparam int unsigned CASES = QUAD + 2;
+  localparam int unsigned FIVE = QUAD + 2;
+  localparam int unsigned CASES = FIVE + 1;
 
   logic             clk;
   logic             rst;
@@ -226,6 +227,22 @@ module tb_gr_ram;
       .done  (done[QUAD+1]),
       .errors(errors[QUAD+1]),
       .checks(checks[QUAD+1])
+  );
+
+  // Packed banks with a middle group
+  // Three tile columns give groups of 10 rows, so the middle group starts
+  // at row 10, and the last column holds one bank beside an unused slot.
+  tb_ram_pack_case #(
+      .NAME ("five"),
+      .WIDTH(26),
+      .DEPTH(3000),
+      .BANKS(5)
+  ) u_five (
+      .clk   (clk),
+      .rst   (rst),
+      .done  (done[FIVE]),
+      .errors(errors[FIVE]),
+      .checks(checks[FIVE])
   );
 
   initial begin
