@@ -837,6 +837,63 @@ Not covered in the route-ACL build
 * The 16-cycle bound on a counter read and the cycle bounds of the rule
   engine are not measured.
 
+Mutation table
+--------------
+
+The mutation table (``dv/mutants/table.tsv``) holds 53 one-line faults. Each
+row gives the file, the line, the old and the new text, the operator, the
+class (control or datapath), the catching test and a status of active,
+waived or gone. Ten rows are gone, because their line has gone or the fault
+does not build, so 43 rows are run. ``make mutants-<test>`` applies each
+active row of that catching test to a copy of the RTL under
+``build/mutants`` and runs the test's own make target in the copy.
+
+New rows are drawn by ``dv/mutants/draw.py``, which only appends to the
+table. It draws lines with a fixed random source and takes each fault from
+``dv/mutants/operators.txt``. The route units share 15 control and 15
+datapath rows, each ACL unit (classifier, rule engine and counters) has
+three rows, and the RAM wrappers (``rtl/prim/gr_ram_*.sv``) have six, half
+of them control. The wrapper lines are shuffled apart from those of the
+other units, so their draw left every earlier draw as it was. To draw for
+some units only, name them, for example ``python3 dv/mutants/draw.py prim``.
+
+The wrapper rows are caught by the RAM test, and ``make mutants-ram`` runs
+each of them through ``make test-ram``, so every fault meets both the
+tile-model build and the flop build. The test drives a fixed number of
+cycles in every case and never waits on the wrapper, so a fault cannot hang
+it. The six rows were drawn while the test had 38 cases.
+
+=====  ================================  ===================================  ===========================================
+Row    Line                              Fault                                Result
+=====  ================================  ===================================  ===========================================
+M48    ``gr_ram_1r1w.sv`` 141            The first tree group also claims     Killed, 96 mismatches in the two narrow
+                                         the first row of the next group      cases
+M49    ``gr_ram_1r1w.sv`` 155            A group adds its first row to the    Killed, 10,577 mismatches in the six deep
+                                         write row instead of subtracting it  cases with a tree
+M50    ``gr_ram_sp_group.sv`` 52         The group registers load only on a   Killed, 24,981 mismatches in the six deep
+                                         read and a write together            single-port cases with a tree
+M51    ``gr_ram_1r1w_pack.sv`` 114       Write row shifted left               Killed, 65,413 mismatches in every packed
+                                                                              case of the macro build
+M52    ``gr_ram_1r1w_pack.sv`` 169       A middle group of packed banks       Survived the 38 cases, killed by the case
+                                         drops its first row                  ``five`` with 164 mismatches
+M53    ``gr_ram_1r1w.sv`` 119            Read row shifted left                Killed, 33,239 mismatches in the deep and
+                                                                              narrow cases with a tree
+=====  ================================  ===================================  ===========================================
+
+M48 only shows in the groups of 32 rows. In the deep cases the first group
+has 10 rows, and the row it wrongly claims decodes to no row of its own, so
+the group returns zero as it does on a miss. Every packed case of the 38
+had at most two groups, so M52 survived them. The case ``five`` (five
+26-bit banks of 3,000 words) has three groups of 10, 10 and 4 rows of three
+tile columns, and it kills M52 with 164 mismatches while the other 38 cases
+pass.
+
+With ccache, a wrapper mutant recompiled 10 to 18 seconds of its tile-model
+build, against 297 seconds for the unmodified build. M51 and M53 were the
+exceptions (536 and 409 seconds). Both shift the row number out of its
+field, so Verilator drops logic and writes fewer C++ files, which changes the
+precompiled header and misses the cache on every file.
+
 Continuous integration
 ----------------------
 

@@ -102,8 +102,10 @@ and encoding model in `doc/table_model.rst`, the verification plan in
 Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Python 3 with
 NumPy and, for `make model`, rumur are needed. `make synth` and `make pnr`
 need the OpenROAD flow scripts in `FLOW_HOME`, and `make gates` needs them
-and Icarus Verilog. The RTL is in `rtl/`, testbenches in `dv/`, proofs in
-`formal/`, scripts for synthesis and layout in `syn/`.
+and Icarus Verilog. Install ccache too (`bash .ci/run` does), because a
+mutant build without it compiles its whole model again. The RTL is in
+`rtl/`, testbenches in `dv/`, proofs in `formal/`, scripts for synthesis
+and layout in `syn/`.
 
 ## Measured results
 
@@ -192,8 +194,12 @@ Each figure names the make target whose run printed it.
   64-bit tile), so the full-size route build maps to 63,800
   fakeregfile_128x64 tiles (87,544 unpacked) and 3,347 fakeram7_2048x39
   tiles, counted from the wrapper geometry.
-- The RAM wrappers have no mutation rows, because the mutant runner and
-  the draw script do not cover rtl/prim and the RAM test.
+- The RAM wrappers have six mutation rows (M48 to M53), which
+  `make mutants-ram` runs through both builds of the RAM test. Five were
+  killed by the 38 cases of the test. M52, a middle group of packed banks
+  that drops its first row, survived them, and the added case `five` kills
+  it. gr_fifo.sv and gr_skid.sv in rtl/prim have no rows, because the RAM
+  test does not include them.
 - `make ci` misses its 30-minute aim by far. A clean-clone `bash .ci/run`
   with an empty HOME on 8 cores, with a layout router sharing the machine
   for its first hour, ran for over 90 minutes. Every test, proof, elab,
