@@ -888,11 +888,11 @@ had at most two groups, so M52 survived them. The case ``five`` (five
 tile columns, and it kills M52 with 164 mismatches while the other 38 cases
 pass.
 
-With ccache, a wrapper mutant recompiled 10 to 18 seconds of its tile-model
-build, against 297 seconds for the unmodified build. M51 and M53 were the
-exceptions (536 and 409 seconds). Both shift the row number out of its
-field, so Verilator drops logic and writes fewer C++ files, which changes the
-precompiled header and misses the cache on every file.
+With ccache, the C++ build of a mutant's tile-model testbench took 10 to 18
+seconds, against 297 seconds for the unmodified sources. M51 and M53 were
+the exceptions (536 and 409 seconds). Both make a row number a constant
+zero, so Verilator drops logic and writes fewer C++ files. This changes the
+precompiled header, and every file then misses the cache.
 
 Continuous integration
 ----------------------
