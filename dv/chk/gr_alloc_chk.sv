@@ -35,7 +35,13 @@ module gr_alloc_chk
     input logic [EPOCH_W-1:0]                 reclaim_tag,
     input logic                               free_valid,
     input logic                               free_accept,
-    input blk_t                               free_blk
+    input blk_t                               free_blk,
+    input logic [ LEVELS-1:0]                 list_grant,
+    input logic [ LEVELS-1:0][   NODE_AW-1:0] list_grant_index,
+    input logic [ LEVELS-1:0]                 list_return,
+    input logic [NODE_AW-1:0]                 list_return_index,
+    input logic [ LEVELS-1:0]                 list_wait,
+    input logic [ LEVELS-1:0][     NODE_AW:0] node_used
 );
 
   localparam int unsigned LARGEST = 1 << MAX_ORDER;
@@ -58,6 +64,17 @@ module gr_alloc_chk
 
   bit node_owned[LEVELS][TRACK_NODES];
   bit word_owned[LEVELS][TRACK_WORDS];
+
+  // Every node of the free lists, taken or free
+  bit list_taken[LEVELS][];
+  int unsigned list_used[LEVELS];
+
+  initial begin
+    for (int level = 0; level < LEVELS; level++) begin
+      list_taken[level] = new[NODE_DEPTH[level]];
+      list_used[level]  = 0;
+    end
+  end
 
   // Handshakes
   assert property (@(posedge clk) disable iff (rst) node_ack |-> node_req)
@@ -223,38 +240,98 @@ module gr_alloc_chk
     end
   end
 
+  // Follow every node through its free list and the prefetch registers
+  // A count is compared after the grants of its cycle and before the
+  // returns, because a return reaches node_used one cycle later than a grant.
+  always @(posedge clk) begin
+    if (rst) begin
+      for (int level = 0; level < LEVELS; level++) begin
+        for (int node = 0; node < int'(NODE_DEPTH[level]); node++) list_taken[level][node] = 1'b0;
+        list_used[level] = 0;
+      end
+    end else begin
+      for (int level = 1; level < LEVELS; level++) begin
+        if (list_grant[level]) begin
+          assert ((32'(list_grant_index[level]) < NODE_DEPTH[level]) &&
+                  !list_taken[level][list_grant_index[level]])
+          else begin
+            owner_failures <= owner_failures + 1;
+            $error("free list of level %0d granted node %0d, which was not free", level,
+                   list_grant_index[level]);
+          end
+          if (32'(list_grant_index[level]) < NODE_DEPTH[level]) begin
+            list_taken[level][list_grant_index[level]] = 1'b1;
+          end
+          list_used[level]++;
+        end
+        assert (32'(node_used[level]) == list_used[level])
+        else begin
+          owner_failures <= owner_failures + 1;
+          $error("level %0d reports %0d nodes used, %0d granted and not returned", level,
+                 node_used[level], list_used[level]);
+        end
+        if (list_return[level]) begin
+          assert ((32'(list_return_index) < NODE_DEPTH[level]) &&
+                  list_taken[level][list_return_index])
+          else begin
+            owner_failures <= owner_failures + 1;
+            $error("free list of level %0d took back node %0d, which was free", level,
+                   list_return_index);
+          end
+          if (32'(list_return_index) < NODE_DEPTH[level]) begin
+            list_taken[level][list_return_index] = 1'b0;
+          end
+          list_used[level]--;
+        end
+      end
+    end
+  end
+
   /* verilator lint_on BLKSEQ */
+
+  // The prefetch keeps up with requests, so a node request never waits
+  assert property (@(posedge clk) disable iff (rst) list_wait == '0)
+  else begin
+    property_failures++;
+    $error("node request waited for the free list refill");
+  end
 
 endmodule
 
 bind gr_alloc gr_alloc_chk u_alloc_chk (
-    .clk          (clk),
-    .rst          (rst),
-    .node_req     (alloc.node_req),
-    .node_level   (alloc.node_level),
-    .node_ack     (alloc.node_ack),
-    .node_ok      (alloc.node_ok),
-    .node_index   (alloc.node_index),
-    .run_req      (alloc.run_req),
-    .run_level    (alloc.run_level),
-    .run_order    (alloc.run_order),
-    .run_ack      (alloc.run_ack),
-    .run_ok       (alloc.run_ok),
-    .run_base     (alloc.run_base),
-    .publish_req  (alloc.publish_req),
-    .publish_grant(alloc.publish_grant),
-    .abort        (alloc.abort),
-    .abort_done   (alloc.abort_done),
-    .epoch        (epoch.epoch),
-    .admit        (epoch.admit),
-    .release_valid(epoch.release_valid),
-    .release_epoch(epoch.release_epoch),
-    .inflight     (csr.epoch_inflight),
-    .oldest       (oldest_epoch),
-    .tag_conflict (u_limbo.tag_conflict),
-    .reclaim_issue(u_limbo.issue),
-    .reclaim_tag  (u_limbo.batch_tag_q[u_limbo.batch_head_q]),
-    .free_valid   (free_valid),
-    .free_accept  (free_accept),
-    .free_blk     (free_blk)
+    .clk              (clk),
+    .rst              (rst),
+    .node_req         (alloc.node_req),
+    .node_level       (alloc.node_level),
+    .node_ack         (alloc.node_ack),
+    .node_ok          (alloc.node_ok),
+    .node_index       (alloc.node_index),
+    .run_req          (alloc.run_req),
+    .run_level        (alloc.run_level),
+    .run_order        (alloc.run_order),
+    .run_ack          (alloc.run_ack),
+    .run_ok           (alloc.run_ok),
+    .run_base         (alloc.run_base),
+    .publish_req      (alloc.publish_req),
+    .publish_grant    (alloc.publish_grant),
+    .abort            (alloc.abort),
+    .abort_done       (alloc.abort_done),
+    .epoch            (epoch.epoch),
+    .admit            (epoch.admit),
+    .release_valid    (epoch.release_valid),
+    .release_epoch    (epoch.release_epoch),
+    .inflight         (csr.epoch_inflight),
+    .oldest           (oldest_epoch),
+    .tag_conflict     (u_limbo.tag_conflict),
+    .reclaim_issue    (u_limbo.issue),
+    .reclaim_tag      (u_limbo.batch_tag_q[u_limbo.batch_head_q]),
+    .free_valid       (free_valid),
+    .free_accept      (free_accept),
+    .free_blk         (free_blk),
+    .list_grant       (node_done & node_done_ok),
+    .list_grant_index (node_done_index),
+    .list_return      (node_free_valid & node_free_ready),
+    .list_return_index(free_blk.addr[NODE_AW-1:0]),
+    .list_wait        (node_alloc_valid & ~node_alloc_ready),
+    .node_used        (csr.node_used)
 );

@@ -207,8 +207,9 @@ module gr_backdoor;
     localparam int unsigned COUNT_W = $clog2(NODE_DEPTH[level]) + 1;
 
     function automatic void store(input int unsigned count);
-      dut.u_alloc.g_level[level].g_node.u_node.mark_q = COUNT_W'(count);
-      dut.u_alloc.g_level[level].g_node.u_node.top_q  = '0;
+      dut.u_alloc.g_level[level].g_node.u_node.mark_q   = COUNT_W'(count);
+      dut.u_alloc.g_level[level].g_node.u_node.stored_q = '0;
+      dut.u_alloc.g_level[level].g_node.u_node.held_q   = '0;
     endfunction
 
     if (level == LEVELS - 1) begin : g_step
@@ -409,7 +410,8 @@ endmodule
 // The backdoor sets allocator registers between clock edges
 `verilator_config
 lint_off -rule MULTIDRIVEN -file "*rtl/alloc/gr_alloc_node.sv" -match "*'mark_q'"
-lint_off -rule MULTIDRIVEN -file "*rtl/alloc/gr_alloc_node.sv" -match "*'top_q'"
+lint_off -rule MULTIDRIVEN -file "*rtl/alloc/gr_alloc_node.sv" -match "*'stored_q'"
+lint_off -rule MULTIDRIVEN -file "*rtl/alloc/gr_alloc_node.sv" -match "*'held_q'"
 lint_off -rule MULTIDRIVEN -file "*rtl/alloc/gr_alloc_buddy.sv" -match "*'used_q'"
 lint_off -rule MULTIDRIVEN -file "*rtl/alloc/gr_alloc_buddy.sv" -match "*'refilled_q'"
 lint_off -rule MULTIDRIVEN -file "*rtl/alloc/gr_alloc_buddy.sv" -match "*'reserve_valid_q'"

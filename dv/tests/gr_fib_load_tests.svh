@@ -52,6 +52,11 @@ task automatic load_allocation(string path, output longint node_total, output lo
   for (int index = 1; index < gr_pkg::LEVELS; index++)
     for (int node = 0; node < node_count[index] && node < dut.u_alloc.u_alloc_chk.TRACK_NODES; node++)
       dut.u_alloc.u_alloc_chk.node_owned[index][node] = 1'b1;
+  for (int index = 1; index < gr_pkg::LEVELS; index++) begin
+    for (int node = 0; node < node_count[index] && node < gr_pkg::NODE_DEPTH[index]; node++)
+      dut.u_alloc.u_alloc_chk.list_taken[index][node] = 1'b1;
+    dut.u_alloc.u_alloc_chk.list_used[index] = node_count[index];
+  end
 `endif
   step($sformatf("allocator holds %0d nodes and %0d run words", node_total, word_total));
 
