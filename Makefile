@@ -414,7 +414,8 @@ mutants-%: test-%
 # SymbiYosys proofs at the small parameter set
 FORMAL_JOBS := gr_order:lane0 gr_order:lane1 gr_order:cover gr_credit:lane0 \
 	gr_credit:lane1 gr_credit:ready gr_epoch: gr_alloc:prove gr_alloc:cover \
-	gr_overlap:prove gr_overlap:cover gr_cuckoo:prove gr_cuckoo:moves gr_cuckoo:cover \
+	gr_alloc_node:prove gr_alloc_node:cover gr_overlap:prove gr_overlap:cover \
+	gr_cuckoo:prove gr_cuckoo:moves gr_cuckoo:cover \
 	gr_walk_addr:level0 gr_walk_addr:level1 gr_walk_addr:cover
 
 FORMAL_TIMEOUT ?= 1500

@@ -348,6 +348,7 @@ module gr_alloc_harness
       block_unowned_on_grant : assert (!granted_block || !grant_conflict);
       block_not_live_on_free : assert (!free_fire || !free_live);
       block_drained_on_free : assert (!free_fire || !free_undrained);
+      node_request_unstalled : assert (!u_alloc.node_alloc_valid[1] || u_alloc.node_alloc_ready[1]);
     end
   end
 

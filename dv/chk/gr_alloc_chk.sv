@@ -52,15 +52,17 @@ module gr_alloc_chk
   int unsigned property_failures;
   int unsigned epoch_failures;
   int unsigned owner_failures;
+  int unsigned list_failures;
   int unsigned failures;
 
   initial begin
     property_failures = 0;
     epoch_failures = 0;
     owner_failures = 0;
+    list_failures = 0;
   end
 
-  assign failures = property_failures + epoch_failures + owner_failures;
+  assign failures = property_failures + epoch_failures + owner_failures + list_failures;
 
   bit node_owned[LEVELS][TRACK_NODES];
   bit word_owned[LEVELS][TRACK_WORDS];
@@ -255,7 +257,7 @@ module gr_alloc_chk
           assert ((32'(list_grant_index[level]) < NODE_DEPTH[level]) &&
                   !list_taken[level][list_grant_index[level]])
           else begin
-            owner_failures <= owner_failures + 1;
+            list_failures <= list_failures + 1;
             $error("free list of level %0d granted node %0d, which was not free", level,
                    list_grant_index[level]);
           end
@@ -266,7 +268,7 @@ module gr_alloc_chk
         end
         assert (32'(node_used[level]) == list_used[level])
         else begin
-          owner_failures <= owner_failures + 1;
+          list_failures <= list_failures + 1;
           $error("level %0d reports %0d nodes used, %0d granted and not returned", level,
                  node_used[level], list_used[level]);
         end
@@ -274,7 +276,7 @@ module gr_alloc_chk
           assert ((32'(list_return_index) < NODE_DEPTH[level]) &&
                   list_taken[level][list_return_index])
           else begin
-            owner_failures <= owner_failures + 1;
+            list_failures <= list_failures + 1;
             $error("free list of level %0d took back node %0d, which was free", level,
                    list_return_index);
           end

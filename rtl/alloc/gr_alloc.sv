@@ -2,12 +2,7 @@
 
 module gr_alloc
   import gr_pkg::*;
-#(
-    // Free list latencies of every level, where 0 takes the one derived
-    // from the list's own depth
-    parameter int unsigned LIST_WR_LAT = 0,
-    parameter int unsigned LIST_RD_LAT = 0
-) (
+(
     input logic             clk,
     input logic             rst,
           gr_alloc_if.alloc alloc,
@@ -194,23 +189,19 @@ module gr_alloc
       assign node_reserve = '0;
     end else begin : g_node
       localparam int unsigned NODE_LEVEL_AW = $clog2(NODE_DEPTH[level]);
-      localparam int unsigned NODE_LIST_WR_LAT = (LIST_WR_LAT != 0) ? LIST_WR_LAT : ram_1r1w_lat(
-          NODE_LEVEL_AW, NODE_DEPTH[level]
-      );
-      localparam int unsigned NODE_LIST_RD_LAT = (LIST_RD_LAT != 0) ? LIST_RD_LAT :
-          NODE_LIST_WR_LAT;
+      localparam int unsigned NODE_LIST_LAT = ram_1r1w_lat(NODE_LEVEL_AW, NODE_DEPTH[level]);
 
       // Size the head registers for one request every four cycles
       // Two registers cover a read latency of up to three cycles, and each
       // further four cycles of latency add one.
-      localparam int unsigned NODE_PREFETCH = NODE_LIST_RD_LAT / 4 + 2;
+      localparam int unsigned NODE_PREFETCH = NODE_LIST_LAT / 4 + 2;
 
       gr_alloc_node #(
           .DEPTH   (NODE_DEPTH[level]),
           .RESERVE (NODE_RESERVE),
           .INDEX_W (NODE_AW),
-          .WR_LAT  (NODE_LIST_WR_LAT),
-          .RD_LAT  (NODE_LIST_RD_LAT),
+          .WR_LAT  (NODE_LIST_LAT),
+          .RD_LAT  (NODE_LIST_LAT),
           .PREFETCH(NODE_PREFETCH)
       ) u_node (
           .clk          (clk),

@@ -81,10 +81,13 @@ module gr_alloc_node
   assign refill_arrive = refill_pipe_q[RD_LAT-1];
 
   // Keep returned nodes in the head registers while they have room
+  // A node written to the stack in the cycle of a refill takes the place
+  // of the word being read, which the read still returns as old data.
   assign free_ready = !alloc_valid && (free_count != CNT_W'(DEPTH));
   assign push = free_valid && free_ready;
   assign push_head = push && (claimed + SLOT_W'(refill) < SLOT_W'(PREFETCH));
   assign push_stack = push && !push_head;
+  assign push_addr = AW'(stored_q - CNT_W'(refill));
 
   gr_ram_1r1w #(
       .WIDTH (AW),
@@ -95,7 +98,7 @@ module gr_alloc_node
       .clk  (clk),
       .rst  (rst),
       .we   (push_stack),
-      .waddr(stored_q[AW-1:0]),
+      .waddr(push_addr),
       .wdata(free_index),
       .re   (refill),
       .raddr(AW'(stored_q - 1'b1)),

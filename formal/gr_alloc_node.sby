@@ -1,0 +1,26 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode bmc
+prove: depth 30
+cover: mode cover
+cover: depth 30
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+plugin -i slang
+prove: read_slang -DGR_FORMAL_CFG -f rtl/gr_fib_route.f gr_alloc_node_harness.sv --top gr_alloc_node_harness
+cover: read_slang -DGR_FORMAL_CFG -DGR_COVER -f rtl/gr_fib_route.f gr_alloc_node_harness.sv --top gr_alloc_node_harness
+prep -top gr_alloc_node_harness
+flatten
+opt -full
+setundef -anyseq
+opt_clean
+
+[files]
+rtl rtl
+gr_alloc_node_harness.sv formal/gr_alloc_node_harness.sv
