@@ -569,9 +569,9 @@ The following code can be reached by a test, but no test reaches it yet.
 Code                                               Test that would reach it
 =================================================  ==============================================
 ``gr_build.sv`` 719 to 732 and 828 to 837,         Pool full, the limbo retry and the abort that
-``gr_alloc.sv`` 284 and 335 to 349,                follows it. The small-pool tests aim at this
+``gr_alloc.sv`` 293 and 344 to 358,                follows it. The small-pool tests aim at this
 ``gr_alloc_buddy.sv`` 462 to 465 and 482 to 492,   code but fail today
-``gr_alloc_node.sv`` 51 and 88,
+``gr_alloc_node.sv`` 64,
 ``gr_alloc_pending.sv`` 65 to 71
 ``gr_cmd_decode.sv`` 363 to 364                    An ECMP command with a next-hop index of 4,096
                                                    or more, which must complete with Bad field

@@ -145,10 +145,10 @@ Each figure names the make target whose run printed it.
   longer (a bucket tile through its read tree to the next-hop group
   registers, a next-hop tile to the result queue, a run tile through its
   read tree to the next level's node group registers) have not been timed.
-- The node free lists of the allocator (gr_alloc_node, 8,192 to 135,168
-  entries per level) derive a write latency of 2 from their depth but are
-  still built as flat one-cycle arrays, because the allocator's node path
-  expects its data one cycle after the read.
+- The run pool synthesis top (syn/gr_run_pool_syn.sv, `make synth
+  UNIT=gr_run_pool`) still builds its banks at a latency of 1, although
+  they derive 2 from their depth, so it does not show the tile tree that
+  gr_pool builds.
 - With a bucket write latency above 2, which the shipped geometry never
   gives, the rule engine completes a command and takes the next one before
   its last write has reached the tables. The rule engine's testbench shows
@@ -181,7 +181,8 @@ Each figure names the make target whose run printed it.
   of them, and the small-pool level 2 holds only 32 nodes.
 - The cuckoo-move proofs are bounded (20 cycles from reset with free
   commands, 160 and 150 cycles after a scripted opening), and the
-  allocator proofs and the overlap proof are bounded (34 and 32 cycles).
+  allocator proofs, the free list proofs and the overlap proof are bounded
+  (34, 30 and 32 cycles).
 - gr_build.sv (about 1,180 lines of logic) and gr_aclupd.sv (about 880)
   are still single modules above the house limit of about 600 lines.
 - The rebuilder keeps its per-level node words (16 x 303 bits) and cover
