@@ -4,9 +4,9 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 30
+prove: depth 40
 cover: mode cover
-cover: depth 30
+cover: depth 40
 
 [engines]
 smtbmc bitwuzla

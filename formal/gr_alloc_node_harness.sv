@@ -1,7 +1,7 @@
 // Node free list proof
 
 module gr_alloc_node_harness #(
-    parameter int unsigned DEPTH    = 4,
+    parameter int unsigned DEPTH    = 8,
     parameter int unsigned RESERVE  = 1,
     parameter int unsigned WR_LAT   = 2,
     parameter int unsigned RD_LAT   = 3,
@@ -142,7 +142,7 @@ module gr_alloc_node_harness #(
   end
 
 `ifdef GR_COVER
-  // Show a node granted after it came back through the stack RAM
+  // Show a deep stack and a node granted after it came back through it
   always_ff @(posedge clk) begin
     if (rst) begin
       refilled_q <= 1'b0;
@@ -153,8 +153,8 @@ module gr_alloc_node_harness #(
 
   always_comb begin
     if (started && !rst) begin
-      stack_written : cover (u_dut.push_stack);
-      refill_granted : cover (refilled_q && grant && (used == (AW + 1)'(DEPTH)));
+      stack_deep : cover (u_dut.stored_q >= (AW + 1)'(3));
+      refill_granted : cover (refilled_q && grant);
       reserve_refused : cover (done && !done_ok);
     end
   end

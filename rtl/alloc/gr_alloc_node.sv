@@ -51,6 +51,7 @@ module gr_alloc_node
   logic                        push_stack;
   logic                        refill;
   logic                        refill_arrive;
+  logic [      AW-1:0]         push_addr;
   logic [      AW-1:0]         stack_rdata;
 
   // Count the free nodes
