@@ -47,8 +47,8 @@ gr_credit.sby      ready       Key ready only with intake room       smtbmc yice
 gr_epoch.sby       (none)      Epoch counters match the tags         smtbmc yices, k-induction 6    PASS, unbounded    56 s
 gr_alloc.sby       prove       Publish rule and block ownership      smtbmc bitwuzla, BMC 34        PASS, 34 cycles    356 s
 gr_alloc.sby       cover       Block reclaimed and handed out again  smtbmc bitwuzla, cover 40      PASS               217 s
-gr_alloc_node.sby  prove       Free list grants, counts and waits    smtbmc bitwuzla, BMC 30        PASS, 30 cycles    28 s
-gr_alloc_node.sby  cover       Node granted back through the RAM     smtbmc bitwuzla, cover 30      PASS               12 s
+gr_alloc_node.sby  prove       Free list grants, counts and waits    smtbmc bitwuzla, BMC 36        PASS, 36 cycles    297 s
+gr_alloc_node.sby  cover       Node granted back through the RAM     smtbmc bitwuzla, cover 40      PASS               29 s
 gr_overlap.sby     prove       Old or new longest match              smtbmc yices, BMC 32           PASS, 32 cycles    44 s
 gr_overlap.sby     cover       Both answers seen across the write    smtbmc yices, cover 32         PASS               84 s
 gr_cuckoo.sby      prove       Rules stay reachable, from reset      smtbmc yices, BMC 20           PASS, 20 cycles    487 s
@@ -164,7 +164,7 @@ blocks at once, and the ordering of the rebuilder's writes into the pools.
 Node free list
 --------------
 
-The harness ``gr_alloc_node_harness`` drives one ``gr_alloc_node`` of four
+The harness ``gr_alloc_node_harness`` drives one ``gr_alloc_node`` of eight
 nodes with a delete reserve of one, at a write latency of 2 and a read
 latency of 3, so that its stack RAM and its two head registers are both in
 use. The requests follow ``gr_alloc``: a request is held until it is taken,
@@ -179,9 +179,9 @@ The proof checks that:
 * a request is never held waiting for a refill;
 * a returned node is accepted whenever no request is open.
 
-This is a bounded proof of 30 cycles after reset. The cover task shows a
-node written to the stack RAM, a refused request, and a node that came back
-through the stack being granted while every node is taken.
+This is a bounded proof of 36 cycles after reset. The cover task shows the
+stack three deep within 23 cycles, a node that came back through the stack
+being granted, and a refused request.
 
 Level stage addresses
 ---------------------

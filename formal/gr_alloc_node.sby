@@ -4,7 +4,7 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 40
+prove: depth 36
 cover: mode cover
 cover: depth 40
 

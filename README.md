@@ -182,7 +182,7 @@ Each figure names the make target whose run printed it.
 - The cuckoo-move proofs are bounded (20 cycles from reset with free
   commands, 160 and 150 cycles after a scripted opening), and the
   allocator proofs, the free list proofs and the overlap proof are bounded
-  (34, 30 and 32 cycles).
+  (34, 36 and 32 cycles).
 - gr_build.sv (about 1,180 lines of logic) and gr_aclupd.sv (about 880)
   are still single modules above the house limit of about 600 lines.
 - The rebuilder keeps its per-level node words (16 x 303 bits) and cover
