@@ -47,7 +47,7 @@ gr_credit.sby      ready       Key ready only with intake room       smtbmc yice
 gr_epoch.sby       (none)      Epoch counters match the tags         smtbmc yices, k-induction 6    PASS, unbounded    56 s
 gr_alloc.sby       prove       Publish rule and block ownership      smtbmc bitwuzla, BMC 34        PASS, 34 cycles    356 s
 gr_alloc.sby       cover       Block reclaimed and handed out again  smtbmc bitwuzla, cover 40      PASS               217 s
-gr_alloc_node.sby  prove       Free list grants, counts and waits    smtbmc bitwuzla, BMC 36        PASS, 36 cycles    297 s
+gr_alloc_node.sby  prove       Free list grants, counts and waits    smtbmc bitwuzla, BMC 36        PASS, 36 cycles    239 s
 gr_alloc_node.sby  cover       Node granted back through the RAM     smtbmc bitwuzla, cover 40      PASS               29 s
 gr_overlap.sby     prove       Old or new longest match              smtbmc yices, BMC 32           PASS, 32 cycles    44 s
 gr_overlap.sby     cover       Both answers seen across the write    smtbmc yices, cover 32         PASS               84 s
