@@ -189,11 +189,20 @@ module gr_alloc
       assign node_reserve = '0;
     end else begin : g_node
       localparam int unsigned NODE_LEVEL_AW = $clog2(NODE_DEPTH[level]);
+      localparam int unsigned NODE_LIST_LAT = ram_1r1w_lat(NODE_LEVEL_AW, NODE_DEPTH[level]);
+
+      // Size the head registers for one request every four cycles
+      // Two registers cover a read latency of up to three cycles, and each
+      // further four cycles of latency add one.
+      localparam int unsigned NODE_PREFETCH = NODE_LIST_LAT / 4 + 2;
 
       gr_alloc_node #(
-          .DEPTH  (NODE_DEPTH[level]),
-          .RESERVE(NODE_RESERVE),
-          .INDEX_W(NODE_AW)
+          .DEPTH   (NODE_DEPTH[level]),
+          .RESERVE (NODE_RESERVE),
+          .INDEX_W (NODE_AW),
+          .WR_LAT  (NODE_LIST_LAT),
+          .RD_LAT  (NODE_LIST_LAT),
+          .PREFETCH(NODE_PREFETCH)
       ) u_node (
           .clk          (clk),
           .rst          (rst),

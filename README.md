@@ -148,10 +148,10 @@ Each figure names the make target whose run printed it.
   longer (a bucket tile through its read tree to the next-hop group
   registers, a next-hop tile to the result queue, a run tile through its
   read tree to the next level's node group registers) have not been timed.
-- The node free lists of the allocator (gr_alloc_node, 8,192 to 135,168
-  entries per level) derive a write latency of 2 from their depth but are
-  still built as flat one-cycle arrays, because the allocator's node path
-  expects its data one cycle after the read.
+- The run pool synthesis top (syn/gr_run_pool_syn.sv, `make synth
+  UNIT=gr_run_pool`) still builds its banks at a latency of 1, although
+  they derive 2 from their depth, so it does not show the tile tree that
+  gr_pool builds.
 - The tile-group registers load only on a hit, so that synthesis keeps one
   copy per group, and they cost area: about 3,500 write-data registers for
   a lane copy of the level-8 node pool, and about 56,000 for one of the
@@ -176,7 +176,8 @@ Each figure names the make target whose run printed it.
   checks no ECMP group, delete, ACL rule or back-pressure.
 - The cuckoo-move proofs are bounded (20 cycles from reset with free
   commands, 160 and 150 cycles after a scripted opening), and the
-  allocator proofs and the overlap proof are bounded (34 and 32 cycles).
+  allocator proofs, the free list proofs and the overlap proof are bounded
+  (34, 36 and 32 cycles).
 - The rebuilder keeps its per-level node words (16 x 303 bits) and cover
   row words (16 x 208 bits) in flip-flops rather than RAM wrappers.
 - The ASAP7 platform has no one-read one-write macro deeper than 128 words
