@@ -116,8 +116,10 @@ elab:
 # Unit and top-level tests
 # Each test leaves its log and its exit status in $(RESULTS). A test listed in
 # dv/known_failures.txt is reported but does not fail the run. A test that
-# runs longer than TEST_TIMEOUT seconds is stopped and fails.
-TEST_TIMEOUT ?= 3600
+# runs longer than TEST_TIMEOUT seconds is stopped and fails. A unit test's
+# time includes its wait for a Verilator build slot, which in make ci can
+# last while the top-level testbenches compile.
+TEST_TIMEOUT ?= 5400
 
 # The two longest coverage runs share the machine with the mutant builds in
 # make ci, where they get as little as a third of a core, so they are given
