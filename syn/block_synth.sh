@@ -17,16 +17,19 @@ setting() {
 # Take the flow's settings for the unit
 export SYN_DIR=$repo/syn
 for name in LIB_FILES RESULTS_DIR LOG_DIR REPORTS_DIR DESIGN_NAME VERILOG_FILES VERILOG_DEFINES \
-  VERILOG_TOP_PARAMS WC_LIB_FILES BC_LIB_FILES SDC_FILE; do
+  VERILOG_TOP_PARAMS WC_LIB_FILES BC_LIB_FILES SDC_FILE TECH_LEF SC_LEF ADDITIONAL_LEFS PLATFORM_DIR; do
   export "$name=$(setting $name)"
 done
 mkdir -p "$RESULTS_DIR" "$LOG_DIR" "$REPORTS_DIR"
 
-# Elaborate the block and list its group shapes
-echo "block: reading $unit, log in $LOG_DIR/1_1_block_read.log"
-orfs WORK_HOME="$work" UNIT="$unit" "$RESULTS_DIR/clock_period.txt" > /dev/null
-yosys -q -l "$LOG_DIR/1_1_block_read.log" -c "$repo/syn/block_read.tcl"
-touch "$RESULTS_DIR/1_1_yosys_canonicalize.rtlil"
+# Elaborate the block and list its group shapes, unless no source changed
+read=$RESULTS_DIR/1_1_yosys_canonicalize.rtlil
+if [ ! -f "$read" ] || [ -n "$(find $VERILOG_FILES "$repo/syn/block_read.tcl" "$repo/syn/block_shapes.py" -newer "$read")" ]; then
+  echo "block: reading $unit, log in $LOG_DIR/1_1_block_read.log"
+  orfs WORK_HOME="$work" UNIT="$unit" "$RESULTS_DIR/clock_period.txt" > /dev/null
+  yosys -q -l "$LOG_DIR/1_1_block_read.log" -c "$repo/syn/block_read.tcl"
+  touch "$read"
+fi
 cat "$RESULTS_DIR/block_shapes.txt"
 
 # Synthesize every shape on its own, a few at a time
@@ -59,4 +62,4 @@ done
 # Time the block with every shape
 export BLOCK_NETLISTS="$RESULTS_DIR/1_2_yosys.v ${shape_netlists[*]}"
 export BLOCK_REPORT=$REPORTS_DIR/block_timing.rpt
-sta -no_init -exit "$repo/syn/block_timing.tcl" | tee "$LOG_DIR/block_timing.log"
+openroad -no_init -exit "$repo/syn/block_timing.tcl" | tee "$LOG_DIR/block_timing.log"

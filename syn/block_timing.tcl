@@ -1,5 +1,6 @@
 # Block timing of the synthesized netlist and its group shapes
 
+# Read the cells, the macros and the netlists
 define_corners WC BC
 foreach lib $::env(WC_LIB_FILES) {
   read_liberty -corner WC $lib
@@ -7,17 +8,30 @@ foreach lib $::env(WC_LIB_FILES) {
 foreach lib $::env(BC_LIB_FILES) {
   read_liberty -corner BC $lib
 }
+foreach lef [list $::env(TECH_LEF) $::env(SC_LEF) {*}$::env(ADDITIONAL_LEFS)] {
+  read_lef $lef
+}
 foreach netlist $::env(BLOCK_NETLISTS) {
   read_verilog $netlist
 }
 link_design $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
+source $::env(PLATFORM_DIR)/setRC.tcl
 
 # Leave the reset port out of the timing before placement
 # The synchronous reset reaches every control register of the block from one
 # port, and its buffer tree is built in placement. Before that the unbuffered
 # net would hide every other path.
 set_false_path -from [get_ports rst]
+
+# Buffer the ports and size the drivers before timing
+# This is the repair of the unit runs. With no placement it builds no
+# buffer tree, so a net that reaches thousands of pins keeps its full load.
+set_wire_rc -signal -resistance 0 -capacitance 0
+set_wire_rc -clock -resistance 0 -capacitance 0
+buffer_ports -inputs -outputs
+set_max_fanout 24 [current_design]
+repair_design
 
 set report [open $::env(BLOCK_REPORT) w]
 proc note { report line } {
