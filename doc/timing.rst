@@ -206,7 +206,7 @@ Every unit above meets setup and hold, and their worst setup paths pass from an 
    * - UNIT
      - State when it stopped
    * - gr_nhop
-     - Stopped by its 45-minute limit after 31 minutes in ABC technology mapping, at about 1.3 GB, with the buckets packed. Coarse synthesis, with its check passes, took 14 minutes
+     - Stopped by its 45-minute limit after 31 minutes in ABC technology mapping, at about 1.3 GB, with the buckets packed. Coarse synthesis, with its check passes, took 14 minutes. It now has a figure from the block flow (see "Whole block and sub-blocks" below)
    * - gr_acl
      - Stopped by its 45-minute limit in the SHARE pass of coarse synthesis, at 4.4 GB. An earlier run was ended by signal 9 after 20 minutes in the same pass, while the machine's memory was exhausted
    * - gr_aclupd
@@ -217,6 +217,62 @@ Every unit above meets setup and hold, and their worst setup paths pass from an 
      - Stopped by its 45-minute limit after 18 minutes in ABC technology mapping, at a sampled peak of 5.9 GB for Yosys and ABC together. The two check passes around the flattening took about 10 and 9 minutes, and coarse synthesis ended after 27 minutes. The level holds 17,920 fakeregfile_128x64 and 1,056 fakeram7_2048x39 tiles. ``gr_pool`` at levels 8 and 1 has a figure (see "Node and run pools" below)
 
 The earlier run of ``gr_alloc_buddy`` failed setup by 11,062 ps on the address pins of its 400-tile chunk map, with the nets unbuffered. The chunk map is now split into banks of 256 chunks, each with its own registered address, so no register drives more than 16 tiles. ``make synth UNIT=gr_alloc_buddy`` then gave 81,114 cells and 409 macros, +727.5 ps setup at WC (``alloc_valid`` to ``alloc_ready``, 5 cells) and +14.7 ps hold at BC, with +1,273.8 ps on its register-to-register paths. That run started before the buffering step of ``syn/timing.tcl`` was added, so its buffer count is not recorded. ``gr_build`` did not finish technology mapping in 20 minutes in an earlier run. With the eight-entry stream it keeps one rebuilt run buffer instead of one per level, and its synthesis ended in 34 minutes. The figure in the table is for the rebuilder that writes a head and a tail block per dense node. Its synthesis took 17 minutes (25 minutes with the timing step, at a peak of 1.1 GB), and it has 9,820 more cells and 50.8 ps less setup slack than the rebuilder that wrote one block.
+
+Whole block and sub-blocks
+--------------------------
+
+The synthesis front end makes a module of every instance, so a full-size block becomes tens of thousands of modules, and each of them is mapped on its own. The route build elaborates to 34,167 modules, of which 31,460 are pieces of read trees and 1,842 are register-file tile groups. The whole block (``gr_fib`` and ``gr_fib_acl``), ``gr_nhop`` and two adjacent level stages (``gr_levels``) are therefore synthesized around their tile groups. ``make synth UNIT=<unit>`` runs ``syn/block_synth.sh`` for them, which works as follows.
+
+#. Yosys elaborates the block with ``gr_ram_rf_group`` and ``gr_ram_sp_group`` as black boxes (``syn/block_read.tcl``). ``syn/block_shapes.py`` renames every group instance after its shape (rows, columns, write mask and read register) and declares one black box per shape with its own port widths.
+#. The flow synthesizes each shape once, as a unit of its own.
+#. The flow synthesizes the block around the shapes, with every module above 2,000 gate equivalents kept (``SYNTH_MINIMUM_KEEP_SIZE``).
+#. OpenROAD reads the block and every shape netlist as one design, buffers the ports and repairs the drivers as in the unit runs, and times it at WC for setup and at BC for hold (``syn/block_timing.tcl``). The report is ``build/syn/reports/asap7/<unit>/base/block_timing.rpt``.
+
+The reset port is left out of this timing (``set_false_path -from [get_ports rst]``), because it drives every control register of the block from one port and its buffer tree is built in placement. Without the exception the unbuffered net would hide every other path. It is the only timing exception of the project. The report gives the worst paths of the block, the three paths between tables and a line per unit instance, as described in "Reports of the whole block".
+
+.. list-table::
+   :header-rows: 1
+
+   * - UNIT
+     - Cells
+     - Macros
+     - Setup slack (WC)
+     - Hold slack (BC)
+     - Worst setup path
+   * - gr_nhop (104 groups in 3 shapes)
+     - 293,263
+     - 3,334
+     - +759.8
+     - -1.6
+     - ``csr.init_done`` to ``cmd.cmd_ready``, 5 cells, port to port
+
+The three shapes of ``gr_nhop`` took a few minutes each, and the block's own synthesis 48 minutes on a machine shared with eight other builds. The hold miss of -1.6 ps is from a register of the resolve stage (``out_result``) straight to a data pin of a result queue tile (``wdata_in``), with no cell between. The fast-corner clock-to-output of the register is shorter than the hold time of the tile model. The miss is left to the hold repair of a layout, which has not been run on ``gr_nhop``. The route build at the proof parameter set shows the same kind of miss (-1.7 ps, ``read_ptr`` to ``raddr_in`` of the same queue). Every unit instance of ``gr_nhop`` meets setup by +912.9 ps or more, and every one but the two result queues meets hold by +19.5 ps or more.
+
+The paths between tables that the tile trees made longer have the following figures at full depth.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Setup slack (WC)
+     - Hold slack (BC)
+     - From ``make synth UNIT=...``
+   * - ``bucket_to_next_hop``, a bucket tile through its 1,024-row read tree and the four-bucket select to a group register of the next-hop table
+     - +1,558.3, 19 cells
+     - +361.1, 11 cells
+     - gr_nhop
+   * - ``next_hop_to_queue``, a next-hop tile through its 512-row read tree to the result queue
+     - +1,887.7, 10 cells
+     - +243.7, 5 cells
+     - gr_nhop
+   * - ``run_to_node``, a run tile through its read tree and the run decode to the node group registers of the next level
+     - No figure
+     - No figure
+     - gr_levels
+
+``make synth UNIT=gr_levels`` (levels 2 and 3, the deepest run pool and the deepest node pool) synthesized in 20 minutes to 2,361,021 cells and 30,896 macros, in 8 shapes of 1,008 groups. Its timing was stopped while the timer was reading the design at 12.8 GB, because the machine's memory was needed by the test run, so the path from a run tile to the next level has no figure yet.
+
+The whole route build (``make synth UNIT=gr_fib``) was tried twice on the tile-group wrappers. Read with one module per instance, it was stopped after 46 minutes in the first coarse pass. Read with the group shapes, it has 1,966 groups in 14 shapes, and the shapes took 17 minutes. The block's own synthesis was then stopped after 29 minutes, still in the first coarse pass (``wreduce``), to leave the machine to the test run. The route-ACL build was not started.
 
 RAM tile trees
 --------------
@@ -835,7 +891,7 @@ The detailed router took four iterations (971, 159, 69 and 0 violations). For th
      - After global route: 55,018 standard cells with tap cells and the 1,948 hold buffers of the repair after clock tree synthesis, setup +0.3 ps at the worst corner and hold +20.4 ps. Both detailed routes were ended by the out-of-memory killer, at 7.6 GB after 16 minutes and at 7.7 GB after 28 minutes, both in the first of the router's iterations, while other test builds filled the rest of the machine's 23 GB. The run needs a machine with about 10 GB free for its detailed route
    * - gr_nhop_lane
      - 7,701
-     - The first run stopped in pin placement: at 40% utilization the die edge holds 1,940 of its 4,584 pins. With ``CORE_UTILIZATION = 6`` it reached detailed routing (setup +0.5 ps and hold +21.9 ps after global route, 116 hold buffers), where it was stopped at 5.4 GB to leave memory for gr_fib_formal
+     - The first run stopped in pin placement: at 40% utilization the die edge holds 1,940 of its 4,584 pins. With ``CORE_UTILIZATION = 6`` it reached detailed routing (setup +0.5 ps and hold +21.9 ps after global route, 116 hold buffers), where it was stopped at 5.4 GB to leave memory for gr_fib_formal. A third run (``make pnr UNIT=gr_nhop_lane PNR_CORES=2`` on a copy of the sources) gave setup +822.8 ps at WC and hold +20.4 ps at BC after global route, and was stopped after 38 minutes in the first detailed-route iteration, at 80% of it with 2,248 violations and 7.5 GB, to leave the machine to the test run
    * - gr_lkfe
      - 13,876
      - The first run stopped in clock tree synthesis: hold repair reached its limit of 3,380 buffers (20% of the cells) with 1,621 register inputs failing and the worst at -94.0 ps. ``syn/hold_repair.tcl`` now lifts the limit. See the next table for the runs that followed

@@ -126,28 +126,40 @@ Each figure names the make target whose run printed it.
 | ACL load | Inserts succeed up to 90% load in every tuple table | Every one of the 32 tables filled by command to 1,052 of 1,168 slots (90%) with no refused insert, and lookups of a sample of each table's rules checked (34 minutes). In the unit test one table reached its first table-full at 1,138 rules | `make acl_load`, `make test-aclupd` |
 | Counter read | Bounded with two increments per clock | 6 cycles from dispatch, with both lanes incrementing every cycle | `make test-cnt` |
 | Completion wait | After the last table read of every older lookup | 86 cycles from the engine to the completion port | `make test-cmd` |
-| Clock | 384 MHz on ASAP7 | Met after synthesis, before placement, by gr_walk, gr_crc32, gr_lkfe, gr_nhop_lane, gr_cmd_decode, gr_cmd, gr_alloc_buddy, gr_cnt and gr_build (on the sources before the RAM latencies), and by one lane copy of the level-8 node pool as a tile-group tree (+1,334.3 ps setup, +7.5 ps hold). The whole block and gr_pool have no figure on the tile-group wrappers. See doc/timing.rst | `make synth UNIT=...` |
-| Layout | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 384 MHz, minimum and maximum delays on every port; the whole block at a reduced size, the units below 40,000 cells at full size | gr_cmd_decode met: 4,641 of 4,641 nets routed, 0 DRC, setup +415.2 ps (WC), hold +25.2 ps (WC) and +26.5 ps (BC), 919 of 919 ports with both delays. The route build at the small parameter set reached detailed routing twice (after global route: setup +0.3 ps, hold +20.4 ps), and both times the out-of-memory killer ended the router at 7.7 GB on the shared machine. gr_nhop_lane, gr_lkfe, gr_acl_table and gr_cmd have no routed result, and the route-ACL build at the small parameter set (96,434 cells) is not laid out. See doc/timing.rst | `make pnr` (its flow call, on a copy of the sources) |
+| Clock | 384 MHz on ASAP7 | Met after synthesis, before placement, by gr_walk, gr_crc32, gr_lkfe, gr_nhop_lane, gr_cmd_decode, gr_cmd, gr_alloc_buddy, gr_cnt and gr_build (on the sources before the RAM latencies), and by one lane copy of the level-8 node pool as a tile-group tree (+1,334.3 ps setup, +7.5 ps hold). gr_nhop at full size, with its tile trees: 293,263 cells and 3,334 macros, setup +759.8 ps, hold -1.6 ps (a register straight into a result queue tile). Its two paths between tables meet: a bucket tile to the next-hop group registers +1,558.3 ps setup and +361.1 ps hold, a next-hop tile to the result queue +1,887.7 ps and +243.7 ps. The whole block has no figure: its synthesis was stopped in its first coarse pass. See doc/timing.rst | `make synth UNIT=...` |
+| Layout | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 384 MHz, minimum and maximum delays on every port; the whole block at a reduced size, the units below 40,000 cells at full size | gr_cmd_decode met: 4,641 of 4,641 nets routed, 0 DRC, setup +415.2 ps (WC), hold +25.2 ps (WC) and +26.5 ps (BC), 919 of 919 ports with both delays. The route build at the small parameter set reached detailed routing twice (after global route: setup +0.3 ps, hold +20.4 ps), and both times the out-of-memory killer ended the router at 7.7 GB on the shared machine. gr_nhop_lane (best after global route: setup +822.8 ps, hold +20.4 ps) and gr_lkfe (best after global route with the port clock latency: setup +205.0 ps, hold +37.0 ps) were stopped in detailed routing, gr_acl_table and gr_cmd have no routed result, and the route-ACL build at the small parameter set (96,434 cells) is not laid out. See doc/timing.rst | `make pnr` (its flow call, on a copy of the sources) |
 | Gate-level test | The synthesized netlist passes one top-level test and, from X in Icarus, leaves reset with every control output known | Both builds at the small parameter set pass: 822 checks and 0 errors each, with every control output known from the first cycle after reset, ID read in that cycle, and 130 lookups of both families on both lanes checked after next-hop and route commands | `make gates` |
 | Code coverage | 90% of lines and branches | Merged over the route, route-ACL and small-pool builds: 97.4% of lines and 98.8% of branches after the listed exclusions, every cover point of both builds hit, every test passed. Every unit folder is at 97.7% or more of lines and of branches, except the shared folders rtl/pkg (81.1% of lines, 60.0% of branches) and rtl/prim (64.5% of lines) | `make coverage` (in `make ci`) |
 
 ## Known issues
 
-- The whole block has no timing figure at full size. Earlier full-size
-  runs of `make synth UNIT=gr_fib` on flat tile arrays did not end (out of
-  memory after 87 minutes, and stopped after 2 h 24 min), and no run has
-  been made on the tile-group wrappers yet. gr_pool has no figure on the
-  tile-group wrappers either, at any level, and gr_nhop, gr_alloc, gr_acl
-  and gr_aclupd have none at all (each stopped at its 45-minute limit on
-  the flat arrays). Of the tile trees, one lane copy of the level-8 node
-  pool meets setup and hold after synthesis (`make synth
-  UNIT=gr_node_lane`: +1,334.3 ps setup, +7.5 ps hold); its placement was
-  stopped in macro placement after 42 minutes, and the synthesis of one
-  bank pair of the level-2 run pool (`make synth UNIT=gr_run_pair`) was
-  stopped in ABC after 49 minutes. The paths that the tile trees made
-  longer (a bucket tile through its read tree to the next-hop group
-  registers, a next-hop tile to the result queue, a run tile through its
-  read tree to the next level's node group registers) have not been timed.
+- The whole block has no timing figure at full size. Two full-size runs of
+  `make synth UNIT=gr_fib` on flat tile arrays did not end (out of memory
+  after 87 minutes, and stopped after 2 h 24 min). On the tile-group
+  wrappers, a run read with one module per instance (34,167 modules) was
+  stopped after 46 minutes in its first coarse pass, and a run read with
+  the 14 tile-group shapes was stopped after 29 minutes of the block's own
+  synthesis, still in the first coarse pass, to leave the machine to the
+  test run. The route-ACL build was not started.
+- The path from a run tile of one level through its read tree to the node
+  group registers of the next level has no figure. `make synth
+  UNIT=gr_levels` (levels 2 and 3) synthesized to 2,361,021 cells and
+  30,896 macros, and its timing was stopped at 12.8 GB while it read the
+  design. gr_pool alone, gr_alloc, gr_acl and gr_aclupd have no figure on
+  the tile-group wrappers (each stopped at its 45-minute limit on the flat
+  arrays, and none was run again), and the placement of one lane copy of
+  the level-8 node pool (`make place-unit UNIT=gr_node_lane`) was stopped
+  in macro placement after 42 minutes.
+- gr_nhop misses hold by 1.6 ps before layout, from a register of the
+  resolve stage straight into a data pin of a result queue tile, and the
+  route build at the proof parameter set by 1.7 ps on the same queue's read
+  address. Both are left to the hold repair of a layout, which has not
+  been run on these designs at full size.
+- The tile-model testbench runs the lookup, random and rule-commit tests.
+  The route churn with keys at two per clock (`perf`) and `ecmp_race` are
+  not in the route-ACL testbench, so they do not run on the tile models,
+  and the single-port control copies of the tile-model geometry are trees
+  of one group only.
 - The run pool synthesis top (syn/gr_run_pool_syn.sv, `make synth
   UNIT=gr_run_pool`) still builds its banks at a latency of 1, although
   they derive 2 from their depth, so it does not show the tile tree that
