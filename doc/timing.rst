@@ -57,6 +57,10 @@ A unit whose ports are interfaces is taken as top directly, and its interface si
      - gr_fib, route-ACL build (ACL_EN = 1), from ``rtl/gr_fib_acl.f``
    * - gr_fib_small
      - gr_fib, route build with ``GR_SMALL_POOLS``
+   * - gr_levels
+     - gr_levels_syn, the level stages of both lanes with their pools at ``POOL_LEVEL`` and the level below it (2 and 3 by default)
+   * - gr_ram_rf_group, gr_ram_sp_group
+     - One tile-group shape of a block run, with its parameters in ``SHAPE_PARAMS``. ``syn/block_synth.sh`` runs these
 
 Port constraints
 ----------------

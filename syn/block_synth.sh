@@ -22,11 +22,13 @@ for name in LIB_FILES RESULTS_DIR LOG_DIR REPORTS_DIR DESIGN_NAME VERILOG_FILES 
 done
 mkdir -p "$RESULTS_DIR" "$LOG_DIR" "$REPORTS_DIR"
 
-# Elaborate the block and list its group shapes, unless no source changed
+# Elaborate the block and list its group shapes, unless no input changed
+# The flow would otherwise read the block again with its own front end.
 read=$RESULTS_DIR/1_1_yosys_canonicalize.rtlil
-if [ ! -f "$read" ] || [ -n "$(find $VERILOG_FILES "$repo/syn/block_read.tcl" "$repo/syn/block_shapes.py" -newer "$read")" ]; then
+orfs WORK_HOME="$work" UNIT="$unit" "$RESULTS_DIR/clock_period.txt" > /dev/null
+if [ ! -f "$read" ] || [ -n "$(find $VERILOG_FILES $LIB_FILES "$RESULTS_DIR/clock_period.txt" \
+  "$repo/syn/block_read.tcl" "$repo/syn/block_shapes.py" -newer "$read")" ]; then
   echo "block: reading $unit, log in $LOG_DIR/1_1_block_read.log"
-  orfs WORK_HOME="$work" UNIT="$unit" "$RESULTS_DIR/clock_period.txt" > /dev/null
   yosys -q -l "$LOG_DIR/1_1_block_read.log" -c "$repo/syn/block_read.tcl"
   touch "$read"
 fi
