@@ -129,7 +129,7 @@ Each figure names the make target whose run printed it.
 | Clock | 384 MHz on ASAP7 | Met after synthesis, before placement, by gr_walk, gr_crc32, gr_lkfe, gr_nhop_lane, gr_cmd_decode, gr_cmd, gr_alloc_buddy, gr_cnt and gr_build (on the sources before the RAM latencies), and by one lane copy of the level-8 node pool as a tile-group tree (+1,334.3 ps setup, +7.5 ps hold). gr_nhop at full size, with its tile trees: 293,263 cells and 3,334 macros, setup +759.8 ps, hold -1.6 ps (a register straight into a result queue tile). Its two paths between tables meet: a bucket tile to the next-hop group registers +1,558.3 ps setup and +361.1 ps hold, a next-hop tile to the result queue +1,887.7 ps and +243.7 ps. The whole block has no figure: its synthesis was stopped in its first coarse pass. See doc/timing.rst | `make synth UNIT=...` |
 | Layout | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 384 MHz, minimum and maximum delays on every port; the whole block at a reduced size, the units below 40,000 cells at full size | gr_cmd_decode met: 4,641 of 4,641 nets routed, 0 DRC, setup +415.2 ps (WC), hold +25.2 ps (WC) and +26.5 ps (BC), 919 of 919 ports with both delays. The route build at the small parameter set reached detailed routing twice (after global route: setup +0.3 ps, hold +20.4 ps), and both times the out-of-memory killer ended the router at 7.7 GB on the shared machine. gr_nhop_lane (best after global route: setup +822.8 ps, hold +20.4 ps) and gr_lkfe (best after global route with the port clock latency: setup +205.0 ps, hold +37.0 ps) were stopped in detailed routing, gr_acl_table and gr_cmd have no routed result, and the route-ACL build at the small parameter set (96,434 cells) is not laid out. See doc/timing.rst | `make pnr` (its flow call, on a copy of the sources) |
 | Gate-level test | The synthesized netlist passes one top-level test and, from X in Icarus, leaves reset with every control output known | Both builds at the small parameter set pass: 822 checks and 0 errors each, with every control output known from the first cycle after reset, ID read in that cycle, and 130 lookups of both families on both lanes checked after next-hop and route commands | `make gates` |
-| Code coverage | 90% of lines and branches | Merged over the route, route-ACL and small-pool builds: 97.4% of lines and 98.8% of branches after the listed exclusions, every cover point of both builds hit, every test passed. Every unit folder is at 97.7% or more of lines and of branches, except the shared folders rtl/pkg (81.1% of lines, 60.0% of branches) and rtl/prim (64.5% of lines) | `make coverage` (in `make ci`) |
+| Code coverage | 90% of lines and branches | Merged over the route, route-ACL, small-pool and tile-model builds: 98.8% of lines and 99.0% of branches after the listed exclusions, every cover point of both builds hit, every test passed. Every unit folder is at 90% or more of lines and of branches, except the shared folders rtl/pkg (96.3% of lines, 75.0% of branches) and rtl/prim (81.0% of lines, 98.2% of branches) | `make coverage` (in `make ci`) |
 
 ## Known issues
 
@@ -219,7 +219,7 @@ Each figure names the make target whose run printed it.
   (26 minutes, most of it C++ compilation) followed by perf_acl, and the
   rebuilder's mutants, each of which recompiles the whole rebuilder
   testbench (about 16 minutes of compilation on the shared machine).
-- The coverage of the shared folders is below 90%: rtl/pkg (81.1% of lines,
-  60.0% of branches) and rtl/prim (64.5% of lines). The gate of
-  `make coverage` is the whole RTL, and each folder's figure is printed
-  beside it.
+- The coverage of the shared folders is below 90%: rtl/pkg has 75.0% of
+  its branches (6 of 8) and rtl/prim 81.0% of its lines (47 of 58), with
+  the tile-model build merged in. The gate of `make coverage` is the whole
+  RTL, and each folder's figure is printed beside it.
