@@ -206,19 +206,18 @@ Each figure names the make target whose run printed it.
   that drops its first row, survived them, and the added case `five` kills
   it. gr_fifo.sv and gr_skid.sv in rtl/prim have no rows, because the RAM
   test does not include them.
-- `make ci` misses its 30-minute aim by far. A clean-clone `bash .ci/run`
-  with an empty HOME on 8 cores, with a layout router sharing the machine
-  for its first hour, ran for over 90 minutes. Every test, proof, elab,
-  lint and the coverage step passed, but three of the four rebuilder
-  mutants reached the 2,400-second limit per mutant and failed the mutant
-  step, and top_unsupported, which then passed, was still listed as a
-  known failure. The limit per mutant is now one hour, the two longest
-  coverage runs (perf_acl and top_cover_v6, about 3,000 s each there) get
-  5,400 s, and top_unsupported is off the list. These sources have not had
-  a full run since. The longest chains are the route-ACL coverage build
-  (26 minutes, most of it C++ compilation) followed by perf_acl, and the
-  rebuilder's mutants, each of which recompiles the whole rebuilder
-  testbench (about 16 minutes of compilation on the shared machine).
+- `make ci` misses its 30-minute aim. A clean-clone `bash .ci/run` with
+  an empty HOME on this machine's 8 cores and 24 GB took 4,903 s, with no
+  other job running apart from a synthesis that was started and stopped
+  within its first six minutes. 103 of its 104 steps passed. The coverage
+  step failed on a route-ACL exclusion whose code had gone, and that line
+  is removed in these sources, where the same merge of that run's data
+  passes. The longest chains are the route-ACL testbench build (1,641 s)
+  followed by perf_acl (1,768 s), the tile-model testbench build followed
+  by tiles_lookup (892 s), and the rebuilder's mutants (1,841 s). Unit
+  tests that wait for one of the five Verilator build slots hold jobs of
+  the make pool, so the long top-level tests start only about 50 minutes
+  in, while the machine's load stays near 5.
 - The coverage of the shared folders is below 90%: rtl/pkg has 75.0% of
   its branches (6 of 8) and rtl/prim 81.0% of its lines (47 of 58), with
   the tile-model build merged in. The gate of `make coverage` is the whole
