@@ -250,7 +250,7 @@ The reset port is left out of this timing (``set_false_path -from [get_ports rst
      - -1.6
      - ``csr.init_done`` to ``cmd.cmd_ready``, 5 cells, port to port
 
-The three shapes of ``gr_nhop`` took a few minutes each, and the block's own synthesis 48 minutes on a machine shared with eight other builds. The hold miss of -1.6 ps is from a register of the resolve stage (``out_result``) straight to a data pin of a result queue tile (``wdata_in``), with no cell between. The fast-corner clock-to-output of the register is shorter than the hold time of the tile model. The miss is left to the hold repair of a layout, which has not been run on ``gr_nhop``. The route build at the proof parameter set shows the same kind of miss (-1.7 ps, ``read_ptr`` to ``raddr_in`` of the same queue). Every unit instance of ``gr_nhop`` meets setup by +912.9 ps or more, and every one but the two result queues meets hold by +19.5 ps or more.
+The first run of ``gr_nhop``, from reading the block to its timing, took 48 minutes on a machine shared with eight other builds, and its three shapes a few minutes each. The figures above come from the timing of that netlist with the driver repair. The hold miss of -1.6 ps is from a register of the resolve stage (``out_result``) straight to a data pin of a result queue tile (``wdata_in``), with no cell between. The fast-corner clock-to-output of the register is shorter than the hold time of the tile model. The miss is left to the hold repair of a layout, which has not been run on ``gr_nhop``. The route build at the proof parameter set shows the same kind of miss (-1.7 ps, ``read_ptr`` to ``raddr_in`` of the same queue). Every unit instance of ``gr_nhop`` meets setup by +912.9 ps or more, and every one but the two result queues meets hold by +19.5 ps or more.
 
 The paths between tables that the tile trees made longer have the following figures at full depth.
 
