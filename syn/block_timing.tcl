@@ -1,5 +1,7 @@
 # Block timing of the synthesized netlist and its group shapes
 
+source [file join [file dirname [info script]] report_paths.tcl]
+
 # Read the cells, the macros and the netlists
 define_corners WC BC
 foreach lib $::env(WC_LIB_FILES) {
@@ -34,11 +36,6 @@ set_max_fanout 24 [current_design]
 repair_design
 
 set report [open $::env(BLOCK_REPORT) w]
-proc note { report line } {
-  puts $line
-  puts $report $line
-}
-
 # Count the cells and macros
 set cells 0
 set macros 0
@@ -52,19 +49,6 @@ foreach inst [get_cells -hierarchical *] {
   }
 }
 note $report "unit $::env(DESIGN_NAME) cells $cells macros $macros"
-
-# Give the slack, depth and ends of one path
-proc path_figures { path_end } {
-  set depth 0
-  foreach point [lrange [get_property $path_end points] 1 end] {
-    set pin [get_property $point pin]
-    if { ![get_property $pin is_port] && [get_property $pin direction] == "output" } {
-      incr depth
-    }
-  }
-  return [format "slack %8.1f ps depth %2d from %s to %s" [get_property $path_end slack] $depth \
-    [get_full_name [get_property $path_end startpoint]] [get_full_name [get_property $path_end endpoint]]]
-}
 
 proc report_worst { report label check corner args } {
   set ends [find_timing_paths -path_delay $check -corner $corner -group_path_count 1 \
@@ -81,9 +65,6 @@ report_worst $report block max WC
 report_worst $report block min BC
 
 # Collect the registers and tiles by name
-# Hierarchical synthesis flattens a module below its keep size into its
-# parent, so an instance path is joined by "/" or by "." and the patterns
-# accept both.
 set sequential {}
 foreach inst [all_registers -cells] {
   lappend sequential [get_full_name $inst] $inst [string match "fake*" [get_property $inst ref_name]]
@@ -99,26 +80,7 @@ proc cells_matching { sequential pattern { skip_macros 0 } } {
   return $cells
 }
 
-# Report the worst paths from one table's tiles into the next table
-proc report_table_path { report name starts ends } {
-  if { [llength $starts] == 0 || [llength $ends] == 0 } {
-    note $report "path $name none"
-    return
-  }
-  foreach {check corner} {max WC min BC} {
-    report_worst $report "path $name" $check $corner -from $starts -to $ends
-  }
-}
-
-report_table_path $report bucket_to_next_hop \
-  [cells_matching $sequential {(^|[./])u_bkt_ram[./].*u_tile$}] \
-  [cells_matching $sequential {(^|[./])u_nh_ram[./](.*[./])?u_group[./]} 1]
-report_table_path $report next_hop_to_queue \
-  [cells_matching $sequential {(^|[./])u_nh_ram[./].*u_tile$}] \
-  [cells_matching $sequential {(^|[./])u_resq[./]}]
-report_table_path $report run_to_node \
-  [cells_matching $sequential {(^|[./])u_pool[./](.*[./])?g_run_pair.*u_tile$}] \
-  [cells_matching $sequential {(^|[./])u_pool[./](.*[./])?g_node_lane.*u_group[./]} 1]
+report_table_paths $report $sequential
 
 # Report each unit of the block
 # A unit's figures are those of the worst path that ends in it.

@@ -1,6 +1,7 @@
 # Unit timing report
 
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [info script]] report_paths.tcl]
 
 # Load the synthesized or the placed netlist
 set stage 1_synth
@@ -38,11 +39,6 @@ set buffers [expr { [llength [$block getInsts]] - $cells }]
 set report_file $::env(REPORTS_DIR)/${stage}_timing.rpt
 set report [open $report_file w]
 
-proc note { report line } {
-  puts $line
-  puts $report $line
-}
-
 # Split the paths by kind
 set registers [all_registers]
 set inputs [all_inputs -no_clocks]
@@ -51,21 +47,6 @@ group_path -name reg2reg -from $registers -to $registers
 group_path -name in2reg -from $inputs -to $registers
 group_path -name reg2out -from $registers -to $outputs
 group_path -name in2out -from $inputs -to $outputs
-
-# Give the slack, depth and ends of one path
-proc path_figures { path_end } {
-  set depth 0
-  foreach point [lrange [get_property $path_end points] 1 end] {
-    set pin [get_property $point pin]
-    if { ![get_property $pin is_port] && [get_property $pin direction] == "output" } {
-      incr depth
-    }
-  }
-  return [format "slack %8.1f ps depth %2d from %s to %s" \
-    [get_property $path_end slack] $depth \
-    [get_full_name [get_property $path_end startpoint]] \
-    [get_full_name [get_property $path_end endpoint]]]
-}
 
 # Describe the worst path of each group
 proc report_worst { report check corner } {
@@ -119,9 +100,6 @@ if { $macros > 0 } {
 }
 
 # Collect the registers and tiles by name
-# Hierarchical synthesis flattens a module below its keep size into its
-# parent, so an instance path is joined by "/" or by "." and the patterns
-# accept both.
 set sequential {}
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
@@ -141,33 +119,7 @@ proc cells_matching { sequential pattern { skip_macros 0 } } {
   return $cells
 }
 
-# Report the worst paths from one table's tiles into the next table
-proc report_table_path { report name starts ends } {
-  if { [llength $starts] == 0 || [llength $ends] == 0 } {
-    note $report "path $name none"
-    return
-  }
-  foreach {check corner} {max WC min BC} {
-    set path_ends [find_timing_paths -path_delay $check -corner $corner \
-      -from $starts -to $ends -group_path_count 1 -sort_by_slack]
-    if { [llength $path_ends] == 0 } {
-      note $report "path $name $check $corner none"
-    } else {
-      note $report [format "path %s %s %s %s" $name $check $corner \
-        [path_figures [lindex $path_ends 0]]]
-    }
-  }
-}
-
-report_table_path $report bucket_to_next_hop \
-  [cells_matching $sequential {(^|[./])u_bkt_ram[./].*u_tile$}] \
-  [cells_matching $sequential {(^|[./])u_nh_ram[./](.*[./])?u_group[./]} 1]
-report_table_path $report next_hop_to_queue \
-  [cells_matching $sequential {(^|[./])u_nh_ram[./].*u_tile$}] \
-  [cells_matching $sequential {(^|[./])u_resq[./]}]
-report_table_path $report run_to_node \
-  [cells_matching $sequential {(^|[./])u_pool[./](.*[./])?g_run_pair.*u_tile$}] \
-  [cells_matching $sequential {(^|[./])u_pool[./](.*[./])?g_node_lane.*u_group[./]} 1]
+report_table_paths $report $sequential
 
 # Report each unit of the whole block
 # A unit's figures are those of the worst path that ends in it.
