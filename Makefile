@@ -479,10 +479,10 @@ SYN_MAKE = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/syn \
 	UNIT=$(UNIT) NUM_CORES=3
 
-# The whole block, gr_nhop and two adjacent levels are synthesized around one netlist per
-# tile-group shape (syn/block_synth.sh), because the front end would make a
-# module of every one of their thousands of groups.
-BLOCK_UNITS := gr_fib gr_fib_acl gr_nhop gr_levels
+# The whole block and the units that hold deep tables are synthesized around
+# one netlist per tile-group shape (syn/block_synth.sh), because the front end
+# would make a module of every one of their thousands of groups.
+BLOCK_UNITS := gr_fib gr_fib_acl gr_nhop gr_levels gr_pool gr_acl gr_aclupd gr_alloc
 
 synth:
 	@echo "synth: $(UNIT) on ASAP7 at 2.604 ns"
