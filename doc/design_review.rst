@@ -1,108 +1,135 @@
 Design review
 =============
 
-The plan of Grenoble-FIB was reviewed before design work by reviewers who
-had only the requirements and the plan. Each finding below comes with the
-case that fails, its severity, the fix that the design carries or the
-reason for none, and the test or run that covers it. Findings D-1 to D-13
-come from the first review, R-1 to R-12 from later readings of the plan,
-and M-1 from the protocol models. Tests named here are the make targets
-and unit testbenches listed in the README.
+The plan of Grenoble-FIB was reviewed in three rounds by reviewers who had
+only the requirements and the plan. The first round came before design
+work. The second came after the route build had missed its run-memory
+target, and it read the amendments for two-block run arrays, the per-order
+delete reserve, RAM tile timing and large route changes. The third came
+after full-size synthesis had shown that flat tile arrays cannot close at
+384 MHz, and it read the amendment for tile-group trees. The document
+"Design review of the architecture plan" numbers these findings DR-1 to
+DR-21.
+
+The table below gives every finding with the case that fails, its
+severity, the fix that the sources carry and the test or run that covers
+it. The review number stands beside the ID of each row. Rows R-1 to R-6
+and R-9 have no review number. R-1 is the failure of the route build that
+led to the second round, and the others come from the project's own later
+readings of the plan. Each test is named by the target that you give to
+``make`` (for example test-top_route), with a step or case of it in
+parentheses. Every target named here runs in ``make ci`` unless the row
+says that it runs outside CI.
 
 Findings
 --------
 
 .. list-table::
    :header-rows: 1
-   :widths: 5 35 8 27 25
+   :widths: 6 33 7 27 27
 
    * - ID
      - Failing case
      - Severity
      - Fix
      - Covered by
-   * - D-1
+   * - D-1 (DR-1)
      - 10.1.0.0/17 and 10.1.128.0/17 to one next hop make a level-2 node
        uniform. If it collapsed into its parent as a /17 leaf, a later
        delete of 10.1.128.0/17 would meet a leaf above level 2, change
        nothing, and the /17 would keep forwarding.
      - High
      - A node collapses only when its single leaf is no longer than 8
-       times its level. At level 0 only an all-empty node collapses and
+       times its level. At level 0 only an all-empty node collapses, and
        the root's node-valid bit is cleared.
-     - gr_build unit test (collapse cases), top-level route test, encoding
-       model case collapse_rule.routes
-   * - D-2
+     - test-build (case collapse), test-top_route (step node collapse).
+       The encoder self-check ``dv/gen/check_image.py`` reads the case
+       ``collapse_rule``, but no make target runs it, so it runs outside
+       CI.
+   * - D-2 (DR-2)
      - A /23 hidden under two /24s and a /23 never added leave identical
        tables, so a block without a route store cannot report not-found.
      - Low
      - A route delete that changes nothing succeeds with the no-change
        flag.
-     - gr_build unit test, top-level route test, churn trace flags
-   * - D-3
+     - test-build (case no_change), test-top_route (step delete that
+       changes nothing), test-perf (hidden deletes in the churn). Every
+       top-level test compares the no-change flag of each completion with
+       the reference model.
+   * - D-3 (DR-3)
      - A lookup that read a leaf before a delete reads the next hop after
        software has rewritten it, and returns an adjacency that was never
-       valid.
+       valid. ECMP groups and ACL next-hop overrides behave the same way.
      - High
      - A command that changes what lookups see completes only after every
        lookup admitted before its last table write has made its last table
-       read. The command block holds each such completion for the pipeline
-       depth (85 cycles).
-     - gr_cmd unit test (drain measured at 86 cycles to the port),
-       top-level next-hop reuse test
-   * - D-4
+       read. The command block holds each such completion for 85 cycles
+       (``DRAIN_CYCLES``, the latency less the result queue), and a barrier
+       waits at dispatch until every earlier completion is queued.
+     - test-cmd (drain measured at 86 cycles to the port), test-top_route
+       (step next-hop reuse right after a route delete), test-top_barrier
+   * - D-4 (DR-4)
      - Rules sharing one hashed ACL key fill two buckets and the stash at
        low load.
      - High
      - The tuple selects exact or wildcard protocol and ports, which enter
        the hashes, and the specification states the per-key limit of 8
        bucket slots and the stash.
-     - gr_aclupd unit test (case_per_key_limit: 24 rules with one hashed
-       key fit, the 25th completes table full and changes nothing),
-       top-level acl_stash test (the same at the top, with keys streaming)
-   * - D-5
+     - test-aclupd (case per_key_limit: 24 rules with one hashed key fit,
+       the 25th completes table full and changes nothing),
+       test-top_acl_stash (the same at the top, with keys streaming)
+   * - D-5 (DR-5)
      - ACL generation tags flip visibility when the generation wraps.
      - High
      - After a commit or a discard the rule engine rewrites every slot of
        its staged list to a plain live or free state before it takes the
        next command, and the list follows a staged entry that a move
-       relocates.
-     - gr_aclupd unit test (case_generation and the per-cycle check that
-       no slot stays staged after a commit or discard), gr_aclupd smoke
-       test, top-level acl_generation test (40 commits, each followed by a
-       staged change and a discard)
-   * - D-6
+       relocates. A change beyond the 64-entry list completes with Stage
+       full. The generation flips only after the last staged bucket write
+       has landed in every copy.
+     - test-aclupd, test-aclupd_lat1 and test-aclupd_lat5 (bucket
+       latencies 2, 1 and 5, case generation and case stage_full, a check
+       in every cycle that no slot stays staged past the normalization
+       bound, and that no generation flip comes before the last bucket
+       write has landed), test-aclupd_smoke, test-top_acl_generation (40
+       commits, each followed by a staged change and a discard),
+       test-top_acl_stage
+   * - D-6 (DR-6)
      - A paused result port held lookups of an old epoch and stopped every
        update.
      - Medium
-     - A lookup releases its epoch at its last table read, the next-hop
-       read, before the result queue.
-     - Lookup unit tests (release cycle), top-level paused-lane test
-   * - D-7
+     - A lookup releases its epoch in the cycle in which the next-hop tile
+       samples its read, its last table read, before the result queue.
+     - test-lookup (release cycle in tb_gr_fib_lookup and tb_gr_nhop),
+       test-top_route (step paused lane while route commands run)
+   * - D-7 (DR-7)
      - A large delete filled limbo with current-epoch blocks and the
        rebuilder waited for ever.
      - High
-     - The epoch advances in the publish cycle, replaced blocks carry the
-       closed epoch, and a rebuild over the replaced-block bound fails
-       before it publishes.
-     - Message model, gr_alloc unit test (bounds, limbo_delay)
-   * - D-8
+     - The epoch advances in the publish cycle, and the replaced blocks
+       carry the epoch just closed. A shadow copy is the path, at most
+       sixteen nodes with their run blocks, so it never fills the
+       replaced-block list or limbo.
+     - test-alloc (bounds, limbo_delay), allocator proof (formal-gr_alloc,
+       bounded at 34 cycles), message model (``make model``, outside CI)
+   * - D-8 (DR-8)
      - A cuckoo path that visits a slot twice overwrites a moved rule.
      - High
      - The path search never picks a slot already on the path, and the
        rule engine's checker asserts it for every executed path.
-     - Assertion a_path_slot_once in the rule engine's checker (it fires on
-       a copy with the exclusion removed), gr_aclupd unit test (paths of
-       64 moves), cuckoo-move proof (bounded)
-   * - D-9
+     - Assertion a_path_slot_once of the rule engine's checker in
+       test-aclupd_smoke and every route-ACL top-level test, test-aclupd
+       (paths of 64 moves, with the cuckoo assertions that no rule
+       disappears), cuckoo-move proofs (formal-gr_cuckoo, bounded)
+   * - D-9 (DR-9)
      - After reset, ECMP member commands count stale bucket contents as
        members.
      - High
      - A member count per group, cleared by the initialization sweep. A
        group without members misses.
-     - gr_nhop_upd unit test, top-level ECMP test (member commands right
-       after initialization)
-   * - D-10
+     - test-nhop_upd, test-top_ecmp (step member commands right after
+       initialization)
+   * - D-10 (DR-10)
      - Run memory does not fit with dense nodes only.
      - High
      - Sparse nodes of up to eight runs use no run memory. A dense node
@@ -110,34 +137,39 @@ Findings
        above its run count and a tail block of the smallest power of two
        that holds the rest. The level stage selects head or tail in its
        second popcount cycle. The encoding model measures the fit.
-     - make encoding (77.3% of 56 Mbit, 102.9% with one block per node),
-       level-stage address proof (gr_walk_addr), overlap proof (a covered
-       run rewritten in a one-word tail), gr_build unit tests (grow_shrink
-       through every tail size, cover_tail, tail_pool_full), top-level
-       tests blocks_v4, blocks_v6 and blocks_cover
-   * - D-11
+     - ``make encoding`` (outside CI, 77.3% of 56 Mbit, 102.9% with one
+       block per node), level-stage address proof (formal-gr_walk_addr),
+       overlap proof (formal-gr_overlap, a covered run rewritten in a
+       one-word tail), test-build (grow_shrink through every tail size,
+       cover_tail), test-build_model (tail_pool_full), test-top_blocks_v4,
+       test-top_blocks_v6 and test-top_blocks_cover
+   * - D-11 (DR-11)
      - 32,768 ACL rules fill the tables only at 100% load.
      - High
-     - 144 buckets per way, 36,864 slots in all.
-     - gr_aclupd unit test (case_fill: one table to 1,052 of 1,168 slots),
-       make acl_load (all 32 tables to 1,052 of 1,168 slots by command)
-   * - D-12
+     - 144 buckets per way, 36,864 slots in all. Several tables may share
+       one tuple.
+     - test-aclupd (case fill: one table to 1,052 of 1,168 slots),
+       ``make acl_load`` (outside CI, all 32 tables to 1,052 of 1,168
+       slots by command)
+   * - D-12 (DR-12)
      - A /24 in a node of 256 runs, or a /32 change over 64 /48s, is far
        over the command budget at one run word per cycle.
      - Medium
      - Run reads and writes move eight words per cycle, a dense node is
        expanded and recompressed eight entries per cycle, and sparse nodes
        are edited on their run lists.
-     - gr_build unit test (cycles per command), top-level dense test
-       (a /24 into a node of 256 runs in 203 cycles), make perf (on a
-       2,568-route table and on the loaded full-size table)
-   * - D-13
+     - test-build (cycles per command), test-top_dense (a /24 and a /48
+       into a node of 256 runs, timed), test-perf (2,568-route table),
+       ``make perf_loaded`` (outside CI, loaded full-size table, last run
+       before the node free lists took their RAM latency). The figures
+       are in the README's measured results.
+   * - D-13 (DR-13)
      - Node memory is not in any budget.
      - Medium
      - The encoding model reports node and total memory beside the run
        memory.
-     - make encoding (95.3 Mbit of node words per lane copy for the
-       generated table)
+     - ``make encoding`` (outside CI, 95.3 Mbit of node words per lane
+       copy for the generated table)
    * - R-1
      - A /3 added to an empty VRF, then 262,144 routes below it, then the
        /3 deleted. Leaf pushing has put the /3 into nearly every node, so
@@ -147,21 +179,24 @@ Findings
      - High
      - Nodes wholly covered by the prefix are rewritten in place, one leaf
        word at a time, and only the path is copied. The too-large error no
-       longer applies to route commands.
-     - gr_build unit tests (cover_directed, cover_large with a /8 over
-       1,024 /32 routes, cover_pool_full), overlap proof (a covered node
-       rewritten in place), top-level tests cover_v6 (/3 over 3,291
-       nodes), cover_v4, cover_stall and cover_reset
+       longer applies to route commands (rows R-13 and R-14).
+     - test-build (cover_directed, cover_large with a /8 over 1,024 /32
+       routes), test-build_model (cover_pool_full), overlap proof
+       (formal-gr_overlap, a covered node rewritten in place),
+       test-top_cover_v6 (/3 over 3,291 nodes), test-top_cover_v4,
+       test-top_cover_stall and test-top_cover_reset
    * - R-2
      - A lookup reads the root entry with no default, a /0 is added, and a
        delete of the /128 it would match publishes before the lookup
        reaches the leaf. The lookup finds an empty leaf and returns a
        miss, an answer that never held.
      - High
-     - After a write to a VRF default, the rebuilder holds its next
-       publish for the pipeline depth.
-     - Pipeline model (its no-hold variant finds the case), top-level
-       route test that adds a /0 and deletes a /128 at once
+     - After a write to a VRF default, the rebuilder holds its next table
+       write (a publish or an in-place rewrite) for the pipeline depth
+       plus the root table's write latency.
+     - test-top_route (step default add then an immediate /128 delete),
+       pipeline model (``make model``, outside CI, its no-hold and
+       short-hold variants find the case)
    * - R-3
      - After an add hits pool-full on a level, every delete on that level
        also fails, because its shadow copy needs a node that is not there.
@@ -170,13 +205,18 @@ Findings
        and one run block of each size from 1 to 256 words (511 words).
        The blocks are held outside the buddy free structure, so that
        fragmentation cannot leave a delete without a block of its order,
-       and reclaimed blocks refill the reserve first. RESERVE[L] shows what
+       and reclaimed blocks refill the reserve first. The node reserve is
+       kept by each level's node free list, which runs at its derived RAM
+       latency behind prefetched head registers. RESERVE[L] shows what
        each level holds.
-     - gr_alloc unit test (node_exhaust, run_exhaust, reserve_refill),
-       gr_build unit tests (pool_full with the allocator model,
-       delete_reserve with the shipped allocator). The small-pool
-       top-level tests (pool_exhaust, pool_limbo, pool_churn, pool_refill,
-       pool_drain) pass
+     - test-alloc (node_exhaust, run_exhaust, reserve_refill), free list
+       proof (formal-gr_alloc_node, bounded at 36 cycles, with a refused
+       reserve request covered), test-build_model (pool_full with the
+       allocator model), test-build (delete_reserve with the shipped
+       allocator), small-pool tests test-top_pool_exhaust,
+       test-top_pool_limbo, test-top_pool_churn, test-top_pool_refill,
+       test-top_pool_drain, test-top_pool_drain_level2 and
+       test-top_pool_v6_path
    * - R-4
      - A staged ACL change that hits the staging bound cannot be
        abandoned, so the next commit removes a deny rule without its
@@ -185,9 +225,9 @@ Findings
      - An ACL discard command returns staged inserts to free and staged
        deletes to live, needs no free entry and ends before the next
        command is taken.
-     - gr_aclupd unit test (discard in case_error_codes and the random
-       mixes), gr_aclupd smoke test, top-level acl_discard and acl_stage
-       tests (a deny rule whose replacement is refused until a discard)
+     - test-aclupd (discard in case error_codes and the random mixes),
+       test-aclupd_smoke, test-top_acl_discard and test-top_acl_stage (a
+       deny rule whose replacement is refused until a discard)
    * - R-5
      - A bucket write to a group without members either leaves the group
        missing for ever or exposes 127 stale buckets, and a later member
@@ -195,7 +235,8 @@ Findings
      - Medium
      - A bucket write to an empty group fills all 128 buckets and sets one
        member. Any other bucket write recounts the distinct members.
-     - gr_nhop_upd unit test, top-level ECMP test
+     - test-nhop_upd, test-top_ecmp (steps empty groups and bucket write
+       to an emptied group)
    * - R-6
      - The CRC input has a fixed length, so a different seed only XORs a
        constant into the hash. Two routers in series then pick the same
@@ -204,8 +245,11 @@ Findings
      - The CRC is rotated by a programmable amount (HASH_ROTATE) before
        the bucket bits are taken, and the specification tells users to
        give successive routers windows that do not overlap.
-     - gr_lkfe unit test (every rotation against a bit-serial model)
-   * - R-7
+     - test-lookup (tb_gr_lkfe, eight rounds of random seeds and
+       rotations, one of them 31, against a byte-wise CRC model),
+       test-top_hash_change (seed and rotation writes while keys run).
+       No test steps through every rotation.
+   * - R-7 (DR-16)
      - 10.1/16, 10.2/16 and 10.3/16 share one leaf word and one run.
        Deleting 10.2/16 under its /8 cover splits that run into three, so
        a delete can need more run words than it frees, and repeated
@@ -215,12 +259,14 @@ Findings
        from reclaimed memory, so a delete that grows a node takes a block
        of the order it needs. A delete completes pool-full only after
        deletes have drained the reserve, and RESERVE[L] shows its level.
-     - Small-pool top-level tests pool_churn (RESERVE[1] read after each
-       run-splitting delete on a fragmented pool), pool_drain (deletes
-       that turn sparse nodes dense until the reserve is drained and one
-       is refused with nothing changed) and pool_refill (deletes that
-       wait for the limbo to refill the reserve), gr_alloc unit test
-   * - R-8
+     - Small-pool tests test-top_pool_churn (RESERVE[1] read after each
+       run-splitting delete on a fragmented pool), test-top_pool_drain
+       (deletes that turn sparse nodes dense until the reserve is drained
+       and one is refused with nothing changed), test-top_pool_drain_level2
+       (the same at level 2), test-top_pool_split32 (a run-splitting
+       delete that needs a 32-word head) and test-top_pool_refill (deletes
+       that wait for limbo to refill the reserve), test-alloc
+   * - R-8 (DR-17)
      - A packing rule written the wrong way round packs 26-bit words into
        32-bit tiles and leaves 64-bit tiles unpacked. Counted in tile
        bits, 56 Mbit holds 1.84 M run words instead of 2.26 M.
@@ -230,9 +276,10 @@ Findings
        twice the word wide. The budget and its occupancy are counted in
        run-word bits, so the packing changes only the macro count
        (63,800 fakeregfile_128x64 tiles instead of 87,544).
-     - RAM wrapper unit test (packed shapes of two and four banks), make
-       encoding (occupancy in run-word bits), top-level lookup and route
-       tests on the packed pools
+     - test-ram (packed wrappers of two to five banks, flat and as
+       tile-group trees, on the tile models and as flops), ``make
+       encoding`` (outside CI, occupancy in run-word bits), top-level
+       lookup and route tests on the packed pools
    * - R-9
      - A dense node of 13 runs needs a head of 8 words and a tail of 8
        words. A reserve of one block per order cannot serve a delete
@@ -243,9 +290,9 @@ Findings
        reserve block, whose upper buddies refill the empty orders below
        it. The split waits until limbo is empty, so that a reclaimed block
        of the exact order refills the reserve first.
-     - gr_alloc unit test (run_exhaust with head and tail orders against a
-       model), small-pool top-level test pool_drain
-   * - R-10
+     - test-alloc (run_exhaust with head and tail orders against a
+       model), test-top_pool_drain, test-top_pool_split32
+   * - R-10 (DR-19)
      - The fixed latency of 86 cycles leaves 2 spare. A register in the
        read tree of the level-2 run pool, the ECMP buckets, the next-hop
        table and the deepest node pool adds four cycles in series, 90 in
@@ -254,15 +301,22 @@ Findings
      - The read tree has no register unless timing needs one. The tile
        group registers take the request from the logic before the user's
        own register: the next level's node read is presented from the
-       previous stage's output register inputs, the first popcount part
-       is taken on the node word as it arrives, the bucket read is
+       previous level's run word through its decode, the first popcount
+       part is taken on the node word as it arrives, the bucket read is
        presented from the ACL merge and the next-hop read from the bucket
-       data. The latency table in doc/timing.rst adds up to 86 cycles at
-       full size.
-     - Fixed latency check of top_lookup, top_acl_actions and
-       top_acl_priority (86 cycles), walk unit test (stage lengths from
-       the latency tables), gr_walk_addr proof
-   * - R-11
+       data. The level stage table of "Timing on ASAP7" (section "Level
+       stage timing") adds up to 86 cycles at full size.
+     - In every top-level test the port checker asserts that a result
+       whose queue is empty is presented exactly 86 cycles after its key.
+       test-tiles_lookup,
+       test-tiles_random and test-tiles_acl_commit run the route-ACL
+       testbench on the tile models with tile-group trees and one read
+       tree register at level 1. test-walk (stage lengths from the latency
+       tables), test-ram (write latencies 1 to 3 with read latencies up to
+       two more), level-stage address proof (formal-gr_walk_addr). The
+       path from a run tile through its read tree to the next level's node
+       group registers has no timing figure.
+   * - R-11 (DR-20)
      - An ECMP member add to an empty group writes its last bucket row at
        cycle c-1 and the member count at c. With a bucket write latency of
        2 the row reaches the array at c+1. A lookup that sampled the
@@ -273,11 +327,17 @@ Findings
        count, the committed ACL generation, a publish) is made only after
        the array update of every write that it guards, and a lookup
        samples such a guard in the cycle in which its table is sampled.
-     - Next-hop unit bench (member added to an empty group and last member
-       removed under lookups every cycle, with a fault of one cycle shown
-       to fail it), nhop_upd checker, top-level test ecmp_race, rule
-       engine and classifier unit tests (snapshot test)
-   * - R-12
+       The rule engine also holds each completion until its last bucket
+       write has landed.
+     - test-lookup (tb_gr_nhop, member added to an empty group and last
+       member removed under lookups every cycle), test-nhop_upd (every
+       guard change checked against the bucket writes in flight, and the
+       nhop_upd checker), test-top_ecmp_race, test-aclupd,
+       test-aclupd_lat1 and test-aclupd_lat5 (no completion, next command
+       or generation flip before the last bucket write has landed),
+       test-acl (case snapshot), test-tiles_acl_commit. ecmp_race does not
+       run on the tile models.
+   * - R-12 (DR-21)
      - At the small parameter set every pool is tiny, so every derived
        latency is 1. An RTL that pads a sparse node's path by the node
        pool latency instead of the run pool latency passes every proof,
@@ -288,16 +348,43 @@ Findings
        read 1 and write 1 on level 0 and read 3 and write 2 on level 1,
        the run pools the other way round, and the ACL tables at read 3
        and write 2.
-     - Proofs gr_order, gr_credit, gr_epoch, gr_overlap (cover of a write
-       that lands between a read's address and its tile sample),
-       gr_walk_addr and gr_cuckoo (cover write_lands_after_read), walk
-       unit test built with GR_FORMAL_LAT
-   * - M-1
+     - Proofs formal-gr_order, formal-gr_credit, formal-gr_epoch,
+       formal-gr_overlap (cover of a rewrite in a read's window),
+       formal-gr_walk_addr and formal-gr_cuckoo (cover
+       write_lands_after_read), test-walk (also built with
+       GR_FORMAL_LAT). The package also has unequal full-size latencies
+       for the rebuilder's testbench (GR_TB_LAT), but no make target
+       builds with them.
+   * - R-13 (DR-14)
+     - Adding 2000::/3 as a series of shadow pieces on a fragmented
+       level-5 pool: piece A is published, piece B finds no 256-word block
+       and fails, and a partial change is left live.
+     - High
+     - There are no pieces. Covered descendants are rewritten in place,
+       which needs no memory. The shadow path is allocated and written
+       before the first in-place write, so a pool-full changes nothing.
+     - test-build_model (cover_pool_full: pool-full on the path leaves
+       every covered node and every lookup as it was), small-pool tests
+       test-top_pool_exhaust and test-top_pool_v6_path
+   * - R-14 (DR-18)
+     - An IPv6 /32 add over 600 dense nodes frees more blocks than the
+       1,024-block limbo bound, and the plan gave it both the too-large
+       error and a piece series.
+     - Low
+     - The shadow copy is bounded by the path, so no route command can
+       exceed the limbo bound. The rebuilder never returns code 4, which
+       the specification lists as reserved.
+     - No test is aimed at it. test-top_cover_v6, test-top_cover_v4 and
+       test-build (cover_large) fail on any capacity error, and the route
+       rebuilder has no path that sets code 4.
+   * - M-1 (DR-15)
      - A large delete leaves many blocks in limbo, then seven quick
        changes wrap the epoch onto their tag. They look current, are never
        reclaimed, and a rebuilder waiting for limbo waits for ever.
      - High
      - A publish is granted only when no limbo entry carries the next
        epoch's tag.
-     - Message model (its variant without the check fails liveness),
-       gr_alloc unit test (limbo_delay, epoch_wrap)
+     - test-alloc (limbo_delay, epoch_wrap), allocator proof
+       (formal-gr_alloc, assertion grant_next_tag_clear, bounded at 34
+       cycles), message model (``make model``, outside CI, its variant
+       without the check fails liveness)
