@@ -202,7 +202,8 @@ Findings
        also fails, because its shadow copy needs a node that is not there.
      - High
      - Each level keeps a delete reserve that adds cannot take: one node
-       and one run block of each size from 1 to 256 words (511 words).
+       (none at level 0, whose root table has a fixed entry per VRF) and
+       one run block of each size from 1 to 256 words (511 words).
        The blocks are held outside the buddy free structure, so that
        fragmentation cannot leave a delete without a block of its order,
        and reclaimed blocks refill the reserve first. The node reserve is
