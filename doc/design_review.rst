@@ -236,8 +236,8 @@ Findings
      - Medium
      - A bucket write to an empty group fills all 128 buckets and sets one
        member. Any other bucket write recounts the distinct members.
-     - test-nhop_upd, test-top_ecmp (steps empty groups and bucket write
-       to an emptied group)
+     - test-nhop_upd, test-top_ecmp (step empty groups, which ends with a
+       bucket write to an emptied group)
    * - R-6
      - The CRC input has a fixed length, so a different seed only XORs a
        constant into the hash. Two routers in series then pick the same
