@@ -279,8 +279,10 @@ Findings
        (63,800 fakeregfile_128x64 tiles instead of 87,544).
      - test-ram (packed wrappers of two to five banks, flat and as
        tile-group trees, on the tile models and as flops), ``make
-       encoding`` (outside CI, occupancy in run-word bits), top-level
-       lookup and route tests on the packed pools
+       encoding`` (outside CI, occupancy in run-word bits),
+       test-tiles_lookup, test-tiles_random and test-tiles_acl_commit (the
+       packed tile mapping in the top-level testbench). The other top-level
+       tests build every packed wrapper as one flop array per bank.
    * - R-9
      - A dense node of 13 runs needs a head of 8 words and a tail of 8
        words. A reserve of one block per order cannot serve a delete
