@@ -158,11 +158,12 @@ Findings
      - Run reads and writes move eight words per cycle, a dense node is
        expanded and recompressed eight entries per cycle, and sparse nodes
        are edited on their run lists.
-     - test-build (cycles per command), test-top_dense (a /24 and a /48
-       into a node of 256 runs, timed), test-perf (2,568-route table),
-       ``make perf_loaded`` (outside CI, loaded full-size table, last run
-       before the node free lists took their RAM latency). The figures
-       are in the README's measured results.
+     - Each of these fails above 960 cycles: test-build (average over its
+       churn), test-top_dense (each /24 and /48 command into a node of 256
+       runs), test-perf (average over the churn of a 2,568-route table)
+       and ``make perf_loaded`` (outside CI, average on the loaded
+       full-size table, last run before the node free lists took their
+       RAM latency). The figures are in the README's measured results.
    * - D-13 (DR-13)
      - Node memory is not in any budget.
      - Medium
