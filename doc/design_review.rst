@@ -159,8 +159,8 @@ Findings
        expanded and recompressed eight entries per cycle, and sparse nodes
        are edited on their run lists.
      - Each of these fails above 960 cycles: test-build (average over its
-       churn), test-top_dense (each /24 and /48 command into a node of 256
-       runs), test-perf (average over the churn of a 2,568-route table)
+       churn), test-top_dense (every timed IPv4 and IPv6 command into a
+       node of 256 runs), test-perf (average over the churn of a 2,568-route table)
        and ``make perf_loaded`` (outside CI, average on the loaded
        full-size table, last run before the node free lists took their
        RAM latency). The figures are in the README's measured results.
