@@ -59,6 +59,12 @@ A unit whose ports are interfaces is taken as top directly, and its interface si
      - gr_fib, route build with ``GR_SMALL_POOLS``
    * - gr_levels
      - gr_levels_syn, the level stages of both lanes with their pools at ``POOL_LEVEL`` and the level below it (2 and 3 by default)
+   * - gr_level
+     - gr_level_syn, the walks of both lanes with the pools of one level (``POOL_LEVEL``, 8 by default)
+   * - gr_fib_formal
+     - gr_fib, route build (ACL_EN = 0) with ``GR_FORMAL_CFG``
+   * - gr_fib_acl_formal
+     - gr_fib, route-ACL build (ACL_EN = 1) with ``GR_FORMAL_CFG``, from ``rtl/gr_fib_acl.f``
    * - gr_ram_rf_group, gr_ram_sp_group
      - One tile-group shape of a block run, with its parameters in ``SHAPE_PARAMS``. ``syn/block_synth.sh`` runs these
 
@@ -187,7 +193,7 @@ Slack is in picoseconds, and depth counts the cells on the worst path. Every row
      - +817
      - +49.2
      - ``rst`` to ``cmd_tready``, 6 cells
-   * - gr_build
+   * - gr_build (before the module split and the RAM latencies)
      - 163,847
      - 0
      - 17,770
@@ -202,7 +208,7 @@ Slack is in picoseconds, and depth counts the cells on the worst path. Every row
      - +13.5
      - ``rst`` to ``cmd_ready``, 5 cells. Register to register +1,679.6, 16 cells
 
-Every unit above meets setup and hold, and their worst setup paths pass from an input port to an output port, where the 30% budgets of both neighbours apply together. An earlier ``gr_cnt`` failed setup by 14.2 ns, because one multiplexer on the sweep state drove the address of all 1,024 counter tiles. Each lane's counters are now cut into slices of 512 identifiers, and every slice registers its own address, enable and write data, so no register drives more than 16 tile pins. The extra write stage makes a counter read take 6 cycles from dispatch instead of 5. The following units have no figure yet. The runs of ``gr_nhop`` and ``gr_alloc`` were made by ``make synth UNIT=<unit>`` with ``NUM_CORES=2`` on a machine shared with other builds.
+Every unit above meets setup and hold, and their worst setup paths pass from an input port to an output port, where the 30% budgets of both neighbours apply together. An earlier ``gr_cnt`` failed setup by 14.2 ns, because one multiplexer on the sweep state drove the address of all 1,024 counter tiles. Each lane's counters are now cut into slices of 512 identifiers, and every slice registers its own address, enable and write data, so no register drives more than 16 tile pins. The extra write stage makes a counter read take 6 cycles from dispatch instead of 5. The table below records the unit-flow runs that were stopped. They were all made on flat tile arrays, before the tile-group trees. These units now take the block flow (see "Whole block and sub-blocks"), where only ``gr_nhop`` has a figure so far. The runs of ``gr_nhop`` and ``gr_alloc`` were made by ``make synth UNIT=<unit>`` with ``NUM_CORES=2`` on a machine shared with other builds.
 
 .. list-table::
    :header-rows: 1
@@ -218,14 +224,14 @@ Every unit above meets setup and hold, and their worst setup paths pass from an 
    * - gr_alloc
      - Stopped by its 45-minute limit in the optimization after the generic technology mapping of step 1_2 (pass 4.5), before ABC, at about 3 GB. The SHARE pass of coarse synthesis took about 25 of the 45 minutes
    * - gr_pool (LEVEL = 2)
-     - Stopped by its 45-minute limit after 18 minutes in ABC technology mapping, at a sampled peak of 5.9 GB for Yosys and ABC together. The two check passes around the flattening took about 10 and 9 minutes, and coarse synthesis ended after 27 minutes. The level holds 17,920 fakeregfile_128x64 and 1,056 fakeram7_2048x39 tiles. ``gr_pool`` at levels 8 and 1 has a figure (see "Node and run pools" below)
+     - Stopped by its 45-minute limit after 18 minutes in ABC technology mapping, at a sampled peak of 5.9 GB for Yosys and ABC together. The two check passes around the flattening took about 10 and 9 minutes, and coarse synthesis ended after 27 minutes. The level holds 17,920 fakeregfile_128x64 and 1,056 fakeram7_2048x39 tiles. ``gr_pool`` at levels 8 and 1 has flat-array figures (see "Node and run pools" below)
 
 The earlier run of ``gr_alloc_buddy`` failed setup by 11,062 ps on the address pins of its 400-tile chunk map, with the nets unbuffered. The chunk map is now split into banks of 256 chunks, each with its own registered address, so no register drives more than 16 tiles. ``make synth UNIT=gr_alloc_buddy`` then gave 81,114 cells and 409 macros, +727.5 ps setup at WC (``alloc_valid`` to ``alloc_ready``, 5 cells) and +14.7 ps hold at BC, with +1,273.8 ps on its register-to-register paths. That run started before the buffering step of ``syn/timing.tcl`` was added, so its buffer count is not recorded. ``gr_build`` did not finish technology mapping in 20 minutes in an earlier run. With the eight-entry stream it keeps one rebuilt run buffer instead of one per level, and its synthesis ended in 34 minutes. The figure in the table is for the rebuilder that writes a head and a tail block per dense node. Its synthesis took 17 minutes (25 minutes with the timing step, at a peak of 1.1 GB), and it has 9,820 more cells and 50.8 ps less setup slack than the rebuilder that wrote one block.
 
 Whole block and sub-blocks
 --------------------------
 
-The synthesis front end makes a module of every instance, so a full-size block becomes tens of thousands of modules, and each of them is mapped on its own. The route build elaborates to 34,167 modules, of which 31,460 are pieces of read trees and 1,842 are register-file tile groups. The whole block (``gr_fib`` and ``gr_fib_acl``), ``gr_nhop`` and two adjacent level stages (``gr_levels``) are therefore synthesized around their tile groups. ``make synth UNIT=<unit>`` runs ``syn/block_synth.sh`` for them, which works as follows.
+The synthesis front end makes a module of every instance, so a full-size block becomes tens of thousands of modules, and each of them is mapped on its own. The route build elaborates to 34,167 modules, of which 31,460 are pieces of read trees and 1,842 are register-file tile groups. The whole block (``gr_fib`` and ``gr_fib_acl``) and the units that hold deep tables (``gr_nhop``, ``gr_pool``, ``gr_acl``, ``gr_aclupd``, ``gr_alloc`` and the two adjacent level stages of ``gr_levels``) are therefore synthesized around their tile groups. They form ``BLOCK_UNITS`` in the Makefile, and ``make synth UNIT=<unit>`` runs ``syn/block_synth.sh`` for them, which works as follows.
 
 #. Yosys elaborates the block with ``gr_ram_rf_group`` and ``gr_ram_sp_group`` as black boxes (``syn/block_read.tcl``). ``syn/block_shapes.py`` renames every group instance after its shape (rows, columns, write mask and read register) and declares one black box per shape with its own port widths.
 #. The flow synthesizes each shape once, as a unit of its own.
@@ -484,61 +490,50 @@ A wrapper's write latency is the number of cycles from a write presented at its 
      - 1
      - 1
 
-The resolve stage keeps its four cycles with these latencies. The bucket read is presented from the ACL merge and the next-hop read from the bucket data as it leaves the read tree, so the tile-group registers of both tables stand where the stage registers stood. The next hop's data passes the result format into the result queue in the cycle it returns. Two paths are therefore longer than before: from a bucket tile through its 1,024-row read tree and the four-bucket select to the group registers of the next-hop table, and from a next-hop tile through its 512-row read tree to the head of the result queue and its RAM. Neither has been timed yet.
+The resolve stage keeps its four cycles with these latencies. The bucket read is presented from the ACL merge and the next-hop read from the bucket data as it leaves the read tree, so the tile-group registers of both tables stand where the stage registers stood. The next hop's data passes the result format into the result queue in the cycle it returns. Two paths are therefore longer than before: from a bucket tile through its 1,024-row read tree and the four-bucket select to the group registers of the next-hop table, and from a next-hop tile through its 512-row read tree to the head of the result queue and its RAM. Both meet setup and hold in the block run of ``gr_nhop`` (see "Whole block and sub-blocks").
 
 The classifier takes the bucket index of each table from the hash's CRC register into the group registers of the lane copies, which stand in for its own address register, so the tiles are sampled four cycles after the key, as with flat tiles, and the stash and the committed generation are compared in that cycle. The result is ready 11 cycles after the key and waits in the delay line until the resolve stage. The rule engine waits one more cycle for each control-copy read, and it switches the committed generation only after the last staged bucket write has landed in the lane copies. The counters keep one-cycle RAMs, so a counter read still takes 6 cycles from dispatch.
 
 Node and run pools
 ------------------
 
-The first figure of ``gr_pool`` is for level 8, the smallest level below the root (``make synth UNIT=gr_pool POOL_LEVEL=8``). Every RAM of the level is built from tiles as in the deeper levels: two node lane copies of 64 tile rows and five columns, a node control copy of four fakeram7_2048x39 rows and eight columns, four run bank pairs per lane of four tile rows each, and eight run control banks of one tile each. This gives 672 fakeregfile_128x64 and 40 fakeram7_2048x39 tiles. Levels 8 to 15 have the same geometry. Synthesis took 4 min 31 s at a peak of 0.8 GB, and the run at level 2 did not end (see above).
+``gr_pool`` now builds its deep copies as tile-group trees and takes the block flow. To synthesize one level, run::
+
+   make synth UNIT=gr_pool POOL_LEVEL=8
+
+Levels 8 to 15 have the smallest pools below the root: two node lane copies of 64 tile rows and five columns, a node control copy of four fakeram7_2048x39 rows and eight columns, four run bank pairs per lane of four tile rows each, and eight run control banks of one tile each. This gives 672 fakeregfile_128x64 and 40 fakeram7_2048x39 tiles. Level 1 has node lane copies of 128 tile rows and run bank pairs of 160 rows, 2,560 fakeregfile_128x64 and 144 fakeram7_2048x39 tiles in all. Its block-flow figures go in the table of "Whole block and sub-blocks", which has no ``gr_pool`` row yet.
+
+Flat-array figures
+~~~~~~~~~~~~~~~~~~
+
+The figures below were taken by the unit flow with flat tile arrays, before the tile-group trees, and do not describe the current RTL.
 
 .. list-table::
    :header-rows: 1
 
-   * - gr_pool, LEVEL = 8
-     - Figure
+   * - Figure
+     - LEVEL = 8
+     - LEVEL = 1
    * - Cells, macros and port buffers
      - 83,780, 712 and 1,761
+     - 328,834, 2,704 and 1,777
    * - Setup slack (WC), worst
      - -9,009.5 ps, ``ctl.node_addr`` to the write address of a node tile, 1 cell
-   * - Setup slack (WC), read row register to ``rd1.node_rdata``
-     - +1,251.9 ps, 12 cells
+     - -88,040.6 ps, ``ctl.run_we`` to the write enable of a run tile, 8 cells
+   * - Setup slack (WC), read side
+     - +1,251.9 ps, read row register to ``rd1.node_rdata``, 12 cells
+     - +1,078.4 ps, run tile to ``rd1.run_rdata``, 12 cells
    * - Setup slack (WC), register to register
-     - +2,167.3 ps, 7 cells
+     - +2,167.3 ps
+     - +2,080.5 ps
    * - Hold slack (BC), worst
-     - +32.4 ps, ``rd1.run_addr`` to the read enable of a run tile
+     - +32.4 ps
+     - +63.0 ps
+   * - Synthesis time
+     - 4 min 31 s, peak 0.8 GB
+     - 13 min 21 s
 
-The read side meets setup. The failing paths all start at a port that drives one pin of every tile of a copy, and the synthesized netlist keeps each such net on one BUFx2. For every kind of tile pin ``syn/timing.tcl`` reports the worst setup slack at WC, as follows.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Tile pins
-     - Worst setup slack (WC)
-     - Start and load of the worst net
-   * - Write address (``waddr_in``, ``addr_in``)
-     - -9,009.5 ps
-     - ``ctl.node_addr``, 672 pins (both node lane copies and the control copy)
-   * - Read address (``raddr_in``)
-     - -3,374.9 ps
-     - ``rd0.node_addr``, 320 pins (one node lane copy)
-   * - Write enable (``wen_in``)
-     - -897.4 ps
-     - ``ctl.run_we``
-   * - Write data (``wdata_in``, ``wd_in``)
-     - -365.4 ps
-     - ``ctl.node_wdata``
-   * - Write mask (``wmask_in``)
-     - -208.7 ps
-     - ``ctl.run_we``
-   * - Read enable, chip enable and write enable of the control tiles
-     - +1,332.3 ps or more
-     - Row decoders
-
-Level 1 (``POOL_LEVEL=1``) has deeper trees: node lane copies of 128 tile rows and run bank pairs of 160 rows, 2,560 fakeregfile_128x64 and 144 fakeram7_2048x39 tiles in all. Its synthesis took 13 min 21 s. It gave 328,834 cells, 2,704 macros and 1,777 port buffers. The read side meets setup (+1,078.4 ps from a run tile to ``rd1.run_rdata``, 12 cells), register to register has +2,080.5 ps and hold has +63.0 ps at BC. The worst setup slack is -88,040.6 ps, from ``ctl.run_we`` to the write enable of a run tile (8 cells), with -66,859.2 ps into the write masks, -20,022.7 ps into the write addresses (``ctl.run_row``), -8,497.3 ps into the read addresses (``rd0.node_addr``) and -3,535.0 ps into the write data.
-
-This is a failing figure at both levels, and it is not yet fixed in the RTL. A buffer tree of fan-out 16 over 672 pins is three levels deep, and the paths are expected to fit after placement, but this has not been shown. If they do not, the write side can be fixed in ``gr_pool`` by registering the write address, enable and data once per group of tile rows, as was done in ``gr_cnt`` and ``gr_alloc_buddy``. A control write then reaches the lane copies one cycle later, and the epoch and drain logic must allow for that cycle. The read address is formed by the walk and needs a copy per group of tile rows there, as for ``run_addr``.
+The read side met setup. Every failing path started at a port that drove one pin of every tile of a copy (672 write address pins at level 8), and the synthesized netlist kept each such net on one BUFx2. The tile-group wrappers now register the read and write addresses, the write enables, the write data and the write mask once per group of tile rows, so no register drives more than about 32 tile pins.
 
 Level stage timing
 ------------------
@@ -725,14 +720,14 @@ These figures were taken with flat tile arrays. A tile tree reads through an AND
 Whole block
 -----------
 
-The whole block has no timing figure, and it is a listed miss. Two full-size runs of the route build (``make synth UNIT=gr_fib``) were made, both on sources from before the packing of the pools, which held 87,512 fakeregfile_128x64 and 3,346 fakeram7_2048x39 instances. Almost all of the logic of that design was the tile selection and read multiplexers of these RAMs. The first, flat, was ended by signal 9 after 1 h 27 min in the SHARE pass of coarse synthesis, at a peak of 11.5 GB, while parallel testbench builds took up the machine's 23 GB. The second, with ``SYNTH_HIERARCHICAL=1``, was stopped after 2 h 24 min in the check pass that follows coarse synthesis (pass 6.6 of step 1_2), at 1.3 GB, to free the machine for the test runs. The packed route build has 63,800 fakeregfile_128x64 tiles, and its check passes are far shorter (see above), but it has not been run as a whole. A full-size run will need a machine of its own for several hours.
+The whole block has no timing figure, and it is a listed miss. Two full-size runs of the route build (``make synth UNIT=gr_fib``) were made, both on sources from before the packing of the pools, which held 87,512 fakeregfile_128x64 and 3,346 fakeram7_2048x39 instances. Almost all of the logic of that design was the tile selection and read multiplexers of these RAMs. The first, flat, was ended by signal 9 after 1 h 27 min in the SHARE pass of coarse synthesis, at a peak of 11.5 GB, while parallel testbench builds took up the machine's 23 GB. The second, with ``SYNTH_HIERARCHICAL=1``, was stopped after 2 h 24 min in the check pass that follows coarse synthesis (pass 6.6 of step 1_2), at 1.3 GB, to free the machine for the test runs. The packed route build has 63,800 fakeregfile_128x64 tiles, and its check passes are far shorter (see above). Its two later runs on the tile-group wrappers were stopped as well (see "Whole block and sub-blocks"). A full-size run will need a machine of its own for several hours.
 
 A flat run of the route build with the small pools of the pool tests (``make synth UNIT=gr_fib_small``), on the same unpacked sources, passed coarse synthesis and reached ABC technology mapping after 2 h 35 min, at a peak of about 9.8 GB, and was still in ABC after 3 h 30 min, when it was stopped. The route-ACL build (``make synth UNIT=gr_fib_acl``) was not started, because it contains the whole route build. Timing of the block is therefore given unit by unit, and the full-size RAM tile trees are timed on their own.
 
 Reports of the whole block
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-When you synthesize the whole block, ``syn/timing.tcl`` adds two kinds of lines to the report, and ``make synth`` prints them with the others. A ``path`` line gives the worst setup path at WC or the worst hold path at BC between two tables, in the format of the other path lines. The paths start at the clock pins of the tiles and end at the registers named below.
+When you synthesize the whole block, two kinds of lines are added to the report, and ``make synth`` prints them with the others. The block flow writes them in ``syn/block_timing.tcl``. The unit flow, which times the block at the proof parameter set (``gr_fib_formal``), writes them in ``syn/timing.tcl``. Both scripts take the path lines from ``syn/report_paths.tcl``. A ``path`` line gives the worst setup path at WC or the worst hold path at BC between two tables, in the format of the other path lines. The paths start at the clock pins of the tiles and end at the registers named below.
 
 .. list-table::
    :header-rows: 1
@@ -750,7 +745,7 @@ When you synthesize the whole block, ``syn/timing.tcl`` adds two kinds of lines 
      - The run pool tiles of every level (``g_run_pair``), through their read tree and the run decode
      - The tile-group registers of the node lane copies of every level (``g_node_lane``)
 
-A design without the tiles or the registers of a path prints ``path <name> none``, and a design that has both but no path between them prints ``none`` in place of the figures. An ``inst`` line gives the worst setup slack at WC and the worst hold slack at BC of the paths that end at a register or tile of one unit instance: ``u_lkfe``, ``u_walk0``, ``u_walk1`` and ``u_pool`` of every level, ``u_nhop``, ``u_cmd``, ``u_build``, ``u_alloc``, and in the route-ACL build ``u_acl``, ``u_aclupd`` and ``u_cnt``. A path between two units counts for the unit that captures it, and paths into output ports are left out. An instance with no register prints ``inst <name> none``. Hierarchical synthesis flattens a unit below its keep size into the block, and the script finds its cells by the instance path in their names.
+A design without the tiles or the registers of a path prints ``path <name> none``, and a design that has both but no path between them prints ``none`` in place of the figures. An ``inst`` line gives the worst setup slack at WC and the worst hold slack at BC of the paths that end at a register or tile of one unit instance: ``u_lkfe``, ``u_walk0``, ``u_walk1`` and ``u_pool`` of every level, ``u_nhop``, ``u_cmd``, ``u_build``, ``u_alloc``, and in the route-ACL build ``u_acl``, ``u_aclupd`` and ``u_cnt``. A path between two units counts for the unit that captures it, and paths into output ports are left out. In the unit flow an instance with no register prints ``inst <name> none``. The block flow prints a line for every instance at the top of the design that holds a register or tile, so it also serves the other units of ``BLOCK_UNITS``. Hierarchical synthesis flattens a unit below its keep size into the block, and the script finds its cells by the instance path in their names.
 
 The route build at the proof parameter set (``make synth UNIT=gr_fib_formal``) has no tile tree, so all three paths print ``none``. Its units gave the following.
 
@@ -782,7 +777,7 @@ The route build at the proof parameter set (``make synth UNIT=gr_fib_formal``) h
      - +945.8
      - +17.8
 
-The -1.7 ps of ``u_nhop`` is a read address register of a result queue tile with no cell between them (``read_ptr`` to ``raddr_in``). No design that has been synthesized contains the three paths, so their lines have not been seen with figures. The tile and register patterns were checked with a separate script on the netlist of ``make synth UNIT=gr_level`` (level 8), where they find the 640 node tiles, the 32 run tiles and the group registers of both node lane copies, and report paths from those tiles into the walk registers.
+The -1.7 ps of ``u_nhop`` is a read address register of a result queue tile with no cell between them (``read_ptr`` to ``raddr_in``). The block run of ``gr_nhop`` printed figures for ``bucket_to_next_hop`` and ``next_hop_to_queue`` (see "Whole block and sub-blocks"). Only ``run_to_node`` has not been seen with figures, because the timing of ``gr_levels`` was stopped. Its tile and register patterns were checked with a separate script on the netlist of ``make synth UNIT=gr_level`` (level 8), where they find the 640 node tiles, the 32 run tiles and the group registers of both node lane copies, and report paths from those tiles into the walk registers.
 
 Routed layouts
 --------------
@@ -871,7 +866,7 @@ The whole block is laid out at the small parameter set of the proofs (``GR_FORMA
    * - gr_acl_table
      - gr_acl_table, the rule compare and first picks of one ACL table, full size
    * - gr_level
-     - gr_level_syn, the walks of both lanes with the pools of one level (``POOL_LEVEL``, 8 by default). Not in ``PNR_RUNS``, because the pools need the RAM tile-group wrappers first
+     - gr_level_syn, the walks of both lanes with the pools of one level (``POOL_LEVEL``, 8 by default). Not in ``PNR_RUNS``, because its layout has not been tried
 
 A run resumes from its last finished stage, but a source file or a file in ``syn/`` that is newer than its synthesis restarts it from synthesis. Do not add or touch files in ``syn/`` while a layout runs.
 
@@ -942,7 +937,7 @@ The following are not laid out.
    * - gr_alloc_buddy
      - 81,114 cells and 409 macros (``make synth``)
    * - gr_level
-     - Needs the RAM tile-group wrappers, which have not landed
+     - Not tried. At level 8 its pools hold 712 macros (see "Node and run pools")
    * - Full-size block
      - 63,800 fakeregfile_128x64 tiles in the route build (see above)
 
