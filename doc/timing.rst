@@ -501,7 +501,7 @@ Node and run pools
 
    make synth UNIT=gr_pool POOL_LEVEL=8
 
-Levels 8 to 15 have the smallest pools below the root: two node lane copies of 64 tile rows and five columns, a node control copy of four fakeram7_2048x39 rows and eight columns, four run bank pairs per lane of four tile rows each, and eight run control banks of one tile each. This gives 672 fakeregfile_128x64 and 40 fakeram7_2048x39 tiles. Level 1 has node lane copies of 128 tile rows and run bank pairs of 160 rows, 2,560 fakeregfile_128x64 and 144 fakeram7_2048x39 tiles in all. Its block-flow figures go in the table of "Whole block and sub-blocks", which has no ``gr_pool`` row yet.
+Levels 8 to 15 have the smallest pools below the root: two node lane copies of 64 tile rows and five columns, a node control copy of four fakeram7_2048x39 rows and eight columns, four run bank pairs per lane of four tile rows each, and eight run control banks of one tile each. This gives 672 fakeregfile_128x64 and 40 fakeram7_2048x39 tiles. Level 1 has node lane copies of 128 tile rows and run bank pairs of 160 rows, 2,560 fakeregfile_128x64 and 144 fakeram7_2048x39 tiles in all. The block-flow figures of ``gr_pool`` go in the table of "Whole block and sub-blocks", which has no row for it yet.
 
 Flat-array figures
 ~~~~~~~~~~~~~~~~~~
