@@ -35,7 +35,6 @@ fi
 cat "$RESULTS_DIR/block_shapes.txt"
 
 # Synthesize every shape on its own, a few at a time
-shape_netlists=()
 mkdir -p "$work/shapes"
 while read -r shape kind count params; do
   (
@@ -46,7 +45,6 @@ while read -r shape kind count params; do
     grep -q "^module $shape(" "$work/shapes/$shape.v" || { echo "block: no module $kind in $netlist"; exit 1; }
     echo "block: shape $shape synthesized"
   ) &
-  shape_netlists+=("$work/shapes/$shape.v")
   while [ "$(jobs -rp | wc -l)" -ge "$shape_jobs" ]; do
     wait -n
   done
@@ -61,7 +59,25 @@ while [ "$(jobs -rp | wc -l)" -gt 0 ]; do
 done
 [ "$status" -eq 0 ] || { echo "block: a shape failed"; exit 1; }
 
+# Model every shape at both corners
+export SHAPE_DIR=$work/shapes
+shapes=()
+while read -r shape kind count params; do
+  for corner in WC BC; do
+    libs=${corner}_LIB_FILES
+    SHAPE=$shape SHAPE_NETLIST=$SHAPE_DIR/$shape.v SHAPE_CORNER=$corner SHAPE_LIBS="${!libs}" \
+      CLOCK_PERIOD=$(cat "$RESULTS_DIR/clock_period.txt") SHAPE_REPORT=$SHAPE_DIR/$shape.$corner.rpt \
+      SHAPE_MODEL=$SHAPE_DIR/$shape.$corner.lib \
+      sta -no_init -exit "$repo/syn/shape_model.tcl" > "$SHAPE_DIR/$shape.$corner.model.log" 2>&1 ||
+      { echo "block: no $corner model of $shape, see $SHAPE_DIR/$shape.$corner.model.log"; exit 1; }
+    grep "^shape " "$SHAPE_DIR/$shape.$corner.rpt"
+  done
+  python3 "$repo/syn/shape_lef.py" "$SHAPE_DIR/$shape.WC.lib" "$SHAPE_DIR/$shape.lef"
+  shapes+=("$shape")
+done < "$RESULTS_DIR/block_shapes.txt"
+
 # Time the block with every shape
-export BLOCK_NETLISTS="$RESULTS_DIR/1_2_yosys.v ${shape_netlists[*]}"
+export BLOCK_NETLISTS="$RESULTS_DIR/1_2_yosys.v"
+export BLOCK_SHAPES="${shapes[*]}"
 export BLOCK_REPORT=$REPORTS_DIR/block_timing.rpt
 openroad -no_init -exit "$repo/syn/block_timing.tcl" | tee "$LOG_DIR/block_timing.log"

@@ -10,8 +10,26 @@ foreach lib $::env(WC_LIB_FILES) {
 foreach lib $::env(BC_LIB_FILES) {
   read_liberty -corner BC $lib
 }
+# Read the timing model and abstract of every group shape
+# A group is timed through its model, which holds the paths to and from its
+# ports. The paths inside a group are reported by its own model run. Read
+# with their netlists, the groups of two adjacent levels took more than 15 GB.
+set shape_cells [dict create]
+foreach shape $::env(BLOCK_SHAPES) {
+  read_liberty -corner WC [file join $::env(SHAPE_DIR) $shape.WC.lib]
+  read_liberty -corner BC [file join $::env(SHAPE_DIR) $shape.BC.lib]
+  set counts [open [file join $::env(SHAPE_DIR) $shape.WC.rpt]]
+  if { ![regexp {cells (\d+) macros (\d+)} [gets $counts] -> cells macros] } {
+    error "block: no cell count for shape $shape"
+  }
+  close $counts
+  dict set shape_cells $shape [list $cells $macros]
+}
 foreach lef [list $::env(TECH_LEF) $::env(SC_LEF) {*}$::env(ADDITIONAL_LEFS)] {
   read_lef $lef
+}
+foreach shape $::env(BLOCK_SHAPES) {
+  read_lef [file join $::env(SHAPE_DIR) $shape.lef]
 }
 foreach netlist $::env(BLOCK_NETLISTS) {
   read_verilog $netlist
@@ -43,12 +61,39 @@ foreach inst [get_cells -hierarchical *] {
   if { [get_property $inst is_hierarchical] } {
     continue
   }
+  set ref [get_property $inst ref_name]
+  if { [dict exists $shape_cells $ref] } {
+    lassign [dict get $shape_cells $ref] group_cells group_macros
+    incr cells $group_cells
+    incr macros $group_macros
+    continue
+  }
   incr cells
-  if { [string match "fake*" [get_property $inst ref_name]] } {
+  if { [string match "fake*" $ref] } {
     incr macros
   }
 }
 note $report "unit $::env(DESIGN_NAME) cells $cells macros $macros"
+
+# Report the worst path inside any group shape
+foreach {check corner} {max WC min BC} {
+  set worst ""
+  foreach shape $::env(BLOCK_SHAPES) {
+    set lines [open [file join $::env(SHAPE_DIR) $shape.$corner.rpt]]
+    while { [gets $lines line] >= 0 } {
+      if { [regexp "^shape \\S+ internal $check $corner slack +(\\S+)" $line -> slack] } {
+        if { $worst eq "" || $slack < [lindex $worst 0] } {
+          set worst [list $slack $line]
+        }
+      }
+    }
+    close $lines
+  }
+  if { $worst eq "" } {
+    error "block: no internal $check path of any shape"
+  }
+  note $report [lindex $worst 1]
+}
 
 proc report_worst { report label check corner args } {
   set ends [find_timing_paths -path_delay $check -corner $corner -group_path_count 1 \

@@ -42,15 +42,16 @@ proc report_table_path { report name starts ends } {
 # The caller's cells_matching finds the registers and tiles by name.
 # Hierarchical synthesis flattens a module below its keep size into its
 # parent, so an instance path is joined by "/" or by "." and the patterns
-# accept both.
+# accept both. In the block timing a tile group is one cell with a timing
+# model, so a group stands for its tiles and registers.
 proc report_table_paths { report sequential } {
   report_table_path $report bucket_to_next_hop \
-    [cells_matching $sequential {(^|[./])u_bkt_ram[./].*u_tile$}] \
-    [cells_matching $sequential {(^|[./])u_nh_ram[./](.*[./])?u_group[./]} 1]
+    [cells_matching $sequential {(^|[./])u_bkt_ram[./].*(u_tile|u_group)$}] \
+    [cells_matching $sequential {(^|[./])u_nh_ram[./](.*[./])?u_group([./]|$)} 1]
   report_table_path $report next_hop_to_queue \
-    [cells_matching $sequential {(^|[./])u_nh_ram[./].*u_tile$}] \
+    [cells_matching $sequential {(^|[./])u_nh_ram[./].*(u_tile|u_group)$}] \
     [cells_matching $sequential {(^|[./])u_resq[./]}]
   report_table_path $report run_to_node \
-    [cells_matching $sequential {(^|[./])u_pool[./](.*[./])?g_run_pair.*u_tile$}] \
-    [cells_matching $sequential {(^|[./])u_pool[./](.*[./])?g_node_lane.*u_group[./]} 1]
+    [cells_matching $sequential {(^|[./])u_pool[./](.*[./])?g_run_pair.*(u_tile|u_group)$}] \
+    [cells_matching $sequential {(^|[./])u_pool[./](.*[./])?g_node_lane.*u_group([./]|$)} 1]
 }
