@@ -57,20 +57,24 @@ set report [open $::env(BLOCK_REPORT) w]
 # Count the cells and macros
 set cells 0
 set macros 0
+set unit_pattern {^(u_\w+|g_level\[\d+\]\.u_\w+|g_stage\[\d+\]\.u_\w+|g_lane\[\d+\]\.u_\w+|g_acl\.u_\w+)[./]}
+set unit_counts [dict create]
 foreach inst [get_cells -hierarchical *] {
   if { [get_property $inst is_hierarchical] } {
     continue
   }
   set ref [get_property $inst ref_name]
   if { [dict exists $shape_cells $ref] } {
-    lassign [dict get $shape_cells $ref] group_cells group_macros
-    incr cells $group_cells
-    incr macros $group_macros
-    continue
+    lassign [dict get $shape_cells $ref] inst_cells inst_macros
+  } else {
+    set inst_cells 1
+    set inst_macros [string match "fake*" $ref]
   }
-  incr cells
-  if { [string match "fake*" $ref] } {
-    incr macros
+  incr cells $inst_cells
+  incr macros $inst_macros
+  if { [regexp $unit_pattern [get_full_name $inst] -> unit] } {
+    dict incr unit_counts "$unit cells" $inst_cells
+    dict incr unit_counts "$unit macros" $inst_macros
   }
 }
 note $report "unit $::env(DESIGN_NAME) cells $cells macros $macros"
@@ -131,12 +135,13 @@ report_table_paths $report $sequential
 # A unit's figures are those of the worst path that ends in it.
 set unit_cells [dict create]
 foreach {name inst macro} $sequential {
-  if { [regexp {^(u_\w+|g_level\[\d+\]\.u_\w+|g_lane\[\d+\]\.u_\w+|g_acl\.u_\w+)[./]} $name -> unit] } {
+  if { [regexp $unit_pattern $name -> unit] } {
     dict lappend unit_cells $unit $inst
   }
 }
 foreach unit [lsort -dictionary [dict keys $unit_cells]] {
-  set line "inst $unit"
+  set line [format "inst %s cells %d macros %d" $unit \
+    [dict get $unit_counts "$unit cells"] [dict get $unit_counts "$unit macros"]]
   foreach {check corner} {max WC min BC} {
     set ends [find_timing_paths -path_delay $check -corner $corner \
       -to [dict get $unit_cells $unit] -group_path_count 1 -sort_by_slack]
