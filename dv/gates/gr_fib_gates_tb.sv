@@ -7,14 +7,47 @@ module gr_fib_gates_tb;
   // Field layout at the proof parameter set
   localparam int KEY_W = 48;
   localparam int RESULT_W = 35;
+  localparam int HASH_W = 44;
   localparam int V4_ADDR_W = 2;
   localparam int ADDR_W = 4;
   localparam int NEXT_HOPS = 4;
+  localparam int GROUPS = 2;
+  localparam int BUCKETS = 4;
+  localparam int PACKET_LENGTH = 64;
+
+  // Test sizes and limits
   localparam int INIT_LIMIT = 20000;
   localparam int RESULT_LIMIT = 200;
-  localparam int ROUTES = 8;
+  localparam int DRAIN_LIMIT = 1000;
+  localparam int ERROR_LIMIT = 50;
   localparam int LOOKUPS = 64;
-  localparam int COMMANDS = ROUTES + NEXT_HOPS + 1;
+  localparam int EXPECT_DEPTH = 4096;
+  localparam int STALL_CYCLES = 300;
+  localparam int STALL_KEYS = 130;
+
+  // Route list
+  // Routes 0 to 7 are added first, 8 to 10 point at ECMP groups, and 11 is
+  // never added, so its delete must report no change.
+  localparam int ROUTES = 12;
+  localparam int FIRST_ROUTES = 8;
+  localparam int GROUP_ROUTE_FIRST = 8;
+  localparam int GROUP_ROUTE_LAST = 10;
+  localparam int ABSENT_ROUTE = 11;
+
+  // Group under test
+  localparam int GROUP = 1;
+  localparam int EMPTY_GROUP = 0;
+
+  // ACL rule of the route-ACL build
+  localparam int RULE_ID = 5;
+  localparam int RULE_RANK = 1;
+  localparam int RULE_VRF = 1;
+  localparam int RULE_SRC_PREFIX = 2;
+  localparam int RULE_SRC_LEN = 1;
+  localparam int RULE_DPORT_LOW = 1;
+  localparam int RULE_DPORT_HIGH = 2;
+  localparam int RULE_PROTOCOL = 6;
+  localparam int RULE_NEXT_HOP = 2;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -102,44 +135,75 @@ module gr_fib_gates_tb;
   int unsigned route_family[ROUTES];
   int unsigned route_len[ROUTES];
   int unsigned route_prefix[ROUTES];
-  int unsigned route_nh[ROUTES];
+  int unsigned route_target[ROUTES];
+  logic route_ecmp[ROUTES];
+  logic route_live[ROUTES];
   int unsigned nh_data[NEXT_HOPS];
 
   initial begin
-    route_vrf    = '{0, 0, 0, 0, 0, 1, 1, 1};
-    route_family = '{0, 0, 1, 1, 1, 0, 1, 1};
-    route_len    = '{1, 2, 0, 3, 4, 0, 2, 1};
-    route_prefix = '{2, 3, 0, 6, 7, 0, 8, 0};
-    route_nh     = '{1, 2, 3, 0, 2, 0, 1, 3};
+    route_vrf    = '{0, 0, 0, 0, 0, 1, 1, 1, 0, 1, 1, 0};
+    route_family = '{0, 0, 1, 1, 1, 0, 1, 1, 1, 0, 1, 0};
+    route_len    = '{1, 2, 0, 3, 4, 0, 2, 1, 2, 1, 3, 2};
+    route_prefix = '{2, 3, 0, 6, 7, 0, 8, 0, 8, 2, 8, 1};
+    route_target = '{1, 2, 3, 0, 2, 0, 1, 3, GROUP, GROUP, EMPTY_GROUP, 0};
+    route_ecmp   = '{0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 0};
+    route_live   = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
     nh_data      = '{4'h5, 4'hA, 4'h3, 4'hC};
   end
+
+  // ECMP groups and flow hash as the testbench expects them
+  int unsigned group_members[GROUPS];
+  int unsigned group_bucket[GROUPS][BUCKETS];
+  int unsigned bucket_hits[BUCKETS];
+  logic [31:0] hash_seed = '0;
+  logic [4:0] hash_rotate = '0;
+
+  // ACL state as the testbench expects it
+  logic acl_visible = 1'b0;
+  int unsigned acl_packets = 0;
+  int unsigned acl_lookups = 0;
 
   // Sampled state of the current cycle
   int unsigned cycle_count = 0;
   int unsigned errors = 0;
   int unsigned checks = 0;
+  int unsigned phase_checks = 0;
+  int unsigned phase_errors = 0;
   logic key_fire[2];
   logic res_fire[2];
   logic [RESULT_W-1:0] res_seen[2];
+  logic res_held[2] = '{1'b0, 1'b0};
+  logic [RESULT_W-1:0] res_held_data[2];
   logic cmd_fire;
   logic cpl_fire;
   logic [127:0] cpl_seen;
+  logic aw_fire;
+  logic w_fire;
+  logic b_fire;
+  logic [1:0] bresp_seen;
   logic ar_fire;
   logic r_fire;
   logic [31:0] rdata_seen;
   logic [1:0] rresp_seen;
   logic checking_x = 1'b0;
   logic acl_build = 1'b0;
-  logic routes_added = 1'b0;
+  int unsigned keys_accepted[2] = '{0, 0};
+  int unsigned completions = 0;
 
   // Expected results per lane, in order
-  logic [RESULT_W-1:0] expect_result[2][0:255];
+  logic [RESULT_W-1:0] expect_result[2][0:EXPECT_DEPTH-1];
   int unsigned expect_head[2] = '{0, 0};
   int unsigned expect_tail[2] = '{0, 0};
 
   task automatic fail(input string message);
     errors++;
     $display("gates: FAIL cycle %0d: %s", cycle_count, message);
+    if (errors == ERROR_LIMIT) begin
+      $display("gates: stopped after %0d errors, %0d checks, %0d cycles", errors, checks,
+               cycle_count);
+      $display("gates: FAIL");
+      $finish;
+    end
   endtask
 
   // Check that every control output is known
@@ -166,11 +230,27 @@ module gr_fib_gates_tb;
     end
   endtask
 
+  // Check that a result refused in the last cycle is still offered unchanged
+  task automatic check_held();
+    for (int lane = 0; lane < 2; lane++) begin
+      if (res_held[lane]) begin
+        checks++;
+        if (res_tvalid[lane] !== 1'b1 || res_tdata[lane] !== res_held_data[lane]) begin
+          fail($sformatf("lane %0d result %h withdrawn or changed to %h while refused", lane,
+                         res_held_data[lane], res_tdata[lane]));
+        end
+      end
+      res_held[lane] = (res_tvalid[lane] === 1'b1) && !res_tready[lane];
+      res_held_data[lane] = res_tdata[lane];
+    end
+  endtask
+
   // Sample one cycle before the clock edge, then step past it
   task automatic step();
     #8;
     if (checking_x) begin
       check_known();
+      check_held();
     end
     for (int lane = 0; lane < 2; lane++) begin
       key_fire[lane] = key_tvalid[lane] && (key_tready[lane] === 1'b1);
@@ -180,6 +260,10 @@ module gr_fib_gates_tb;
     cmd_fire = cmd_tvalid && (cmd_tready === 1'b1);
     cpl_fire = cpl_tready && (cpl_tvalid === 1'b1);
     cpl_seen = cpl_tdata;
+    aw_fire = awvalid && (awready === 1'b1);
+    w_fire = wvalid && (wready === 1'b1);
+    b_fire = bready && (bvalid === 1'b1);
+    bresp_seen = bresp;
     ar_fire = arvalid && (arready === 1'b1);
     r_fire = rready && (rvalid === 1'b1);
     rdata_seen = rdata;
@@ -187,9 +271,13 @@ module gr_fib_gates_tb;
     @(posedge clk);
     #1;
     cycle_count++;
+    if (cpl_fire) begin
+      completions++;
+    end
     for (int lane = 0; lane < 2; lane++) begin
       if (key_fire[lane]) begin
         key_tvalid[lane] = 1'b0;
+        keys_accepted[lane]++;
       end
       if (res_fire[lane]) begin
         check_result(lane, res_seen[lane]);
@@ -210,20 +298,39 @@ module gr_fib_gates_tb;
     end
   endtask
 
-  // Reference lookup: the longest added route of the key's VRF and family
-  function automatic logic [RESULT_W-1:0] reference(input int unsigned vrf,
-                                                    input int unsigned family,
-                                                    input int unsigned dst,
-                                                    input int unsigned prio);
+  // Print the checks and errors of one part of the test
+  task automatic end_phase(input string name);
+    $display("gates: %s, %0d checks, %0d errors", name, checks - phase_checks,
+             errors - phase_errors);
+    phase_checks = checks;
+    phase_errors = errors;
+  endtask
+
+  // Flow hash: serial CRC-32 from the top bit, rotated right
+  function automatic int unsigned flow_bucket(input logic [KEY_W-1:0] key);
+    logic [HASH_W-1:0] data;
+    logic [31:0] crc;
+    logic feedback;
+    data = {15'd0, key[8], 7'd0, key[9], key[3:0], key[7:4], key[11:10], key[13:12], key[21:14]};
+    crc = hash_seed;
+    for (int index = HASH_W - 1; index >= 0; index--) begin
+      feedback = data[index] ^ crc[31];
+      crc = {crc[30:0], 1'b0} ^ (feedback ? 32'h04C1_1DB7 : 32'h0);
+    end
+    crc = (crc >> hash_rotate) | (crc << (6'd32 - hash_rotate));
+    return crc[1:0];
+  endfunction
+
+  // Longest live route of a VRF and family that holds an address, or -1
+  function automatic int longest_route(input int unsigned vrf, input int unsigned family,
+                                       input int unsigned address, input int unsigned below);
     int best;
     int unsigned width;
-    int unsigned address;
-    logic [RESULT_W-1:0] result;
-    best = -1;
     width = family ? ADDR_W : V4_ADDR_W;
-    address = dst & ((1 << width) - 1);
+    best = -1;
     for (int route = 0; route < ROUTES; route++) begin
-      if (routes_added && route_vrf[route] == vrf && route_family[route] == family &&
+      if (route_live[route] && route_vrf[route] == vrf && route_family[route] == family &&
+          route_len[route] < below &&
           (route_len[route] == 0 ||
            (address >> (width - route_len[route])) ==
            (route_prefix[route] >> (width - route_len[route])))) begin
@@ -232,17 +339,87 @@ module gr_fib_gates_tb;
         end
       end
     end
+    return best;
+  endfunction
+
+  // Match of the one ACL rule
+  function automatic logic acl_matches(input logic [KEY_W-1:0] key);
+    int unsigned source;
+    source = key[4+:V4_ADDR_W];
+    return acl_build && acl_visible && key[8] == RULE_VRF[0] && key[9] == 1'b0 &&
+        (source >> (V4_ADDR_W - RULE_SRC_LEN)) == (RULE_SRC_PREFIX >> (V4_ADDR_W - RULE_SRC_LEN)) &&
+        key[13:12] >= RULE_DPORT_LOW && key[13:12] <= RULE_DPORT_HIGH &&
+        key[21:14] == RULE_PROTOCOL;
+  endfunction
+
+  // Reference lookup: longest match, the ACL redirect, then the ECMP bucket
+  function automatic logic [RESULT_W-1:0] reference(input logic [KEY_W-1:0] key);
+    int best;
+    int unsigned family;
+    int unsigned address;
+    int unsigned target;
+    logic hit;
+    logic ecmp;
+    logic [RESULT_W-1:0] result;
+    family = key[9];
+    address = key[3:0] & ((1 << (family ? ADDR_W : V4_ADDR_W)) - 1);
+    best = longest_route(key[8], family, address, ADDR_W + 1);
     result = '0;
-    result[6:4] = prio[2:0];
-    if (best >= 0) begin
+    result[6:4] = key[30:28];
+    hit = (best >= 0);
+    ecmp = hit ? route_ecmp[best] : 1'b0;
+    target = hit ? route_target[best] : 0;
+
+    if (acl_matches(key)) begin
+      result[3] = 1'b1;
+      result[28:13] = 16'(RULE_ID);
+      hit = 1'b1;
+      ecmp = 1'b0;
+      target = RULE_NEXT_HOP;
+    end
+
+    if (hit && ecmp) begin
+      if (group_members[target] == 0) begin
+        hit = 1'b0;
+      end else begin
+        result[2] = 1'b1;
+        result[29] = target[0];
+        target = group_bucket[target][flow_bucket(key)];
+      end
+    end
+
+    if (hit) begin
       result[1:0] = 2'd1;
-      result[7] = (route_len[best] == 0);
-      result[10:8] = route_len[best][2:0];
-      result[12:11] = route_nh[best][1:0];
-      result[34:31] = nh_data[route_nh[best]][3:0];
+      if (best >= 0) begin
+        result[7] = (route_len[best] == 0);
+        result[10:8] = route_len[best][2:0];
+      end
+      result[12:11] = target[1:0];
+      result[34:31] = nh_data[target][3:0];
     end
     return result;
   endfunction
+
+  // Queue the expected result of a key and count what it reaches
+  task automatic queue_expected(input int lane, input logic [KEY_W-1:0] key);
+    logic [RESULT_W-1:0] result;
+    if (expect_tail[lane] == EXPECT_DEPTH) begin
+      fail("expected result store full");
+      $finish;
+    end
+    result = reference(key);
+    expect_result[lane][expect_tail[lane]] = result;
+    expect_tail[lane]++;
+    if (result[2] && result[29] == GROUP[0]) begin
+      bucket_hits[flow_bucket(key)]++;
+    end
+    if (acl_matches(key)) begin
+      acl_packets++;
+    end
+    if (acl_build && key[8] == RULE_VRF[0] && key[9] == 1'b0) begin
+      acl_lookups++;
+    end
+  endtask
 
   function automatic logic [KEY_W-1:0] make_key(input int unsigned vrf, input int unsigned family,
                                                 input int unsigned dst, input int unsigned src,
@@ -257,9 +434,97 @@ module gr_fib_gates_tb;
     key[13:12] = dst[1:0];
     key[21:14] = 8'd6;
     key[30:28] = prio[2:0];
-    key[46:31] = 16'd64;
+    key[46:31] = 16'(PACKET_LENGTH);
     return key;
   endfunction
+
+  // ECMP member add and remove, as the buckets must change
+  task automatic model_member_add(input int unsigned group, input int unsigned member);
+    int unsigned held[NEXT_HOPS];
+    int unsigned share;
+    int unsigned owner;
+
+    // Give every bucket to the first member
+    if (group_members[group] == 0) begin
+      for (int bucket = 0; bucket < BUCKETS; bucket++) begin
+        group_bucket[group][bucket] = member;
+      end
+      group_members[group] = 1;
+    end else begin
+
+      // Count the buckets of each member
+      for (int index = 0; index < NEXT_HOPS; index++) begin
+        held[index] = 0;
+      end
+      for (int bucket = 0; bucket < BUCKETS; bucket++) begin
+        held[group_bucket[group][bucket]]++;
+      end
+
+      // Take buckets from members above share + 1, then from those at share + 1
+      share = BUCKETS / (group_members[group] + 1);
+      for (int pass = 0; pass < 2; pass++) begin
+        for (int bucket = 0; bucket < BUCKETS; bucket++) begin
+          owner = group_bucket[group][bucket];
+          if (held[member] < share &&
+              ((pass == 0 && held[owner] > share + 1) ||
+               (pass == 1 && held[owner] == share + 1))) begin
+            held[owner]--;
+            held[member]++;
+            group_bucket[group][bucket] = member;
+          end
+        end
+      end
+      group_members[group]++;
+    end
+  endtask
+
+  task automatic model_member_remove(input int unsigned group, input int unsigned member);
+    int unsigned held[NEXT_HOPS];
+    int unsigned order[BUCKETS];
+    int unsigned count;
+    int unsigned share;
+    int chosen;
+
+    // Leave the buckets of a last member as they are
+    if (group_members[group] == 1) begin
+      group_members[group] = 0;
+    end else begin
+
+      // Find the member order before any bucket moves
+      for (int index = 0; index < NEXT_HOPS; index++) begin
+        held[index] = 0;
+      end
+      count = 0;
+      for (int bucket = 0; bucket < BUCKETS; bucket++) begin
+        if (held[group_bucket[group][bucket]] == 0 && group_bucket[group][bucket] != member) begin
+          order[count] = group_bucket[group][bucket];
+          count++;
+        end
+        held[group_bucket[group][bucket]]++;
+      end
+
+      // Hand out the removed member's buckets
+      share = BUCKETS / (group_members[group] - 1);
+      for (int bucket = 0; bucket < BUCKETS; bucket++) begin
+        if (group_bucket[group][bucket] == member) begin
+          chosen = -1;
+          for (int index = 0; index < count && chosen < 0; index++) begin
+            if (held[order[index]] < share) begin
+              chosen = order[index];
+            end
+          end
+          for (int index = 0; index < count && chosen < 0; index++) begin
+            if (held[order[index]] == share) begin
+              chosen = order[index];
+            end
+          end
+          held[chosen]++;
+          group_bucket[group][bucket] = chosen;
+        end
+      end
+      group_members[group]--;
+    end
+  endtask
 
   // Register read
   task automatic read_register(input logic [11:0] address, output logic [31:0] value,
@@ -297,17 +562,57 @@ module gr_fib_gates_tb;
     end
   endtask
 
-  // Send one command and check its completion
-  task automatic send_command(input logic [127:0] beat0, input logic [127:0] beat1,
-                              input int beats, input logic [15:0] tag);
+  // Register write with all byte strobes
+  task automatic write_register(input logic [11:0] address, input logic [31:0] value);
+    int unsigned wait_cycles;
+    logic address_done;
+    logic data_done;
+    logic response_done;
+    awaddr = address;
+    awvalid = 1'b1;
+    wdata = value;
+    wstrb = 4'hF;
+    wvalid = 1'b1;
+    address_done = 1'b0;
+    data_done = 1'b0;
+    response_done = 1'b0;
+    wait_cycles = 0;
+    while (!response_done && wait_cycles < RESULT_LIMIT) begin
+      step();
+      wait_cycles++;
+      if (aw_fire) begin
+        address_done = 1'b1;
+        awvalid = 1'b0;
+      end
+      if (w_fire) begin
+        data_done = 1'b1;
+        wvalid = 1'b0;
+      end
+      if (b_fire) begin
+        response_done = 1'b1;
+      end
+    end
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    checks++;
+    if (!response_done || !address_done || !data_done || bresp_seen !== 2'b00) begin
+      fail($sformatf("write of 0x%03h: response %0b resp %0d", address, response_done,
+                     bresp_seen));
+    end
+  endtask
+
+  // Send one command of up to four beats and check its completion
+  // The expected completion bits above the code are given in upper.
+  task automatic send_command(input logic [511:0] beats, input int count, input logic [15:0] tag,
+                              input logic [7:0] code, input logic [95:0] upper);
     int unsigned wait_cycles;
     logic [7:0] opcode;
-    opcode = beat0[7:0];
-    beat0[23:8] = tag;
+    opcode = beats[7:0];
+    beats[23:8] = tag;
     wait_cycles = 0;
-    for (int beat = 0; beat < beats; beat++) begin
-      cmd_tdata = (beat == 0) ? beat0 : beat1;
-      cmd_tlast = (beat == beats - 1);
+    for (int beat = 0; beat < count; beat++) begin
+      cmd_tdata = beats[128*beat+:128];
+      cmd_tlast = (beat == count - 1);
       cmd_tvalid = 1'b1;
       do begin
         step();
@@ -324,23 +629,91 @@ module gr_fib_gates_tb;
     if (!cpl_fire) begin
       fail($sformatf("no completion for opcode %02h tag %0d", opcode, tag));
     end else if (cpl_seen[15:0] !== tag || cpl_seen[23:16] !== opcode ||
-                 cpl_seen[31:24] !== 8'd0 || cpl_seen[127:32] !== '0) begin
-      fail($sformatf("completion %h for opcode %02h tag %0d", cpl_seen, opcode, tag));
+                 cpl_seen[31:24] !== code || cpl_seen[127:32] !== upper) begin
+      fail($sformatf("completion %h for opcode %02h tag %0d, expected code %0d upper %h",
+                     cpl_seen, opcode, tag, code, upper));
     end
   endtask
 
+  // Route add, and the route delete with its covering route found here
+  task automatic add_route(input int route, input logic [15:0] tag);
+    logic [511:0] beats;
+    beats = '0;
+    beats[7:0] = 8'h01;
+    beats[41:32] = 10'(route_vrf[route]);
+    beats[42] = route_family[route][0];
+    beats[50:43] = 8'(route_len[route]);
+    beats[51] = route_ecmp[route];
+    beats[67:52] = 16'(route_target[route]);
+    beats[159:128] = route_prefix[route];
+    send_command(beats, 2, tag, 8'd0, '0);
+    route_live[route] = 1'b1;
+  endtask
+
+  task automatic delete_route(input int route, input logic [15:0] tag);
+    logic [511:0] beats;
+    int covering;
+    int unsigned width;
+    logic reachable;
+    width = route_family[route] ? ADDR_W : V4_ADDR_W;
+    covering = longest_route(route_vrf[route], route_family[route], route_prefix[route],
+                          route_len[route]);
+
+    // Expect no change unless some address still reaches the route
+    reachable = 1'b0;
+    for (int address = 0; address < (1 << width); address++) begin
+      if (longest_route(route_vrf[route], route_family[route], address, ADDR_W + 1) == route) begin
+        reachable = 1'b1;
+      end
+    end
+
+    beats = '0;
+    beats[7:0] = 8'h02;
+    beats[41:32] = 10'(route_vrf[route]);
+    beats[42] = route_family[route][0];
+    beats[50:43] = 8'(route_len[route]);
+    if (covering >= 0) begin
+      beats[51] = route_ecmp[covering];
+      beats[67:52] = 16'(route_target[covering]);
+      beats[75:68] = 8'(route_len[covering]);
+    end
+    beats[159:128] = route_prefix[route];
+    if (reachable) begin
+      $display("gates: delete route %0d, covered by route %0d", route, covering);
+    end else begin
+      $display("gates: delete route %0d, no change expected", route);
+    end
+    send_command(beats, 2, tag, 8'd0, {95'd0, !reachable});
+    route_live[route] = 1'b0;
+  endtask
+
+  // ECMP member commands
+  task automatic member_command(input logic [7:0] opcode, input int unsigned group,
+                                input int unsigned member, input logic [15:0] tag);
+    logic [511:0] beats;
+    beats = '0;
+    beats[7:0] = opcode;
+    beats[43:32] = 12'(group);
+    beats[59:44] = 16'(member);
+    send_command(beats, 1, tag, 8'd0, '0);
+    if (opcode == 8'h12) begin
+      model_member_add(group, member);
+    end else begin
+      model_member_remove(group, member);
+    end
+    $display("gates: group %0d buckets %0d %0d %0d %0d", group, group_bucket[group][0],
+             group_bucket[group][1], group_bucket[group][2], group_bucket[group][3]);
+  endtask
+
   // Offer keys on both lanes until each is taken, and queue their expected results
-  task automatic send_keys(input logic [KEY_W-1:0] key0, input logic [RESULT_W-1:0] expect0,
-                           input logic [KEY_W-1:0] key1, input logic [RESULT_W-1:0] expect1);
+  task automatic send_keys(input logic [KEY_W-1:0] key0, input logic [KEY_W-1:0] key1);
     logic pending[2];
     int unsigned wait_cycles;
     pending = '{1'b1, 1'b1};
     key_tdata[0] = key0;
     key_tdata[1] = key1;
-    expect_result[0][expect_tail[0]] = expect0;
-    expect_result[1][expect_tail[1]] = expect1;
-    expect_tail[0]++;
-    expect_tail[1]++;
+    queue_expected(0, key0);
+    queue_expected(1, key1);
     wait_cycles = 0;
     while ((pending[0] || pending[1]) && wait_cycles < INIT_LIMIT) begin
       key_tvalid[0] = pending[0];
@@ -363,27 +736,114 @@ module gr_fib_gates_tb;
     int unsigned wait_cycles;
     wait_cycles = 0;
     while ((expect_head[0] != expect_tail[0] || expect_head[1] != expect_tail[1]) &&
-           wait_cycles < RESULT_LIMIT) begin
+           wait_cycles < DRAIN_LIMIT) begin
       step();
       wait_cycles++;
     end
+    checks++;
     if (expect_head[0] != expect_tail[0] || expect_head[1] != expect_tail[1]) begin
       fail($sformatf("results missing: lane 0 %0d, lane 1 %0d", expect_tail[0] - expect_head[0],
                      expect_tail[1] - expect_head[1]));
     end
+
+    // Allow a few more cycles for a result that should not come
+    repeat (4) step();
+  endtask
+
+  // Look up every address of both VRFs and families on both lanes
+  task automatic sweep_table(input int unsigned offset);
+    for (int index = 0; index < LOOKUPS; index++) begin
+      int unsigned vrf;
+      int unsigned family;
+      vrf = index[5];
+      family = index[4];
+      send_keys(make_key(vrf, family, index[3:0], index + offset, (index + offset) % 8),
+                make_key(vrf, family, 15 - index[3:0], index + 3 + offset,
+                         (index + 3 + offset) % 8));
+    end
+    drain_results();
+  endtask
+
+  // Look up the group routes with every source address and port
+  task automatic sweep_groups();
+    for (int index = 0; index < LOOKUPS; index++) begin
+      send_keys(make_key(0, 1, 8 + index[1:0], index[5:2], index % 8),
+                make_key(1, 0, {index[3:2], 1'b1, index[0]}, index * 5, index % 8));
+    end
+    drain_results();
+  endtask
+
+  // Check that the lookups reached every bucket of the group
+  task automatic check_bucket_reach();
+    checks++;
+    for (int bucket = 0; bucket < BUCKETS; bucket++) begin
+      if (bucket_hits[bucket] == 0) begin
+        fail($sformatf("no lookup chose bucket %0d of group %0d", bucket, GROUP));
+      end
+      bucket_hits[bucket] = 0;
+    end
+  endtask
+
+  // Offer a new key on a lane whenever its last one was taken
+  // Lane 0's sink is stalled in pattern 0. In pattern 1 lane 1's sink
+  // takes results in two cycles of every five.
+  int unsigned stream_count[2] = '{0, 0};
+  int unsigned stream_accepted[2];
+
+  task automatic stream_keys(input int unsigned cycles, input int unsigned pattern);
+    stream_accepted = '{0, 0};
+    for (int cycle = 0; cycle < cycles; cycle++) begin
+      res_tready[0] = (pattern != 0);
+      res_tready[1] = (pattern != 1) || (cycle % 5 >= 3);
+      for (int lane = 0; lane < 2; lane++) begin
+        if (!key_tvalid[lane]) begin
+          int unsigned index;
+          index = stream_count[lane];
+          key_tdata[lane] = make_key(index[5], index[4], index[3:0] ^ (lane * 5), index * 7 + lane,
+                                     index % 8);
+          queue_expected(lane, key_tdata[lane]);
+          key_tvalid[lane] = 1'b1;
+          stream_count[lane]++;
+        end
+      end
+      step();
+      for (int lane = 0; lane < 2; lane++) begin
+        if (key_fire[lane]) begin
+          stream_accepted[lane]++;
+        end
+      end
+    end
+  endtask
+
+  // Let the offered keys go in with both sinks ready
+  task automatic end_stream();
+    int unsigned wait_cycles;
+    res_tready = '{1'b1, 1'b1};
+    wait_cycles = 0;
+    while ((key_tvalid[0] || key_tvalid[1]) && wait_cycles < DRAIN_LIMIT) begin
+      step();
+      wait_cycles++;
+    end
+    checks++;
+    if (key_tvalid[0] || key_tvalid[1]) begin
+      fail("streamed keys not taken");
+      key_tvalid = '{1'b0, 1'b0};
+    end
+    drain_results();
   endtask
 
   initial begin
     logic [31:0] value;
     logic [1:0] response;
-    logic [127:0] beat0;
-    logic [127:0] beat1;
+    logic [511:0] beats;
     int unsigned init_cycles;
     int unsigned key_wait;
 
     key_tvalid = '{1'b0, 1'b0};
     key_tdata = '{'0, '0};
     res_tready = '{1'b1, 1'b1};
+    group_members = '{0, 0};
+    bucket_hits = '{0, 0, 0, 0};
     acl_build = $test$plusargs("acl");
 
     // Hold reset for eight cycles from unknown state
@@ -399,9 +859,8 @@ module gr_fib_gates_tb;
     key_tdata[0] = make_key(0, 0, 3, 1, 5);
     key_tdata[1] = make_key(1, 1, 9, 2, 2);
     key_tvalid = '{1'b1, 1'b1};
-    expect_result[0][0] = reference(0, 0, 3, 5);
-    expect_result[1][0] = reference(1, 1, 9, 2);
-    expect_tail = '{1, 1};
+    queue_expected(0, key_tdata[0]);
+    queue_expected(1, key_tdata[1]);
     araddr = 12'h000;
     arvalid = 1'b1;
     step();
@@ -458,47 +917,134 @@ module gr_fib_gates_tb;
     // Write the next hops, then the routes behind a barrier
     $display("gates: next-hop writes, barrier and route adds");
     for (int index = 0; index < NEXT_HOPS; index++) begin
-      beat0 = '0;
-      beat0[7:0] = 8'h10;
-      beat0[47:32] = 16'(index);
-      beat1 = '0;
-      beat1[63:0] = 64'(nh_data[index]);
-      send_command(beat0, beat1, 2, 16'(100 + index));
+      beats = '0;
+      beats[7:0] = 8'h10;
+      beats[47:32] = 16'(index);
+      beats[191:128] = 64'(nh_data[index]);
+      send_command(beats, 2, 16'(100 + index), 8'd0, '0);
     end
-    beat0 = '0;
-    beat0[7:0] = 8'h20;
-    send_command(beat0, '0, 1, 16'd200);
-    for (int route = 0; route < ROUTES; route++) begin
-      beat0 = '0;
-      beat0[7:0] = 8'h01;
-      beat0[41:32] = 10'(route_vrf[route]);
-      beat0[42] = route_family[route][0];
-      beat0[50:43] = 8'(route_len[route]);
-      beat0[51] = 1'b0;
-      beat0[67:52] = 16'(route_nh[route]);
-      beat1 = '0;
-      beat1[31:0] = route_prefix[route];
-      send_command(beat0, beat1, 2, 16'(300 + route));
+    beats = '0;
+    beats[7:0] = 8'h20;
+    send_command(beats, 1, 16'd200, 8'd0, '0);
+    for (int route = 0; route < FIRST_ROUTES; route++) begin
+      add_route(route, 16'(300 + route));
     end
-    routes_added = 1'b1;
 
-    // Look up every address of both VRFs and families on both lanes
     $display("gates: %0d lookups per lane", LOOKUPS);
-    for (int index = 0; index < LOOKUPS; index++) begin
-      int unsigned vrf;
-      int unsigned family;
-      int unsigned dst0;
-      int unsigned dst1;
-      vrf = index[5];
-      family = index[4];
-      dst0 = index[3:0];
-      dst1 = 15 - index[3:0];
-      send_keys(make_key(vrf, family, dst0, index, index % 8),
-                reference(vrf, family, dst0, index % 8),
-                make_key(vrf, family, dst1, index + 3, (index + 3) % 8),
-                reference(vrf, family, dst1, (index + 3) % 8));
+    sweep_table(0);
+    end_phase("reset, registers, routes and lookups");
+
+    // Fill group 1 with three members and point routes at it
+    $display("gates: ECMP group %0d with three members, and a route to empty group %0d", GROUP,
+             EMPTY_GROUP);
+    member_command(8'h12, GROUP, 1, 16'd400);
+    member_command(8'h12, GROUP, 3, 16'd401);
+    member_command(8'h12, GROUP, 2, 16'd402);
+    for (int route = GROUP_ROUTE_FIRST; route <= GROUP_ROUTE_LAST; route++) begin
+      add_route(route, 16'(300 + route));
     end
-    drain_results();
+    sweep_table(5);
+    sweep_groups();
+    check_bucket_reach();
+
+    // Remove one member, then move the hash with seed and rotation
+    $display("gates: ECMP member remove");
+    member_command(8'h13, GROUP, 1, 16'd403);
+    sweep_groups();
+    check_bucket_reach();
+    $display("gates: HASH_SEED and HASH_ROTATE writes");
+    write_register(12'h030, 32'h9E37_79B9);
+    hash_seed = 32'h9E37_79B9;
+    write_register(12'h034, 32'd9);
+    hash_rotate = 5'd9;
+    expect_register(12'h030, 32'h9E37_79B9);
+    expect_register(12'h034, 32'd9);
+    sweep_groups();
+    check_bucket_reach();
+    end_phase("ECMP groups");
+
+    // Delete routes down to a longer cover, to the default and to nothing
+    $display("gates: route deletes");
+    delete_route(ABSENT_ROUTE, 16'd500);
+    delete_route(4, 16'd501);
+    delete_route(8, 16'd502);
+    delete_route(6, 16'd503);
+    sweep_table(9);
+    end_phase("route deletes");
+
+    // Stall lane 0's results while keys keep coming on both lanes
+    $display("gates: lane 0 results refused for %0d cycles", STALL_CYCLES);
+    stream_keys(STALL_CYCLES, 0);
+    checks++;
+    if (stream_accepted[0] != STALL_KEYS || stream_accepted[1] != STALL_CYCLES) begin
+      fail($sformatf("keys taken during the stall: lane 0 %0d, expected %0d, lane 1 %0d, expected %0d",
+                     stream_accepted[0], STALL_KEYS, stream_accepted[1], STALL_CYCLES));
+    end else begin
+      $display("gates: lane 0 took %0d keys and lane 1 %0d during the stall", stream_accepted[0],
+               stream_accepted[1]);
+    end
+    $display("gates: lane 1 results taken in two cycles of five");
+    stream_keys(STALL_CYCLES, 1);
+    end_stream();
+    end_phase("result back-pressure");
+
+    // ACL rule insert, commit and hit, or an unsupported commit
+    if (acl_build) begin
+      $display("gates: ACL rule %0d staged, then committed", RULE_ID);
+      beats = '0;
+      beats[7:0] = 8'h30;
+      beats[36:32] = 5'd0;
+      beats[55:40] = 16'(RULE_ID);
+      beats[71:56] = 16'(RULE_RANK);
+      beats[73:72] = 2'd2;
+      beats[90:75] = 16'(RULE_NEXT_HOP);
+      beats[105:96] = 10'(RULE_VRF);
+      beats[128+:32] = RULE_SRC_PREFIX;
+      beats[391:384] = 8'(RULE_SRC_LEN);
+      beats[399:392] = 8'd0;
+      beats[415:400] = 16'd0;
+      beats[431:416] = 16'd3;
+      beats[447:432] = 16'(RULE_DPORT_LOW);
+      beats[463:448] = 16'(RULE_DPORT_HIGH);
+      beats[471:464] = 8'(RULE_PROTOCOL);
+      beats[479] = 1'b1;
+      beats[483] = 1'b1;
+      send_command(beats, 4, 16'd600, 8'd0, '0);
+      sweep_table(13);
+      beats = '0;
+      beats[7:0] = 8'h32;
+      send_command(beats, 1, 16'd601, 8'd0, '0);
+      acl_visible = 1'b1;
+      acl_lookups = 0;
+      sweep_table(17);
+      checks++;
+      if (acl_packets == 0 || acl_packets == acl_lookups) begin
+        fail($sformatf("rule %0d matched %0d of %0d lookups of its VRF and family", RULE_ID,
+                       acl_packets, acl_lookups));
+      end
+      $display("gates: rule %0d matched %0d of %0d lookups of its VRF and family", RULE_ID,
+               acl_packets, acl_lookups);
+
+      // Read the rule counter twice, the second time empty
+      beats = '0;
+      beats[7:0] = 8'h40;
+      beats[55:40] = 16'(RULE_ID);
+      send_command(beats, 1, 16'd602, 8'd0,
+                   {48'(acl_packets * PACKET_LENGTH), 32'(acl_packets), 16'd0});
+      send_command(beats, 1, 16'd603, 8'd0, '0);
+      end_phase("ACL rule");
+    end else begin
+      $display("gates: ACL commit in the route build");
+      beats = '0;
+      beats[7:0] = 8'h32;
+      send_command(beats, 1, 16'd600, 8'd6, '0);
+      end_phase("ACL commit unsupported");
+    end
+
+    // Key and completion counters
+    expect_register(12'h050, keys_accepted[0]);
+    expect_register(12'h054, keys_accepted[1]);
+    expect_register(12'h058, completions);
 
     $display("gates: %0d checks, %0d errors, %0d cycles", checks, errors, cycle_count);
     if (errors == 0) begin
