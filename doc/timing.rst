@@ -951,15 +951,20 @@ Gate-level check
 
 The top-level testbench (``dv/tb``) cannot run on a netlist. It is built by Verilator with classes, reads and writes the tables by backdoor through the RTL hierarchy, binds checkers to internal signals, and its reference model and table generators are written for the full-size package. ``make gates`` therefore runs a small testbench of its own, ``dv/gates/gr_fib_gates_tb.sv``, on the synthesized netlist of each build at the small parameter set, in Icarus Verilog. The netlist is the one that ``make pnr`` lays out (``1_2_yosys.v``), with the ASAP7 cell models (``*RVT*.v`` and ``empty.v`` of the platform) and the tile models of ``dv/unit/ram``. ``GATES_NETLIST=final`` simulates the routed netlist (``6_final.v``) instead. Icarus gives every register an unknown value at time zero, and the testbench sets no initial value.
 
-The testbench computes every expected value itself, from the field layout of the small parameter set and a longest-prefix search over its own route list. It checks the following:
+The testbench computes every expected value itself, from the field layout of the small parameter set, a longest-prefix search over its own route list, its own copy of the ECMP buckets and the flow hash of the specification, and its own copy of the one ACL rule. It prints the checks and errors of each part as it goes. It checks the following:
 
-* From the first cycle after reset to the end, every control output is known: both key ready signals, both result valid signals, command ready, completion valid, the ready and valid signals of the five AXI4-Lite channels and ``irq``. A result, completion or read response that is valid has no unknown bit.
+* From the first cycle after reset to the end, every control output is known: both key ready signals, both result valid signals, command ready, completion valid, the ready and valid signals of the five AXI4-Lite channels and ``irq``. A result, completion or read response that is valid has no unknown bit, and a result that the sink refuses is still offered, unchanged, in the next cycle.
 * A read of ID is offered in the first cycle after reset and must return 0x47524642 with OKAY. A key offered on each lane in the same cycle must not be taken then, must be taken once initialization is done, and must return a miss with the key's traffic class.
 * STATUS bit 0 rises, and ID, VERSION, BUILD and SIZES read the values of the small parameter set (BUILD 0x01020200 in the route build and 0x01020201 in the route-ACL build, SIZES 0x02010102).
-* Four next-hop writes, a barrier and eight route adds (IPv4 and IPv6, both VRFs, defaults and prefixes of every level) each complete with their tag, opcode and code 0.
-* Every destination address of both VRFs and both families is looked up on both lanes, 64 keys per lane, IPv4 keys with nonzero upper address bits. Every result must equal the expected result in every bit (status, default flag, length, next hop, next-hop data and traffic class, with the ECMP, ACL and group fields 0).
+* Four next-hop writes, a barrier and eight route adds (IPv4 and IPv6, both VRFs, defaults and prefixes of every level) each complete with their tag, opcode and code 0. Every command after them must complete as the testbench expects as well.
+* Every destination address of both VRFs and both families is looked up on both lanes, 64 keys per lane, IPv4 keys with nonzero upper address bits. Every result must equal the expected result in every bit. The whole table is looked up again after each of the later changes.
+* Three member adds fill group 1 with next hops 1, 3 and 2, and an IPv6 /2 and an IPv4 /1 point at it, while an IPv6 /3 points at the empty group 0. A lookup through group 1 must return the member of the bucket that the flow hash picks, with the ECMP flag and the group number, and a lookup through group 0 must miss. The group routes are looked up with 64 keys per lane of different source addresses and ports after the adds, after next hop 1 is removed, and after HASH_SEED is written with 0x9E3779B9 and HASH_ROTATE with 9. Each time every bucket of group 1 must have been picked at least once.
+* Four route deletes are sent, each with the covering route that the testbench finds. A prefix that was never added must complete with the no-change bit set. The others are an IPv6 /4 that falls back to its /3, the group route /2 that falls back to the VRF default and a /2 with no cover, whose addresses then miss.
+* Lane 0's result ready is held low for 300 cycles while a key is offered on both lanes in every cycle. Lane 0 must take exactly 130 keys and lane 1 a key in every cycle. For the next 300 cycles lane 1's result ready is high in two cycles of every five while lane 0 drains. Every result must arrive once and in order.
+* In the route-ACL build one rule is inserted into table 0 (identifier 5, rank 1, redirect to next hop 2, VRF 1, IPv4, source prefix 10/1, destination ports 1 to 2, protocol 6). Until the commit no lookup may change. After it, every lookup that matches must carry the ACL hit flag, the rule identifier and next hop 2 with the route's length and default flag. A counter read must then return the matching lookups and 64 bytes for each, and a second read 0. In the route build an ACL commit must complete with code 6 (unsupported).
+* LOOKUPS0, LOOKUPS1 and COMMANDS must equal the keys and completions that the testbench counted.
 
-ECMP groups, route deletes, ACL rules, counters, back-pressure and register writes are not covered. In the route-ACL build no rule is installed, so its ACL path only shows that it permits every lookup.
+ACL tuples, rule deletes, discards, ECMP replaces and bucket writes, the error and interrupt registers and a reset during traffic are not covered.
 
 .. list-table::
    :header-rows: 1
@@ -968,10 +973,44 @@ ECMP groups, route deletes, ACL rules, counters, back-pressure and register writ
      - Cells
      - Result
    * - Route build, ``GR_FORMAL_CFG``
-     - 35,482, of which 26 are macros
-     - PASS, 822 checks and 0 errors in 679 cycles. ID answered in the first cycle after reset, initialization done by cycle 24
+     - 35,827, of which 26 are macros
+     - FAIL. Completion valid becomes unknown in cycle 164, after the first route add, and both key ready outputs follow. The run stops at 50 errors (222 checks, 213 cycles). ID answered in the first cycle after reset, initialization done by cycle 24
    * - Route-ACL build, ``GR_FORMAL_CFG``
-     - 96,434, of which 26 are macros
-     - PASS, 822 checks and 0 errors in 679 cycles, with the same reset figures
+     - 96,458, of which 26 are macros
+     - PASS, 5,146 checks and 0 errors in 2,644 cycles, with the same reset figures
 
-Both rows were produced by ``make gates`` on the synthesized netlists. The checks were shown to fail on one changed expected next-hop value (2 errors) and on a netlist that is never reset (unknown control outputs).
+Both rows were produced by ``make gates``. The route-build netlist was synthesized by an earlier ``make gates`` run in the same build folder and reused, and the route-ACL netlist was synthesized by ``make gates``.
+
+In the route build the unknown value starts at bit 1 of the rebuilder's node count (``u_build.u_stream.u_collect.count``). The flop of that bit stays unknown through reset, and the gates that clear the count at the start of a command leave it unknown because their result depends on the bit itself. From there it reaches the rebuilder's state and completion registers. If the testbench holds the D input of that one flop at 0 until reset ends, the route build passes 4,644 checks with 0 errors in 2,404 cycles. That run is a diagnostic and is not part of the testbench. The testbench as it was before these checks fails the same way on this netlist, with completion valid unknown 14 cycles after the first route add is taken.
+
+Each new check was shown to fail on the route-ACL netlist, with one expected value changed in a throwaway copy of the testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Expected value changed
+     - First message
+     - Errors
+   * - Member picked from the bucket next to the hashed one
+     - ``lane 1 result 1a0001245, expected 620001a45``
+     - 50, run stopped
+   * - Deleted routes kept in the expected table
+     - ``lane 0 result 000000020, expected 280000221``
+     - 50, run stopped
+   * - No-change bit of every delete inverted
+     - ``completion 000000000000000000000001000201f4 for opcode 02 tag 500, expected code 0 upper 000000000000000000000000``
+     - 4
+   * - 131 keys expected on lane 0 during the stall
+     - ``keys taken during the stall: lane 0 130, expected 131, lane 1 300, expected 300``
+     - 1
+   * - Two expected lane 0 results swapped during the stall
+     - ``lane 0 result 6000018b1, expected 6000018c1``
+     - 2
+   * - Redirect to next hop 3 instead of 2
+     - ``lane 0 result 18000b0a9, expected 60000b8a9``
+     - 12
+   * - One packet more in the first counter read
+     - ``completion 0000000003000000000c00000040025a for opcode 40 tag 602, expected code 0 upper 0000000003000000000d0000``
+     - 1
+
+The check that a refused result stays offered, the check that every bucket was picked and the reads of LOOKUPS0, LOOKUPS1 and COMMANDS were not shown to fail.
