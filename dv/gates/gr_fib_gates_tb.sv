@@ -53,38 +53,38 @@ module gr_fib_gates_tb;
   logic rst = 1'b1;
 
   logic key_tvalid[2];
-  wire  key_tready[2];
+  wire key_tready[2];
   logic [KEY_W-1:0] key_tdata[2];
-  wire  res_tvalid[2];
+  wire res_tvalid[2];
   logic res_tready[2];
-  wire  [RESULT_W-1:0] res_tdata[2];
+  wire [RESULT_W-1:0] res_tdata[2];
 
   logic cmd_tvalid = 1'b0;
-  wire  cmd_tready;
+  wire cmd_tready;
   logic [127:0] cmd_tdata = '0;
   logic cmd_tlast = 1'b0;
-  wire  cpl_tvalid;
+  wire cpl_tvalid;
   logic cpl_tready = 1'b1;
-  wire  [127:0] cpl_tdata;
+  wire [127:0] cpl_tdata;
 
   logic awvalid = 1'b0;
-  wire  awready;
+  wire awready;
   logic [11:0] awaddr = '0;
   logic wvalid = 1'b0;
-  wire  wready;
+  wire wready;
   logic [31:0] wdata = '0;
   logic [3:0] wstrb = '0;
-  wire  bvalid;
+  wire bvalid;
   logic bready = 1'b1;
-  wire  [1:0] bresp;
+  wire [1:0] bresp;
   logic arvalid = 1'b0;
-  wire  arready;
+  wire arready;
   logic [11:0] araddr = '0;
-  wire  rvalid;
+  wire rvalid;
   logic rready = 1'b1;
-  wire  [31:0] rdata;
-  wire  [1:0] rresp;
-  wire  irq;
+  wire [31:0] rdata;
+  wire [1:0] rresp;
+  wire irq;
 
   gr_fib dut (
       .clk           (clk),
@@ -211,8 +211,21 @@ module gr_fib_gates_tb;
   // concatenation of nets as unknown under $isunknown, so it is not used.
   task automatic check_known();
     logic [13:0] controls;
-    controls = {key_tready[0], key_tready[1], res_tvalid[0], res_tvalid[1], cmd_tready,
-                cpl_tvalid, awready, wready, bvalid, arready, rvalid, irq, 2'b00};
+    controls = {
+      key_tready[0],
+      key_tready[1],
+      res_tvalid[0],
+      res_tvalid[1],
+      cmd_tready,
+      cpl_tvalid,
+      awready,
+      wready,
+      bvalid,
+      arready,
+      rvalid,
+      irq,
+      2'b00
+    };
     checks++;
     if ((^controls) === 1'bx) begin
       fail($sformatf("unknown control output %b", controls));
@@ -236,8 +249,12 @@ module gr_fib_gates_tb;
       if (res_held[lane]) begin
         checks++;
         if (res_tvalid[lane] !== 1'b1 || res_tdata[lane] !== res_held_data[lane]) begin
-          fail($sformatf("lane %0d result %h withdrawn or changed to %h while refused", lane,
-                         res_held_data[lane], res_tdata[lane]));
+          fail($sformatf(
+               "lane %0d result %h withdrawn or changed to %h while refused",
+               lane,
+               res_held_data[lane],
+               res_tdata[lane]
+               ));
         end
       end
       res_held[lane] = (res_tvalid[lane] === 1'b1) && !res_tready[lane];
@@ -291,8 +308,9 @@ module gr_fib_gates_tb;
       fail($sformatf("lane %0d unexpected result %h", lane, result));
     end else begin
       if (result !== expect_result[lane][expect_head[lane]]) begin
-        fail($sformatf("lane %0d result %h, expected %h", lane, result,
-                       expect_result[lane][expect_head[lane]]));
+        fail($sformatf(
+             "lane %0d result %h, expected %h", lane, result, expect_result[lane][expect_head[lane]]
+             ));
       end
       expect_head[lane]++;
     end
@@ -312,7 +330,7 @@ module gr_fib_gates_tb;
     logic [31:0] crc;
     logic feedback;
     data = {15'd0, key[8], 7'd0, key[9], key[3:0], key[7:4], key[11:10], key[13:12], key[21:14]};
-    crc = hash_seed;
+    crc  = hash_seed;
     for (int index = HASH_W - 1; index >= 0; index--) begin
       feedback = data[index] ^ crc[31];
       crc = {crc[30:0], 1'b0} ^ (feedback ? 32'h04C1_1DB7 : 32'h0);
@@ -327,7 +345,7 @@ module gr_fib_gates_tb;
     int best;
     int unsigned width;
     width = family ? ADDR_W : V4_ADDR_W;
-    best = -1;
+    best  = -1;
     for (int route = 0; route < ROUTES; route++) begin
       if (route_live[route] && route_vrf[route] == vrf && route_family[route] == family &&
           route_len[route] < below &&
@@ -440,7 +458,7 @@ module gr_fib_gates_tb;
 
   // ECMP member add and remove, as the buckets must change
   task automatic model_member_add(input int unsigned group, input int unsigned member);
-    int unsigned held[NEXT_HOPS];
+    int unsigned held  [NEXT_HOPS];
     int unsigned share;
     int unsigned owner;
 
@@ -551,12 +569,13 @@ module gr_fib_gates_tb;
 
   task automatic expect_register(input logic [11:0] address, input logic [31:0] expected);
     logic [31:0] value;
-    logic [1:0] response;
+    logic [ 1:0] response;
     read_register(address, value, response);
     checks++;
     if (value !== expected || response !== 2'b00) begin
-      fail($sformatf("register 0x%03h read %h resp %0d, expected %h OKAY", address, value,
-                     response, expected));
+      fail($sformatf(
+           "register 0x%03h read %h resp %0d, expected %h OKAY", address, value, response, expected
+           ));
     end else begin
       $display("gates: register 0x%03h reads %h", address, value);
     end
@@ -593,11 +612,10 @@ module gr_fib_gates_tb;
       end
     end
     awvalid = 1'b0;
-    wvalid = 1'b0;
+    wvalid  = 1'b0;
     checks++;
     if (!response_done || !address_done || !data_done || bresp_seen !== 2'b00) begin
-      fail($sformatf("write of 0x%03h: response %0b resp %0d", address, response_done,
-                     bresp_seen));
+      fail($sformatf("write of 0x%03h: response %0b resp %0d", address, response_done, bresp_seen));
     end
   endtask
 
@@ -611,8 +629,8 @@ module gr_fib_gates_tb;
     beats[23:8] = tag;
     wait_cycles = 0;
     for (int beat = 0; beat < count; beat++) begin
-      cmd_tdata = beats[128*beat+:128];
-      cmd_tlast = (beat == count - 1);
+      cmd_tdata  = beats[128*beat+:128];
+      cmd_tlast  = (beat == count - 1);
       cmd_tvalid = 1'b1;
       do begin
         step();
@@ -620,7 +638,7 @@ module gr_fib_gates_tb;
       end while (!cmd_fire && wait_cycles < INIT_LIMIT);
     end
     cmd_tvalid = 1'b0;
-    cmd_tlast = 1'b0;
+    cmd_tlast  = 1'b0;
     while (!cpl_fire && wait_cycles < INIT_LIMIT) begin
       step();
       wait_cycles++;
@@ -630,8 +648,14 @@ module gr_fib_gates_tb;
       fail($sformatf("no completion for opcode %02h tag %0d", opcode, tag));
     end else if (cpl_seen[15:0] !== tag || cpl_seen[23:16] !== opcode ||
                  cpl_seen[31:24] !== code || cpl_seen[127:32] !== upper) begin
-      fail($sformatf("completion %h for opcode %02h tag %0d, expected code %0d upper %h",
-                     cpl_seen, opcode, tag, code, upper));
+      fail($sformatf(
+           "completion %h for opcode %02h tag %0d, expected code %0d upper %h",
+           cpl_seen,
+           opcode,
+           tag,
+           code,
+           upper
+           ));
     end
   endtask
 
@@ -656,8 +680,8 @@ module gr_fib_gates_tb;
     int unsigned width;
     logic reachable;
     width = route_family[route] ? ADDR_W : V4_ADDR_W;
-    covering = longest_route(route_vrf[route], route_family[route], route_prefix[route],
-                          route_len[route]);
+    covering =
+        longest_route(route_vrf[route], route_family[route], route_prefix[route], route_len[route]);
 
     // Expect no change unless some address still reaches the route
     reachable = 1'b0;
@@ -742,8 +766,11 @@ module gr_fib_gates_tb;
     end
     checks++;
     if (expect_head[0] != expect_tail[0] || expect_head[1] != expect_tail[1]) begin
-      fail($sformatf("results missing: lane 0 %0d, lane 1 %0d", expect_tail[0] - expect_head[0],
-                     expect_tail[1] - expect_head[1]));
+      fail($sformatf(
+           "results missing: lane 0 %0d, lane 1 %0d",
+           expect_tail[0] - expect_head[0],
+           expect_tail[1] - expect_head[1]
+           ));
     end
 
     // Allow a few more cycles for a result that should not come
@@ -757,9 +784,8 @@ module gr_fib_gates_tb;
       int unsigned family;
       vrf = index[5];
       family = index[4];
-      send_keys(make_key(vrf, family, index[3:0], index + offset, (index + offset) % 8),
-                make_key(vrf, family, 15 - index[3:0], index + 3 + offset,
-                         (index + 3 + offset) % 8));
+      send_keys(make_key(vrf, family, index[3:0], index + offset, (index + offset) % 8), make_key(
+                vrf, family, 15 - index[3:0], index + 3 + offset, (index + 3 + offset) % 8));
     end
     drain_results();
   endtask
@@ -767,8 +793,8 @@ module gr_fib_gates_tb;
   // Look up the group routes with every source address and port
   task automatic sweep_groups();
     for (int index = 0; index < LOOKUPS; index++) begin
-      send_keys(make_key(0, 1, 8 + index[1:0], index[5:2], index % 8),
-                make_key(1, 0, {index[3:2], 1'b1, index[0]}, index * 5, index % 8));
+      send_keys(make_key(0, 1, 8 + index[1:0], index[5:2], index % 8), make_key(
+                1, 0, {index[3:2], 1'b1, index[0]}, index * 5, index % 8));
     end
     drain_results();
   endtask
@@ -799,8 +825,8 @@ module gr_fib_gates_tb;
         if (!key_tvalid[lane]) begin
           int unsigned index;
           index = stream_count[lane];
-          key_tdata[lane] = make_key(index[5], index[4], index[3:0] ^ (lane * 5), index * 7 + lane,
-                                     index % 8);
+          key_tdata[lane] =
+              make_key(index[5], index[4], index[3:0] ^ (lane * 5), index * 7 + lane, index % 8);
           queue_expected(lane, key_tdata[lane]);
           key_tvalid[lane] = 1'b1;
           stream_count[lane]++;
@@ -818,7 +844,7 @@ module gr_fib_gates_tb;
   // Let the offered keys go in with both sinks ready
   task automatic end_stream();
     int unsigned wait_cycles;
-    res_tready = '{1'b1, 1'b1};
+    res_tready  = '{1'b1, 1'b1};
     wait_cycles = 0;
     while ((key_tvalid[0] || key_tvalid[1]) && wait_cycles < DRAIN_LIMIT) begin
       step();
@@ -861,7 +887,7 @@ module gr_fib_gates_tb;
     key_tvalid = '{1'b1, 1'b1};
     queue_expected(0, key_tdata[0]);
     queue_expected(1, key_tdata[1]);
-    araddr = 12'h000;
+    araddr  = 12'h000;
     arvalid = 1'b1;
     step();
     checks++;
@@ -977,8 +1003,13 @@ module gr_fib_gates_tb;
     stream_keys(STALL_CYCLES, 0);
     checks++;
     if (stream_accepted[0] != STALL_KEYS || stream_accepted[1] != STALL_CYCLES) begin
-      fail($sformatf("keys taken during the stall: lane 0 %0d, expected %0d, lane 1 %0d, expected %0d",
-                     stream_accepted[0], STALL_KEYS, stream_accepted[1], STALL_CYCLES));
+      fail($sformatf(
+           "keys taken during the stall: lane 0 %0d, expected %0d, lane 1 %0d, expected %0d",
+           stream_accepted[0],
+           STALL_KEYS,
+           stream_accepted[1],
+           STALL_CYCLES
+           ));
     end else begin
       $display("gates: lane 0 took %0d keys and lane 1 %0d during the stall", stream_accepted[0],
                stream_accepted[1]);
@@ -1019,8 +1050,12 @@ module gr_fib_gates_tb;
       sweep_table(17);
       checks++;
       if (acl_packets == 0 || acl_packets == acl_lookups) begin
-        fail($sformatf("rule %0d matched %0d of %0d lookups of its VRF and family", RULE_ID,
-                       acl_packets, acl_lookups));
+        fail($sformatf(
+             "rule %0d matched %0d of %0d lookups of its VRF and family",
+             RULE_ID,
+             acl_packets,
+             acl_lookups
+             ));
       end
       $display("gates: rule %0d matched %0d of %0d lookups of its VRF and family", RULE_ID,
                acl_packets, acl_lookups);
@@ -1029,8 +1064,8 @@ module gr_fib_gates_tb;
       beats = '0;
       beats[7:0] = 8'h40;
       beats[55:40] = 16'(RULE_ID);
-      send_command(beats, 1, 16'd602, 8'd0,
-                   {48'(acl_packets * PACKET_LENGTH), 32'(acl_packets), 16'd0});
+      send_command(beats, 1, 16'd602, 8'd0, {
+                   48'(acl_packets * PACKET_LENGTH), 32'(acl_packets), 16'd0});
       send_command(beats, 1, 16'd603, 8'd0, '0);
       end_phase("ACL rule");
     end else begin
