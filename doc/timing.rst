@@ -979,7 +979,7 @@ ACL tuples, rule deletes, discards, ECMP replaces and bucket writes, the error a
      - 96,458, of which 26 are macros
      - PASS, 5,146 checks and 0 errors in 2,644 cycles, with the same reset figures
 
-Both rows were produced by ``make gates``. The route-build netlist was synthesized by an earlier ``make gates`` run in the same build folder and reused, and the route-ACL netlist was synthesized by ``make gates``.
+Both rows were produced by ``make gates``. Each netlist was synthesized by an earlier ``make gates`` run in the same build folder from the same sources, and the flow reused it.
 
 In the route build the unknown value starts at bit 1 of the rebuilder's node count (``u_build.u_stream.u_collect.count``). The flop of that bit stays unknown through reset, and the gates that clear the count at the start of a command leave it unknown because their result depends on the bit itself. From there it reaches the rebuilder's state and completion registers. If the testbench holds the D input of that one flop at 0 until reset ends, the route build passes 4,644 checks with 0 errors in 2,404 cycles. That run is a diagnostic and is not part of the testbench. The testbench as it was before these checks fails the same way on this netlist, with completion valid unknown 14 cycles after the first route add is taken.
 
