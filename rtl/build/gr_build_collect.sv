@@ -109,8 +109,10 @@ module gr_build_collect
   end
 
   // Rebuilt node contents
+  // Clear the node contents at reset too, so that no unknown run count reaches
+  // the rebuilder's control before the first command clears it.
   always_ff @(posedge clk) begin
-    if (init) begin
+    if (rst || init) begin
       count_q <= '0;
       bitmap_q <= '0;
       sparse_runs_q <= '0;
