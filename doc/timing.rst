@@ -236,7 +236,10 @@ The synthesis front end makes a module of every instance, so a full-size block b
 #. Yosys elaborates the block with ``gr_ram_rf_group`` and ``gr_ram_sp_group`` as black boxes (``syn/block_read.tcl``). ``syn/block_shapes.py`` renames every group instance after its shape (rows, columns, write mask and read register) and declares one black box per shape with its own port widths.
 #. The flow synthesizes each shape once, as a unit of its own.
 #. The flow synthesizes the block around the shapes, with every module above 2,000 gate equivalents kept (``SYNTH_MINIMUM_KEEP_SIZE``).
-#. OpenROAD reads the block and every shape netlist as one design, buffers the ports and repairs the drivers as in the unit runs, and times it at WC for setup and at BC for hold (``syn/block_timing.tcl``). The report is ``build/syn/reports/asap7/<unit>/base/block_timing.rpt``.
+#. OpenSTA writes a timing model of every shape at WC and at BC (``syn/shape_model.tcl``, with ``write_timing_model``), and ``syn/shape_lef.py`` writes an abstract of it for OpenROAD. The same run reports the worst path inside the shape, between its own registers and tiles, and counts its cells and tiles.
+#. OpenROAD reads the block netlist with every group as one cell of its shape's model, buffers the ports and repairs the drivers as in the unit runs, and times it at WC for setup and at BC for hold (``syn/block_timing.tcl``). The report is ``build/syn/reports/asap7/<unit>/base/block_timing.rpt``.
+
+A model holds the paths from the group's input pins to its registers and tiles and from its clock to its read data, so every path that crosses a group boundary is timed as before, and the paths inside a group are given by its shape line (``shape <name> internal``). The cell and macro counts of the report include the groups. The models were added because the two adjacent levels of ``gr_levels`` (2,364,343 cells) were ended by the out-of-memory killer at 15.8 GB when OpenROAD read every group as a netlist. With the models the same timing took 4 min 33 s at a peak of 1.8 GB, plus about a minute for the sixteen models.
 
 The reset port is left out of this timing (``set_false_path -from [get_ports rst]``), because it drives every control register of the block from one port and its buffer tree is built in placement. Without the exception the unbuffered net would hide every other path. It is the only timing exception of the project. The report gives the worst paths of the block, the three paths between tables and a line per unit instance, as described in "Reports of the whole block".
 
@@ -255,8 +258,26 @@ The reset port is left out of this timing (``set_false_path -from [get_ports rst
      - +759.8
      - -1.6
      - ``csr.init_done`` to ``cmd.cmd_ready``, 5 cells, port to port
+   * - gr_levels, levels 2 and 3 of both lanes (1,008 groups in 8 shapes)
+     - 2,364,343
+     - 30,896
+     - -4,224.2
+     - +45.1
+     - ``ctl_run_we[1]`` to the write enable of a level-3 run tile, 6 cells, port to tile
+   * - gr_pool at level 2, the ``g_stage[0].u_pool`` instance of gr_levels
+     - 1,414,183
+     - 19,720
+     - -1,540.5
+     - +50.0
+     - ``ctl_run_we[0]`` to the ``write`` pin of a run group, 6 cells, port to group register
+   * - gr_pool at level 3, the ``g_stage[1].u_pool`` instance of gr_levels
+     - 916,780
+     - 11,176
+     - -4,224.2
+     - +45.1
+     - As for gr_levels
 
-The first run of ``gr_nhop``, from reading the block to its timing, took 48 minutes on a machine shared with eight other builds, and its three shapes a few minutes each. The figures above come from the timing of that netlist with the driver repair. The hold miss of -1.6 ps is from a register of the resolve stage (``out_result``) straight to a data pin of a result queue tile (``wdata_in``), with no cell between. The fast-corner clock-to-output of the register is shorter than the hold time of the tile model. The miss is left to the hold repair of a layout, which has not been run on ``gr_nhop``. The route build at the proof parameter set shows the same kind of miss (-1.7 ps, ``read_ptr`` to ``raddr_in`` of the same queue). Every unit instance of ``gr_nhop`` meets setup by +912.9 ps or more, and every one but the two result queues meets hold by +19.5 ps or more.
+The ``gr_nhop`` row was timed with every group read as a netlist, before the shape models. The first run of ``gr_nhop``, from reading the block to its timing, took 48 minutes on a machine shared with eight other builds, and its three shapes a few minutes each. The figures above come from the timing of that netlist with the driver repair. The hold miss of -1.6 ps is from a register of the resolve stage (``out_result``) straight to a data pin of a result queue tile (``wdata_in``), with no cell between. The fast-corner clock-to-output of the register is shorter than the hold time of the tile model. The miss is left to the hold repair of a layout, which has not been run on ``gr_nhop``. The route build at the proof parameter set shows the same kind of miss (-1.7 ps, ``read_ptr`` to ``raddr_in`` of the same queue). Every unit instance of ``gr_nhop`` meets setup by +912.9 ps or more, and every one but the two result queues meets hold by +19.5 ps or more.
 
 The paths between tables that the tile trees made longer have the following figures at full depth.
 
@@ -275,12 +296,14 @@ The paths between tables that the tile trees made longer have the following figu
      - +1,887.7, 10 cells
      - +243.7, 5 cells
      - gr_nhop
-   * - ``run_to_node``, a run tile through its read tree and the run decode to the node group registers of the next level
-     - No figure
-     - No figure
+   * - ``run_to_node``, a run tile of level 2 through its read tree and the run decode to the node group registers of level 3
+     - +1,164.7, 15 cells
+     - +391.6, 11 cells
      - gr_levels
 
-``make synth UNIT=gr_levels`` (levels 2 and 3, the deepest run pool and the deepest node pool) synthesized in 20 minutes to 2,361,021 cells and 30,896 macros, in 8 shapes of 1,008 groups. Its timing was stopped while the timer was reading the design at 12.8 GB, because the machine's memory was needed by the test run, so the path from a run tile to the next level has no figure yet.
+``make synth UNIT=gr_levels`` (levels 2 and 3, the deepest run pool and the deepest node pool) synthesized in 20 minutes. Its first two timings read the groups as netlists and were ended at 12.8 GB and 15.8 GB, the third used the shape models. The worst path inside a group is +1,914.4 ps at WC (a write enable register to the chip enable of a control tile, in ``gr_ram_sp_group`` of 4 rows and 8 columns) and +1.4 ps at BC (a write data register straight into a control tile of 2 rows and 8 columns).
+
+Both pools fail setup on the same kind of path, and the cause is the fan-out of the control write enable. The rebuilder's write enable of one run bank (``ctl_run_we``) is ANDed with the bank's enable and mask into one net that reaches every tile row of that bank in both lane copies. At level 3 the lane copies are flat arrays (write latency 1), so the net drives 522 gate inputs that lead straight to the tile write enables and masks, and the AND gate alone takes 4,234 ps. At level 2 the same net feeds the write compare of every group of both lane copies, ahead of the group registers (2,191 ps for the gate). The driver repair of this flow resizes cells but builds no buffer tree before placement (0 buffers inserted), so neither net is split. A buffer tree of fan-out 24 over 522 pins is two levels deep. Whether that closes the level-3 path, which has 1,773 ps for its logic after the 781 ps port budget and the 50 ps tile setup, has not been shown, because no placement of these pools has been run. The read side and the paths between the levels meet, with the figures below.
 
 The whole route build (``make synth UNIT=gr_fib``) was tried twice on the tile-group wrappers. Read with one module per instance, it was stopped after 46 minutes in the first coarse pass. Read with the group shapes, it has 1,966 groups in 14 shapes, and the shapes took 17 minutes. The block's own synthesis was then stopped after 29 minutes, still in the first coarse pass (``wreduce``), to leave the machine to the test run. The route-ACL build was not started.
 
