@@ -991,15 +991,13 @@ ACL tuples, rule deletes, discards, ECMP replaces and bucket writes, the error a
      - Cells
      - Result
    * - Route build, ``GR_FORMAL_CFG``
-     - 35,827, of which 26 are macros
-     - FAIL. Completion valid becomes unknown in cycle 164, after the first route add, and both key ready outputs follow. The run stops at 50 errors (222 checks, 213 cycles). ID answered in the first cycle after reset, initialization done by cycle 24
+     - 35,456, of which 26 are macros
+     - PASS, 4,644 checks and 0 errors in 2,404 cycles. ID answered in the first cycle after reset, initialization done by cycle 24
    * - Route-ACL build, ``GR_FORMAL_CFG``
      - 96,458, of which 26 are macros
      - PASS, 5,146 checks and 0 errors in 2,644 cycles, with the same reset figures
 
-Both rows were produced by ``make gates``. Each netlist was synthesized by an earlier ``make gates`` run in the same build folder from the same sources, and the flow reused it.
-
-In the route build the unknown value starts at bit 1 of the rebuilder's node count (``u_build.u_stream.u_collect.count``). The flop of that bit stays unknown through reset, and the gates that clear the count at the start of a command leave it unknown because their result depends on the bit itself. From there it reaches the rebuilder's state and completion registers. If the testbench holds the D input of that one flop at 0 until reset ends, the route build passes 4,644 checks with 0 errors in 2,404 cycles. That run is a diagnostic and is not part of the testbench. The testbench as it was before these checks fails the same way on this netlist, with completion valid unknown 14 cycles after the first route add is taken.
+Both rows were produced by ``make gates``. The route-ACL netlist was synthesized by an earlier ``make gates`` run in the same build folder from the same sources, and the flow reused it. The route build first failed here. Bit 1 of the rebuilder's node count (``u_build.u_stream.u_collect.count``) was cleared only at the start of a command, and the gates of that clear kept the unknown value of the bit at time zero, which then reached completion valid and both key ready outputs after the first route add (222 checks, 50 errors). The node count and the rest of the collected node are now cleared at reset as well, and the row above is from a fresh synthesis of those sources.
 
 Each new check was shown to fail on the route-ACL netlist, with one expected value changed in a throwaway copy of the testbench.
 

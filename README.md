@@ -128,7 +128,7 @@ Each figure names the make target whose run printed it.
 | Completion wait | After the last table read of every older lookup | 86 cycles from the engine to the completion port | `make test-cmd` |
 | Clock | 384 MHz on ASAP7 | Met after synthesis, before placement, by gr_walk, gr_crc32, gr_lkfe, gr_nhop_lane, gr_cmd_decode, gr_cmd, gr_alloc_buddy, gr_cnt and gr_build (on the sources before the RAM latencies), and by one lane copy of the level-8 node pool as a tile-group tree (+1,334.3 ps setup, +7.5 ps hold). gr_nhop at full size, with its tile trees: 293,263 cells and 3,334 macros, setup +759.8 ps, hold -1.6 ps (a register straight into a result queue tile). Its two paths between tables meet: a bucket tile to the next-hop group registers +1,558.3 ps setup and +361.1 ps hold, a next-hop tile to the result queue +1,887.7 ps and +243.7 ps. The whole block has no figure: its synthesis was stopped in its first coarse pass. See doc/timing.rst | `make synth UNIT=...` |
 | Layout | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 384 MHz, minimum and maximum delays on every port; the whole block at a reduced size, the units below 40,000 cells at full size | gr_cmd_decode met: 4,641 of 4,641 nets routed, 0 DRC, setup +415.2 ps (WC), hold +25.2 ps (WC) and +26.5 ps (BC), 919 of 919 ports with both delays. The route build at the small parameter set reached detailed routing twice (after global route: setup +0.3 ps, hold +20.4 ps), and both times the out-of-memory killer ended the router at 7.7 GB on the shared machine. gr_nhop_lane (best after global route: setup +822.8 ps, hold +20.4 ps) and gr_lkfe (best after global route with the port clock latency: setup +205.0 ps, hold +37.0 ps) were stopped in detailed routing, gr_acl_table and gr_cmd have no routed result, and the route-ACL build at the small parameter set (96,434 cells) is not laid out. See doc/timing.rst | `make pnr` (its flow call, on a copy of the sources) |
-| Gate-level test | The synthesized netlist passes one top-level test and, from X in Icarus, leaves reset with every control output known | The route-ACL build at the small parameter set passes 5,146 checks with 0 errors in 2,644 cycles. Every control output is known from the first cycle after reset, ID is read in that cycle, and lookups on both lanes are checked after next-hop and route commands, through an ECMP group after member adds, a member remove and new hash settings, after route deletes, across 300 cycles of refused results on one lane, and with one ACL rule staged, committed, hit and counted. The route build fails, because its completion valid and key ready outputs become unknown after the first route add (see Known issues) | `make gates` |
+| Gate-level test | The synthesized netlist passes one top-level test and, from X in Icarus, leaves reset with every control output known | Both builds at the small parameter set pass: the route build 4,644 checks and the route-ACL build 5,146, with 0 errors. Every control output is known from the first cycle after reset, ID is read in that cycle, and lookups on both lanes are checked after next-hop and route commands, through an ECMP group after member adds, a member remove and new hash settings, after route deletes, across 300 cycles of refused results on one lane, and in the route-ACL build with one ACL rule staged, committed, hit and counted | `make gates` |
 | Code coverage | 90% of lines and branches | Merged over the route, route-ACL, small-pool and tile-model builds: 98.8% of lines and 99.0% of branches after the listed exclusions, every cover point of both builds hit, every test passed. Every unit folder is at 90% or more of lines and of branches, except the shared folders rtl/pkg (96.3% of lines, 75.0% of branches) and rtl/prim (81.0% of lines, 98.2% of branches) | `make coverage` (in `make ci`) |
 
 ## Known issues
@@ -187,13 +187,9 @@ Each figure names the make target whose run printed it.
   96,434 cells even at the small parameter set, too large to route here,
   and gr_alloc_buddy has 81,114 cells. The level stage with the pools of
   level 8 has its top (`gr_level`) but has not been laid out.
-- `make gates` fails on the route build. Bit 1 of the rebuilder's node
-  count (`u_build.u_stream.u_collect.count`) stays unknown through reset
-  and through the clear at the start of each command, so completion valid
-  and both key ready outputs become unknown after the first route add.
-  With that one flop held at 0 during reset the same netlist passes 4,644
-  checks. The gate-level test does not cover ACL tuples, rule deletes,
-  discards, ECMP replaces or bucket writes.
+- The gate-level test does not cover ACL tuples, rule deletes, discards,
+  ECMP replaces or bucket writes, the error and interrupt registers, or a
+  reset during traffic.
 - The cuckoo-move proofs are bounded (20 cycles from reset with free
   commands, 160 and 150 cycles after a scripted opening), and the
   allocator proofs, the free list proofs and the overlap proof are bounded
