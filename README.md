@@ -126,7 +126,7 @@ Each figure names the make target whose run printed it.
 | ACL load | Inserts succeed up to 90% load in every tuple table | Every one of the 32 tables filled by command to 1,052 of 1,168 slots (90%) with no refused insert, and lookups of a sample of each table's rules checked (34 minutes). In the unit test one table reached its first table-full at 1,138 rules | `make acl_load`, `make test-aclupd` |
 | Counter read | Bounded with two increments per clock | 6 cycles from dispatch, with both lanes incrementing every cycle | `make test-cnt` |
 | Completion wait | After the last table read of every older lookup | 86 cycles from the engine to the completion port | `make test-cmd` |
-| Clock | 384 MHz on ASAP7 | Met after synthesis, before placement, by gr_walk, gr_crc32, gr_lkfe, gr_nhop_lane, gr_cmd_decode, gr_cmd, gr_alloc_buddy, gr_cnt and gr_build (on the sources before the RAM latencies), and by one lane copy of the level-8 node pool as a tile-group tree (+1,334.3 ps setup, +7.5 ps hold). gr_nhop at full size, with its tile trees: 293,263 cells and 3,334 macros, setup +759.8 ps, hold -1.6 ps (a register straight into a result queue tile). Its two paths between tables meet: a bucket tile to the next-hop group registers +1,558.3 ps setup and +361.1 ps hold, a next-hop tile to the result queue +1,887.7 ps and +243.7 ps. The whole block has no figure: its synthesis was stopped in its first coarse pass. See doc/timing.rst | `make synth UNIT=...` |
+| Clock | 384 MHz on ASAP7 | Met after synthesis, before placement, by gr_walk, gr_crc32, gr_lkfe, gr_nhop_lane, gr_cmd_decode, gr_cmd, gr_alloc_buddy, gr_cnt and gr_build (on the sources before the RAM latencies), and by one lane copy of the level-8 node pool as a tile-group tree (+1,334.3 ps setup, +7.5 ps hold). gr_nhop at full size, with its tile trees: 293,263 cells and 3,334 macros, setup +759.8 ps, hold -1.6 ps (a register straight into a result queue tile). Its two paths between tables meet: a bucket tile to the next-hop group registers +1,558.3 ps setup and +361.1 ps hold, a next-hop tile to the result queue +1,887.7 ps and +243.7 ps. Levels 2 and 3 of both lanes (gr_levels, 2,364,343 cells, 30,896 macros) miss setup by 4,224.2 ps on the unbuffered fan-out of a control write enable and meet hold (+45.1 ps), and the path from a level-2 run tile to the level-3 node group registers meets (+1,164.7 ps setup, +391.6 ps hold). The whole block has no figure. See doc/timing.rst | `make synth UNIT=...` |
 | Layout | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 384 MHz, minimum and maximum delays on every port; the whole block at a reduced size, the units below 40,000 cells at full size | gr_cmd_decode met: 4,641 of 4,641 nets routed, 0 DRC, setup +415.2 ps (WC), hold +25.2 ps (WC) and +26.5 ps (BC), 919 of 919 ports with both delays. The route build at the small parameter set reached detailed routing twice (after global route: setup +0.3 ps, hold +20.4 ps), and both times the out-of-memory killer ended the router at 7.7 GB on the shared machine. gr_nhop_lane (best after global route: setup +822.8 ps, hold +20.4 ps) and gr_lkfe (best after global route with the port clock latency: setup +205.0 ps, hold +37.0 ps) were stopped in detailed routing, gr_acl_table and gr_cmd have no routed result, and the route-ACL build at the small parameter set (96,434 cells) is not laid out. See doc/timing.rst | `make pnr` (its flow call, on a copy of the sources) |
 | Gate-level test | The synthesized netlist passes one top-level test and, from X in Icarus, leaves reset with every control output known | Both builds at the small parameter set pass: the route build 4,644 checks and the route-ACL build 5,146, with 0 errors. Every control output is known from the first cycle after reset, ID is read in that cycle, and lookups on both lanes are checked after next-hop and route commands, through an ECMP group after member adds, a member remove and new hash settings, after route deletes, across 300 cycles of refused results on one lane, and in the route-ACL build with one ACL rule staged, committed, hit and counted | `make gates` |
 | Code coverage | 90% of lines and branches | Merged over the route, route-ACL, small-pool and tile-model builds: 98.8% of lines and 99.0% of branches after the listed exclusions, every cover point of both builds hit, every test passed. Every unit folder is at 90% or more of lines and of branches, except the shared folders rtl/pkg (96.3% of lines, 75.0% of branches) and rtl/prim (81.0% of lines, 98.2% of branches) | `make coverage` (in `make ci`) |
@@ -141,15 +141,19 @@ Each figure names the make target whose run printed it.
   the 14 tile-group shapes was stopped after 29 minutes of the block's own
   synthesis, still in the first coarse pass, to leave the machine to the
   test run. The route-ACL build was not started.
-- The path from a run tile of one level through its read tree to the node
-  group registers of the next level has no figure. `make synth
-  UNIT=gr_levels` (levels 2 and 3) synthesized to 2,361,021 cells and
-  30,896 macros, and its timing was stopped at 12.8 GB while it read the
-  design. gr_pool alone, gr_alloc, gr_acl and gr_aclupd have no figure on
-  the tile-group wrappers (each stopped at its 45-minute limit on the flat
-  arrays, and none was run again), and the placement of one lane copy of
-  the level-8 node pool (`make place-unit UNIT=gr_node_lane`) was stopped
-  in macro placement after 42 minutes.
+- Levels 2 and 3 at full size (`make synth UNIT=gr_levels`) miss setup by
+  4,224.2 ps at level 3 and 1,540.5 ps at level 2. Both paths run from the
+  rebuilder's run write enable (`ctl_run_we`) through one AND gate whose
+  output reaches every tile row of a run bank in both lane copies (522
+  gate inputs at level 3). The flow's driver repair resizes but builds no
+  buffer tree before placement, and no placement of these pools has been
+  run, so whether a buffer tree closes the paths has not been shown. If it
+  does not, the write enable needs a replicated register stage nearer the
+  tiles, which adds a cycle to the write latency of these pools. Their
+  first two timings, which read every tile group as a netlist, were ended
+  at 12.8 GB and 15.8 GB. The placement of one lane copy of the level-8
+  node pool (`make place-unit UNIT=gr_node_lane`) was stopped in macro
+  placement after 42 minutes and has not been run again.
 - gr_nhop misses hold by 1.6 ps before layout, from a register of the
   resolve stage straight into a data pin of a result queue tile, and the
   route build at the proof parameter set by 1.7 ps on the same queue's read
