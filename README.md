@@ -127,7 +127,7 @@ Each figure names the make target whose run printed it.
 | Counter read | Bounded with two increments per clock | 6 cycles from dispatch, with both lanes incrementing every cycle | `make test-cnt` |
 | Completion wait | After the last table read of every older lookup | 86 cycles from the engine to the completion port | `make test-cmd` |
 | Clock | 384 MHz on ASAP7 | Met after synthesis, before placement, by gr_walk, gr_crc32, gr_lkfe, gr_nhop_lane, gr_cmd_decode, gr_cmd, gr_alloc_buddy, gr_cnt and gr_build (on the sources before the RAM latencies), and by one lane copy of the level-8 node pool as a tile-group tree (+1,334.3 ps setup, +7.5 ps hold). gr_nhop at full size, with its tile trees: 293,263 cells and 3,334 macros, setup +759.8 ps, hold -1.6 ps (a register straight into a result queue tile). Its two paths between tables meet: a bucket tile to the next-hop group registers +1,558.3 ps setup and +361.1 ps hold, a next-hop tile to the result queue +1,887.7 ps and +243.7 ps. Levels 2 and 3 of both lanes (gr_levels, 2,364,343 cells, 30,896 macros) miss setup by 4,224.2 ps on the unbuffered fan-out of a control write enable and meet hold (+45.1 ps), and the path from a level-2 run tile to the level-3 node group registers meets (+1,164.7 ps setup, +391.6 ps hold). The whole block has no figure. See doc/timing.rst | `make synth UNIT=...` |
-| Layout | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 384 MHz, minimum and maximum delays on every port; the whole block at a reduced size, the units below 40,000 cells at full size | gr_cmd_decode met: 4,641 of 4,641 nets routed, 0 DRC, setup +415.2 ps (WC), hold +25.2 ps (WC) and +26.5 ps (BC), 919 of 919 ports with both delays. The route build at the small parameter set reached detailed routing twice (after global route: setup +0.3 ps, hold +20.4 ps), and both times the out-of-memory killer ended the router at 7.7 GB on the shared machine. gr_nhop_lane (best after global route: setup +822.8 ps, hold +20.4 ps) and gr_lkfe (best after global route with the port clock latency: setup +205.0 ps, hold +37.0 ps) were stopped in detailed routing, gr_acl_table and gr_cmd have no routed result, and the route-ACL build at the small parameter set (96,434 cells) is not laid out. See doc/timing.rst | `make pnr` (its flow call, on a copy of the sources) |
+| Layout | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 384 MHz, minimum and maximum delays on every port; the whole block at a reduced size, the units below 40,000 cells at full size | gr_cmd_decode met: 4,641 of 4,641 nets routed, 0 DRC, setup +415.2 ps (WC), hold +25.2 ps (WC) and +26.5 ps (BC), 919 of 919 ports with both delays. The route build at the small parameter set reached detailed routing three times (after global route: setup +0.3 ps, hold +20.4 ps) and has no routed result. gr_nhop_lane (best after global route: setup +822.8 ps, hold +20.4 ps) and gr_lkfe (best after global route with the port clock latency: setup +205.0 ps, hold +37.0 ps) were stopped in detailed routing, gr_acl_table and gr_cmd have no routed result, and the route-ACL build at the small parameter set (96,458 cells) is not laid out. See doc/timing.rst | `make pnr` (its flow call, on a copy of the sources) |
 | Gate-level test | The synthesized netlist passes one top-level test and, from X in Icarus, leaves reset with every control output known | Both builds at the small parameter set pass: the route build 4,644 checks and the route-ACL build 5,146, with 0 errors. Every control output is known from the first cycle after reset, ID is read in that cycle, and lookups on both lanes are checked after next-hop and route commands, through an ECMP group after member adds, a member remove and new hash settings, after route deletes, across 300 cycles of refused results on one lane, and in the route-ACL build with one ACL rule staged, committed, hit and counted | `make gates` |
 | Code coverage | 90% of lines and branches | Merged over the route, route-ACL, small-pool and tile-model builds: 98.8% of lines and 99.0% of branches after the listed exclusions, every cover point of both builds hit, every test passed. Every unit folder is at 90% or more of lines and of branches, except the shared folders rtl/pkg (96.3% of lines, 75.0% of branches) and rtl/prim (81.0% of lines, 98.2% of branches) | `make coverage` (in `make ci`) |
 
@@ -179,18 +179,23 @@ Each figure names the make target whose run printed it.
   lists brought it to 138.2. On the loaded table the figure rose from 99
   to 106 cycles per command, measured before the free list change, which
   has not had a loaded-table run.
-- `make pnr` has one routed result (gr_cmd_decode, met). The route build at
-  the small parameter set reached detailed routing three times, and the
-  out-of-memory killer ended the router at 7.6 GB and 7.7 GB on a shared
-  machine (the third run was still routing at 14 GB when this was
-  written). gr_nhop_lane and gr_acl_table first failed pin placement and
-  now get a larger die, which has not been routed. gr_lkfe failed hold
-  repair in clock tree synthesis (-94.0 ps after 3,380 buffers) because
-  every key bit lands on a register while the port delays are taken from
-  the ideal clock. gr_cmd has not been started. The route-ACL build is
-  96,434 cells even at the small parameter set, too large to route here,
-  and gr_alloc_buddy has 81,114 cells. The level stage with the pools of
-  level 8 has its top (`gr_level`) but has not been laid out.
+- `make pnr` has one routed result (gr_cmd_decode, met). The other runs
+  that fit the 40,000-cell line are misses after two or more attempts,
+  each stopped in detailed routing with the following best figures after
+  global route. The route build at the small parameter set reached
+  detailed routing three times (setup +0.3 ps, hold +20.4 ps). The
+  out-of-memory killer ended two of them at 7.6 GB and 7.7 GB on a shared
+  machine, and the third left no routed result. gr_nhop_lane reached it
+  twice after a first run failed pin placement (setup +822.8 ps, hold
+  +20.4 ps, stopped at 7.5 GB). gr_lkfe was run four times, and with the
+  port clock latency it reached setup +205.0 ps and hold +37.0 ps before
+  it was stopped after an hour of detailed routing. gr_acl_table has had
+  one run, which failed pin placement, and has not been run with its
+  larger die. gr_cmd (41,555 cells), the route-ACL build at the small
+  parameter set (96,458 cells), gr_alloc_buddy (81,114 cells) and the
+  level stage with the pools of level 8 (`gr_level`, whose pools alone
+  had 83,780 cells as flat arrays) are above the line and keep their
+  synthesis figures.
 - The gate-level test does not cover ACL tuples, rule deletes, discards,
   ECMP replaces or bucket writes, the error and interrupt registers, or a
   reset during traffic.
