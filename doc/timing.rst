@@ -956,7 +956,7 @@ The following are not laid out.
    * - Design
      - Reason
    * - gr_fib_acl_formal
-     - 96,434 cells with 19,117 registers, from ``make gates``. The rule counters (4,348 registers), the ACL lanes (3,299), the rule engine (2,284) and the completion queue (1,837) keep much of their width at the small parameter set. No smaller parameter set exists, and 60,000 cells already take 18 GB on this machine
+     - 96,458 cells, from ``make gates`` (an earlier synthesis gave 96,434 with 19,117 registers). The rule counters (4,348 registers), the ACL lanes (3,299), the rule engine (2,284) and the completion queue (1,837) keep much of their width at the small parameter set. No smaller parameter set exists, and 60,000 cells already take 18 GB on this machine
    * - gr_alloc_buddy
      - 81,114 cells and 409 macros (``make synth``)
    * - gr_level
