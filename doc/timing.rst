@@ -218,9 +218,9 @@ Every unit above meets setup and hold, and their worst setup paths pass from an 
    * - gr_nhop
      - Stopped by its 45-minute limit after 31 minutes in ABC technology mapping, at about 1.3 GB, with the buckets packed. Coarse synthesis, with its check passes, took 14 minutes. It now has a figure from the block flow (see "Whole block and sub-blocks" below)
    * - gr_acl
-     - Stopped by its 45-minute limit in the SHARE pass of coarse synthesis, at 4.4 GB. An earlier run was ended by signal 9 after 20 minutes in the same pass, while the machine's memory was exhausted
+     - Stopped by its 45-minute limit in the SHARE pass of coarse synthesis, at 4.4 GB. An earlier run was ended by signal 9 after 20 minutes in the same pass, while the machine's memory was exhausted. In the block flow (256 groups in one shape) the out-of-memory killer ended it at 10.5 GB after 38 minutes, in the optimization that follows technology mapping, while a whole-block synthesis and testbench builds shared the machine
    * - gr_aclupd
-     - Stopped at the deadline after 20 minutes in ABC technology mapping
+     - Stopped at the deadline after 20 minutes in ABC technology mapping. In the block flow, with the hierarchy kept, it was stopped by its 45-minute limit after 37 minutes in ABC, on the rule stash module (``gr_aclupd_stash``)
    * - gr_alloc
      - Stopped by its 45-minute limit in the optimization after the generic technology mapping of step 1_2 (pass 4.5), before ABC, at about 3 GB. The SHARE pass of coarse synthesis took about 25 of the 45 minutes
    * - gr_pool (LEVEL = 2)
