@@ -208,7 +208,7 @@ Slack is in picoseconds, and depth counts the cells on the worst path. Every row
      - +13.5
      - ``rst`` to ``cmd_ready``, 5 cells. Register to register +1,679.6, 16 cells
 
-Every unit above meets setup and hold, and their worst setup paths pass from an input port to an output port, where the 30% budgets of both neighbours apply together. An earlier ``gr_cnt`` failed setup by 14.2 ns, because one multiplexer on the sweep state drove the address of all 1,024 counter tiles. Each lane's counters are now cut into slices of 512 identifiers, and every slice registers its own address, enable and write data, so no register drives more than 16 tile pins. The extra write stage makes a counter read take 6 cycles from dispatch instead of 5. The table below records the unit-flow runs that were stopped. They were all made on flat tile arrays, before the tile-group trees. These units now take the block flow (see "Whole block and sub-blocks"), where only ``gr_nhop`` has a figure so far. The runs of ``gr_nhop`` and ``gr_alloc`` were made by ``make synth UNIT=<unit>`` with ``NUM_CORES=2`` on a machine shared with other builds.
+Every unit above meets setup and hold, and their worst setup paths pass from an input port to an output port, where the 30% budgets of both neighbours apply together. An earlier ``gr_cnt`` failed setup by 14.2 ns, because one multiplexer on the sweep state drove the address of all 1,024 counter tiles. Each lane's counters are now cut into slices of 512 identifiers, and every slice registers its own address, enable and write data, so no register drives more than 16 tile pins. The extra write stage makes a counter read take 6 cycles from dispatch instead of 5. The table below records the runs that were stopped. The first run of each was made in the unit flow on flat tile arrays, before the tile-group trees, and the later ones in the block flow. These units now take the block flow (see "Whole block and sub-blocks"), where only ``gr_nhop`` has a figure so far. The runs of ``gr_nhop`` and ``gr_alloc`` were made by ``make synth UNIT=<unit>`` with ``NUM_CORES=2`` on a machine shared with other builds.
 
 .. list-table::
    :header-rows: 1
