@@ -380,7 +380,9 @@ Findings
        the specification lists as reserved.
      - No test is aimed at it. test-top_cover_v6, test-top_cover_v4 and
        test-build (cover_large) fail on any capacity error, and the route
-       rebuilder has no path that sets code 4.
+       rebuilder has no path that sets code 4. The top-level model fails
+       code 4 on every command, also in the tests that allow pool-full
+       errors (test-top_route and the small-pool tests).
    * - M-1 (DR-15)
      - A large delete leaves many blocks in limbo, then seven quick
        changes wrap the epoch onto their tag. They look current, are never

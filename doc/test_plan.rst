@@ -109,9 +109,10 @@ the port. A key may use the old or the new value of HASH_SEED and
 HASH_ROTATE when it is taken between the cycle in which the write's address
 and data have both been taken and the write response, and so may the two
 youngest keys of each lane at the start of that window, which can still wait
-in the intake buffer. Capacity errors (Too large, Pool full) cannot be predicted. Where
-a test allows them, the model withdraws the change when the completion
-arrives, and otherwise they fail the run.
+in the intake buffer. A pool-full error cannot be predicted. Where a test
+allows capacity errors, the model withdraws the change when the completion
+arrives, and otherwise the error fails the run. Code 4 (Too large) is
+reserved and never returned, so it fails the run in every test.
 
 Completions are matched by tag, which the tests keep unique. Route
 commands must complete in order among themselves, and so must next-hop and

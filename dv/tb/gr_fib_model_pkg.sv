@@ -1368,8 +1368,10 @@ package gr_fib_model_pkg;
               "barrier tag %0h completed with %0d earlier commands open", seen.tag, position));
 
       // Capacity errors withdraw the change
+      // Code 4 is reserved and never returned, so it is left to fail the
+      // completion check below even where pool-full is allowed.
       capacity = record.engine == ENGINE_ROUTE && record.code == CODE_NONE &&
-          seen.code inside {CODE_TOO_LARGE, CODE_POOL_FULL};
+          seen.code == CODE_POOL_FULL;
       if (capacity) begin
         check(allow_capacity_errors, $sformatf(
               "tag %0h unexpected capacity error %0d", seen.tag, seen.code));
