@@ -12,7 +12,7 @@ RTL_FILES := rtl/pkg/gr_pkg.sv rtl/if/gr_cmd_if.sv rtl/if/gr_acl_tbl_if.sv rtl/i
              rtl/acl/gr_aclupd_stage.sv rtl/acl/gr_aclupd_stash.sv rtl/acl/gr_aclupd_ctl.sv \
              rtl/acl/gr_aclupd_insert.sv rtl/acl/gr_aclupd_norm.sv rtl/acl/gr_aclupd.sv
 TB_FILES  := dv/unit/aclupd/gr_aclupd_tb.vlt dv/unit/aclupd/gr_aclupd_tb_pkg.sv \
-             formal/gr_cuckoo_sva.sv dv/unit/aclupd/gr_aclupd_tb.sv
+             formal/gr_cuckoo_sva.sv dv/chk/gr_aclupd_chk.sv dv/unit/aclupd/gr_aclupd_tb.sv
 SOURCES   := $(addprefix $(ROOT)/,$(RTL_FILES) $(TB_FILES)) $(ROOT)/dv/unit/aclupd/gr_aclupd_tests.svh
 
 # ACL_LAT sets the bucket read and write latencies, which otherwise follow
