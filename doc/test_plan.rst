@@ -977,7 +977,9 @@ write has not landed, when a command is accepted in or before the cycle in
 which that write lands, and when the committed generation flips before every
 earlier write has landed. The
 rule engine's checker (``dv/chk/gr_aclupd_chk.sv``) asserts the same three
-rules in the smoke test and the route-ACL build.
+rules in the smoke test and the route-ACL build. The checker is also
+bound in the three unit runs, where its assertion a_path_slot_once checks
+every executed move, including those of the 64-move paths.
 
 Mutation table
 --------------
