@@ -10,7 +10,7 @@ ROUTE_F := rtl/gr_fib_route.f
 RUMUR_CFLAGS := -O2 -mcx16
 
 RESULTS := $(BUILD)/results
-UNIT_TESTS := cmd nhop_upd lookup walk alloc build build_model ram cnt aclupd_smoke acl aclupd \
+UNIT_TESTS := cmd nhop_upd lookup walk alloc build build_model build_lat ram cnt aclupd_smoke acl aclupd \
 	aclupd_lat1 aclupd_lat5
 TOP_TESTS := registers smoke lookup route errors ecmp barrier reset random1 random2 random3 fill fanout dense \
 	blocks_v4 blocks_v6 blocks_cover ecmp_race hash_change ipv4_upper ready_valid init_time unsupported
@@ -179,6 +179,10 @@ test-acl:
 
 test-build:
 	$(call run_test,build,build,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) --Mdir $(BUILD)/build/obj --top-module tb_build -Idv/unit/build -f dv/unit/build/tb_build.f -o tb_build && $(BUILD)/build/obj/tb_build +verilator+rand+reset+2)
+
+# The rebuilder with unequal RAM latencies per level and pool
+test-build_lat:
+	$(call run_test,build_lat,build,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) -DGR_TB_LAT --Mdir $(BUILD)/build/obj_lat --top-module tb_build -Idv/unit/build -f dv/unit/build/tb_build.f -o tb_build && $(BUILD)/build/obj_lat/tb_build +verilator+rand+reset+2)
 
 # Top-level testbench with every bound checker and cover point
 # The testbench build does not stop on warnings: the backdoor narrows the

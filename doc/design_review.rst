@@ -357,9 +357,8 @@ Findings
        formal-gr_overlap (cover of a rewrite in a read's window),
        formal-gr_walk_addr and formal-gr_cuckoo (cover
        write_lands_after_read), test-walk (also built with
-       GR_FORMAL_LAT). The package also has unequal full-size latencies
-       for the rebuilder's testbench (GR_TB_LAT), but no make target
-       builds with them.
+       GR_FORMAL_LAT), test-build_lat (the rebuilder testbench with
+       unequal full-size latencies of 1 to 9 cycles, GR_TB_LAT).
    * - R-13 (DR-14)
      - Adding 2000::/3 as a series of shadow pieces on a fragmented
        level-5 pool: piece A is published, piece B finds no 256-word block

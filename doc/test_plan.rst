@@ -950,6 +950,17 @@ Not covered in the route-ACL build
 * The 16-cycle bound on a counter read and the cycle bounds of the rule
   engine are not measured.
 
+Rebuilder unit test at unequal latencies
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``test-build_lat`` builds the rebuilder testbench (``dv/unit/build``) with
+the define ``GR_TB_LAT`` into ``$(BUILD)/build/obj_lat`` and runs the same
+cases as ``test-build``. The define gives each level its own node and run
+pool latency, between 1 and 9 cycles, with read and write equal per pool.
+Several write latencies are longer than the gaps between the rebuilder's
+own steps. No other build uses the define, and the step is part of
+``UNIT_TESTS``.
+
 Rule engine unit test at three write latencies
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
