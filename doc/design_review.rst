@@ -118,10 +118,11 @@ Findings
      - The path search never picks a slot already on the path, and the
        rule engine's checker asserts it for every executed path.
      - Assertion a_path_slot_once of the rule engine's checker in
-       test-aclupd_smoke, every route-ACL top-level test, and test-aclupd,
-       test-aclupd_lat1 and test-aclupd_lat5 (paths of 64 moves, with the
-       cuckoo assertions that no rule disappears), cuckoo-move proofs
-       (formal-gr_cuckoo, bounded)
+       test-aclupd_smoke, every route-ACL top-level test, and test-aclupd
+       and test-aclupd_lat1 (paths of 64 moves, with the cuckoo assertions
+       that no rule disappears), cuckoo-move proofs (formal-gr_cuckoo,
+       bounded). test-aclupd_lat5 binds the checker too but stops before
+       its long paths (see the known failures).
    * - D-9 (DR-9)
      - After reset, ECMP member commands count stale bucket contents as
        members.

@@ -990,7 +990,11 @@ earlier write has landed. The
 rule engine's checker (``dv/chk/gr_aclupd_chk.sv``) asserts the same three
 rules in the smoke test and the route-ACL build. The checker is also
 bound in the three unit runs, where its assertion a_path_slot_once checks
-every executed move, including those of the 64-move paths.
+every executed move, including those of the 64-move paths. Its 300-cycle
+bound on deletes, commits, discards and tuple commands is the figure of
+the shipped latency. At latency 5 a discard of 64 staged changes takes
+longer, so ``test-aclupd_lat5`` stops in case ``stage_full`` and is listed
+in ``dv/known_failures.txt``.
 
 Mutation table
 --------------
