@@ -118,9 +118,11 @@ Findings
      - The path search never picks a slot already on the path, and the
        rule engine's checker asserts it for every executed path.
      - Assertion a_path_slot_once of the rule engine's checker in
-       test-aclupd_smoke and every route-ACL top-level test, test-aclupd
-       (paths of 64 moves, with the cuckoo assertions that no rule
-       disappears), cuckoo-move proofs (formal-gr_cuckoo, bounded)
+       test-aclupd_smoke, every route-ACL top-level test, and test-aclupd
+       and test-aclupd_lat1 (paths of 64 moves, with the cuckoo assertions
+       that no rule disappears), cuckoo-move proofs (formal-gr_cuckoo,
+       bounded). test-aclupd_lat5 binds the checker too but stops before
+       its long paths (see the known failures).
    * - D-9 (DR-9)
      - After reset, ECMP member commands count stale bucket contents as
        members.
@@ -356,9 +358,8 @@ Findings
        formal-gr_overlap (cover of a rewrite in a read's window),
        formal-gr_walk_addr and formal-gr_cuckoo (cover
        write_lands_after_read), test-walk (also built with
-       GR_FORMAL_LAT). The package also has unequal full-size latencies
-       for the rebuilder's testbench (GR_TB_LAT), but no make target
-       builds with them.
+       GR_FORMAL_LAT), test-build_lat (the rebuilder testbench with
+       unequal full-size latencies of 1 to 9 cycles, GR_TB_LAT).
    * - R-13 (DR-14)
      - Adding 2000::/3 as a series of shadow pieces on a fragmented
        level-5 pool: piece A is published, piece B finds no 256-word block
@@ -380,7 +381,9 @@ Findings
        the specification lists as reserved.
      - No test is aimed at it. test-top_cover_v6, test-top_cover_v4 and
        test-build (cover_large) fail on any capacity error, and the route
-       rebuilder has no path that sets code 4.
+       rebuilder has no path that sets code 4. The top-level model fails
+       code 4 on every command, also in the tests that allow pool-full
+       errors (test-top_route and the small-pool tests).
    * - M-1 (DR-15)
      - A large delete leaves many blocks in limbo, then seven quick
        changes wrap the epoch onto their tag. They look current, are never

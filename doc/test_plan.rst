@@ -109,9 +109,10 @@ the port. A key may use the old or the new value of HASH_SEED and
 HASH_ROTATE when it is taken between the cycle in which the write's address
 and data have both been taken and the write response, and so may the two
 youngest keys of each lane at the start of that window, which can still wait
-in the intake buffer. Capacity errors (Too large, Pool full) cannot be predicted. Where
-a test allows them, the model withdraws the change when the completion
-arrives, and otherwise they fail the run.
+in the intake buffer. A pool-full error cannot be predicted. Where a test
+allows capacity errors, the model withdraws the change when the completion
+arrives, and otherwise the error fails the run. Code 4 (Too large) is
+reserved and never returned, so it fails the run in every test.
 
 Completions are matched by tag, which the tests keep unique. Route
 commands must complete in order among themselves, and so must next-hop and
@@ -949,6 +950,17 @@ Not covered in the route-ACL build
 * The 16-cycle bound on a counter read and the cycle bounds of the rule
   engine are not measured.
 
+Rebuilder unit test at unequal latencies
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``test-build_lat`` builds the rebuilder testbench (``dv/unit/build``) with
+the define ``GR_TB_LAT`` into ``$(BUILD)/build/obj_lat`` and runs the same
+cases as ``test-build``. The define gives each level its own node and run
+pool latency, between 1 and 9 cycles, with read and write equal per pool.
+Several write latencies are longer than the gaps between the rebuilder's
+own steps. No other build uses the define, and the step is part of
+``UNIT_TESTS``.
+
 Rule engine unit test at three write latencies
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -976,7 +988,13 @@ write has not landed, when a command is accepted in or before the cycle in
 which that write lands, and when the committed generation flips before every
 earlier write has landed. The
 rule engine's checker (``dv/chk/gr_aclupd_chk.sv``) asserts the same three
-rules in the smoke test and the route-ACL build.
+rules in the smoke test and the route-ACL build. The checker is also
+bound in the three unit runs, where its assertion a_path_slot_once checks
+every executed move, including those of the 64-move paths. Its 300-cycle
+bound on deletes, commits, discards and tuple commands is the figure of
+the shipped latency. At latency 5 a discard of 64 staged changes takes
+longer, so ``test-aclupd_lat5`` stops in case ``stage_full`` and is listed
+in ``dv/known_failures.txt``.
 
 Mutation table
 --------------
