@@ -63,8 +63,10 @@ package gr_pkg;
   // GR_SMALL_POOLS selects pools that a testbench can fill with a few
   // hundred routes. GR_TREE_POOLS selects pools small enough to simulate on
   // the tile models, with the level-1 node pool and the level-2 run pool
-  // deep enough to be trees of several tile groups. Neither is set in the
-  // shipped build.
+  // deep enough to be trees of several tile groups. The level-1 node pool
+  // holds 8,320 nodes so that its control copy has five tile rows, one more
+  // than a group of eight tile columns holds. Neither is set in the shipped
+  // build.
 `ifdef GR_SMALL_POOLS
   localparam int unsigned NODE_DEPTH[LEVELS] = '{
       2048, 64, 32, 256, 256, 256, 256, 256,
@@ -76,7 +78,7 @@ package gr_pkg;
   };
 `elsif GR_TREE_POOLS
   localparam int unsigned NODE_DEPTH[LEVELS] = '{
-      2048, 2048, 768, 768, 512, 512, 256, 256,
+      2048, 8320, 768, 768, 512, 512, 256, 256,
       256, 256, 256, 256, 256, 256, 256, 256
   };
   localparam int unsigned RUN_DEPTH[LEVELS] = '{
