@@ -440,8 +440,8 @@ geometry, so the fixed latency stays at 86 cycles.
 Table                  Lane copy                            Control copy      Latency (read, write)
 =====================  ===================================  ================  ========================
 Root table             96 tiles in 4 groups                 9 tiles, 1 group  2, 2
-Level-1 node pool      80 tiles in 3 groups, with the       8 tiles, 1 group  3, 2 (lane), 2, 2
-(2,048 nodes)          group read register                                    (control)
+Level-1 node pool      325 tiles in 11 groups, with the     40 tiles, 2       3, 2 (lane), 2, 2
+(8,320 nodes)          group read register                  groups            (control)
 Level-2 run pool       Per bank pair, 96 tiles in 3 groups  Per bank, 6       2, 2
 (98,304 words)                                              tiles, 1 group
 Next-hop table         512 tiles in 16 groups               None              2, 2
@@ -451,13 +451,33 @@ ACL buckets (each      54 tiles in 2 groups                 44 tiles,         2,
 table and way)                                              1 group
 =====================  ===================================  ================  ========================
 
-The other pools are flat tile arrays or flop arrays with a latency of 1.
-The level-0 run pool keeps its 32,768 words. The other node pools hold 256
-to 768 nodes and the other run pools 2,048 or 4,096 words. A control copy
-of at most 32 tiles takes the table's write latency, so it is a tree of one
-group with its group registers. Note that the ECMP bucket control copy
-cannot have more groups, because its depth is fixed by the 4,096 groups of
-128 buckets.
+The level-1 node pool holds 8,320 nodes, so that its control copy has five
+tile rows of eight columns and is a tree of two groups, of four rows and
+one. Its node free list (14 bits by 8,320) is then a tree of
+``gr_ram_1r1w`` tile groups with a latency of 2. The other pools are flat tile arrays or flop arrays
+with a latency of 1. The level-0 run pool keeps its 32,768 words. The other
+node pools hold 256 to 768 nodes and the other run pools 2,048 or 4,096
+words.
+
+Every other control copy takes the table's write latency of 2, so it is a
+tree with its group registers, but of one group only. The root table and
+ACL bucket copies have a single tile row, and the level-2 run and ECMP
+bucket banks have at most 32 rows of one column. The ECMP bucket control
+copy cannot have more groups, because the 4,096 groups of 128 buckets fix
+each of its eight banks at 65,536 words, exactly 32 tile rows. An ACL
+bucket control copy would need more than 2,048 buckets, and each lane copy
+of a table and way would then grow from 54 to 459 tiles.
+
+Level-1 nodes are allocated from index 0 up, and the ``lookup``,
+``random`` and ``acl_commit`` tests use far fewer than the 8,192 nodes of
+the first group. The second group of the level-1 node control copy
+therefore sees only reads that miss it, which clear its row select and
+leave zero on its share of the read tree.
+
+The bound checker ``gr_fib_tile_chk`` prints the groups of every control
+copy tree when a run starts. It takes each count from the read data array
+of the built tree, and it asserts that the level-1 node control copy has
+at least two groups.
 
 The backdoor cannot reach the tiles, so in this build it stops any test
 that loads a table image, and every test here builds its tables by command.

@@ -158,8 +158,9 @@ Each figure names the make target whose run printed it.
 - The tile-model testbench runs the lookup, random and rule-commit tests.
   The route churn with keys at two per clock (`perf`) and `ecmp_race` are
   not in the route-ACL testbench, so they do not run on the tile models,
-  and the single-port control copies of the tile-model geometry are trees
-  of one group only.
+  and of the single-port control copies of the tile-model geometry only
+  the level-1 node copy is a tree of two groups, whose second group these
+  tests never address.
 - The run pool synthesis top (syn/gr_run_pool_syn.sv, `make synth
   UNIT=gr_run_pool`) still builds its banks at a latency of 1, although
   they derive 2 from their depth, so it does not show the tile tree that
