@@ -304,12 +304,14 @@ module gr_fib_tb;
 `ifdef GR_TB_ACL
   `include "gr_fib_acl_tests.svh"
   `include "gr_fib_aclcov_tests.svh"
+  `include "gr_fib_race_tests.svh"
 `elsif GR_SMALL_POOLS
   `include "gr_fib_pool_tests.svh"
 `else
   `include "gr_fib_load_tests.svh"
   `include "gr_fib_cover_tests.svh"
   `include "gr_fib_block_tests.svh"
+  `include "gr_fib_race_tests.svh"
   `include "gr_fib_port_tests.svh"
 `endif
 
