@@ -23,7 +23,7 @@ COVER_TOP_TESTS := cover_v6 cover_v4 cover_stall cover_reset
 ALL_TESTS += $(addprefix top_,$(COVER_TOP_TESTS))
 POOL_TOP_TESTS := exhaust limbo churn refill drain v6_path split32 drain_level2
 ALL_TESTS += $(addprefix top_pool_,$(POOL_TOP_TESTS))
-TILE_TOP_TESTS := lookup random acl_commit
+TILE_TOP_TESTS := lookup random acl_commit churn ecmp_race
 ALL_TESTS += $(addprefix tiles_,$(TILE_TOP_TESTS))
 MUTANT_UNITS := alloc cmd lkfe nhop pool walk build acl cnt prim
 
@@ -405,6 +405,25 @@ test-tiles_%: $(TILE_TOP_TB) $(TABLES)/done
 TILE_ARGS_lookup := +test=lookup +seed=1 +both_families
 TILE_ARGS_random := +test=random +seed=1 +commands=150
 TILE_ARGS_acl_commit := +test=acl_commit +seed=1
+
+TILE_ARGS_ecmp_race := +test=ecmp_race +seed=1
+
+# Route churn and rule commands at two keys per clock, as in perf_acl
+# This build simulates about 150 cycles a second, and 320 routes take about
+# 36,000 cycles to load by command. The small table of perf_acl would need
+# about half an hour, so the churn runs on a table of 320 routes in 16 VRFs.
+TILE_TABLES := $(TILE_TOP_DIR)/tables
+TILE_ARGS_churn := +test=perf_acl +seed=1 +keys=30000 +table=$(TILE_TABLES)/churn.routes \
+	+churn_file=$(TILE_TABLES)/churn.cmds
+
+test-tiles_churn: $(TILE_TABLES)/done
+
+$(TILE_TABLES)/done: $(GEN_DEPENDS)
+	@mkdir -p $(TILE_TABLES)
+	python3 dv/gen/table.py --seed tiles_churn --ipv4 256 --ipv6 64 --vrfs 16 --out $(TILE_TABLES)/churn.routes
+	python3 dv/gen/churn.py --routes $(TILE_TABLES)/churn.routes --seed tiles_churn --count 200 \
+	  --out $(TILE_TABLES)/churn.cmds
+	@touch $@
 
 # Pool exhaustion and the limbo retry need pools small enough to fill
 test-build_model:
