@@ -475,35 +475,49 @@ Test            What it checks                                        Stimulus
                 barriers and malformed commands with lookups running  output
 ``acl_commit``  The ``acl_commit`` test: rule inserts, deletes and    As in the route-ACL build
                 commits with keys on both lanes
+``churn``       The ``perf_acl`` test: route churn and rule          A table of 320 routes in 16
+                inserts, deletes and commits while both lanes take   VRFs built by command, then
+                a key in every cycle. Every result is checked, and   route churn from a trace of 200
+                one key bubble on either lane fails the run          commands and rule commands
+                                                                     until 30,000 keys have been
+                                                                     taken
+``ecmp_race``   The ``ecmp_race`` test of the route build            As in the route build
 ==============  ====================================================  ================================
 
-The route-ACL testbench leaves out ``perf`` and the port rule tests, so the
-churn with keys at two per clock and ``ecmp_race`` do not run on this
-build. ``perf_acl`` would run the churn, but it does not fit in CI at the
-simulation speed of this build (below).
+The churn runs through ``perf_acl``, because the route-ACL testbench leaves
+out ``perf``. It loads its own table (``$(BUILD)/top_tiles/tables``),
+because the small table of ``make perf`` would take about half an hour to
+load by command at the simulation speed of this build. ``ecmp_race`` is
+compiled into both the route and the route-ACL testbenches.
 
 Results
 ^^^^^^^
 
-The build and the runs below were made with ``TOP_JOBS=2`` on the shared
-machine, with a load of about 18 on its 8 cores.
+The build and the runs below were made with ``TOP_JOBS=2`` and three tests
+at a time on the shared machine, with a load of 10 to 12 on its 8 cores.
 
 ==========================  ====================================================
 Item                        Result
 ==========================  ====================================================
-Testbench build             46 min after the wait for a build slot (7 min in
-                            Verilator, the rest for 388 MB of C++)
-Simulation speed            About 80 to 120 cycles per second of wall time
-``lookup``                  47,453 checks passed, 0 failed, 871 s
-``random``                  9,902 checks passed, 0 failed, 217 s
-``acl_commit``              47,199 checks passed, 0 failed, 429 s
+Testbench build             29 min after a wait of 272 s for a build slot
+Simulation speed            About 140 to 170 cycles per second of wall time
+``lookup``                  47,979 checks passed, 0 failed, 593 s
+``random``                  9,681 checks passed, 0 failed, 102 s
+``acl_commit``              47,199 checks passed, 0 failed, 244 s
+``churn``                   62,451 checks passed, 0 failed, 364 s. 0 key
+                            bubbles on either lane over 30,000 keys, while 177
+                            route and 188 rule commands ran in 15,191 cycles.
+                            14,884 results had a rule hit
+``ecmp_race``               21,448 checks passed, 0 failed, 78 s. 4,253
+                            results checked on each lane, 562 old and 676 new
+                            answers inside a change
 Fixed latency               86 cycles on each lane and family that returned
-                            results (in ``lookup``, 4,094 to 4,631 IPv4 and
-                            2,102 to 2,329 IPv6 results per lane)
+                            results (in ``lookup``, 4,091 to 4,933 IPv4 and
+                            2,111 to 2,523 IPv6 results per lane)
 Coverage of this build      ``rtl/prim`` 35 of 35 lines and 47 of 48 branches,
                             ``rtl/pkg`` 103 of 107 lines and 6 of 8 branches,
-                            all RTL 1,643 of 1,836 lines and 807 of 926
-                            branches, over the three tests
+                            all RTL 1,698 of 1,831 lines and 914 of 993
+                            branches, over the five tests
 ==========================  ====================================================
 
 The coverage figures come from ``dv/coverage.py`` on the data of this build

@@ -87,7 +87,7 @@ and encoding model in `doc/table_model.rst`, the verification plan in
 | `make elab` | Yosys reads both builds through read_slang and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | Every unit and top-level test and both performance runs, with a summary line. The route and route-ACL top-level tests run on testbenches built with coverage, which also give `make coverage` its data |
 | `make test-<name>` | One test, for example `make test-aclupd` or `make test-top_route` |
-| `make test-tiles_<name>` | One test on the route-ACL testbench built on the tile models with the `GR_TREE_POOLS` depths (`lookup`, `random`, `acl_commit`), with the fixed-latency check |
+| `make test-tiles_<name>` | One test on the route-ACL testbench built on the tile models with the `GR_TREE_POOLS` depths (`lookup`, `random`, `acl_commit`, `churn`, `ecmp_race`), with the fixed-latency check |
 | `make perf` | The performance runs alone: keys at two per clock while commands run, on a small table in both builds and on the loaded full-size table (perf_loaded, outside CI) |
 | `make coverage` | The route, route-ACL, small-pool and tile-model top-level tests on their coverage builds, merged per file, against 90% of lines and of branches over the RTL after the exclusions in `dv/coverage_exclusions.txt` and `dv/coverage_acl_exclusions.txt`, with every cover point of both builds hit. Each unit folder's figure is printed beside it |
 | `make coverage_acl` | The same for the route-ACL build alone |
@@ -155,11 +155,11 @@ Each figure names the make target whose run printed it.
   route build at the proof parameter set by 1.7 ps on the same queue's read
   address. Both are left to the hold repair of a layout, which has not
   been run on these designs at full size.
-- The tile-model testbench runs the lookup, random and rule-commit tests.
-  The route churn with keys at two per clock (`perf`) and `ecmp_race` are
-  not in the route-ACL testbench, so they do not run on the tile models,
-  and the single-port control copies of the tile-model geometry are trees
-  of one group only.
+- The tile-model testbench runs the lookup, random, rule-commit, churn and
+  ECMP race tests. Its churn with keys at two per clock runs through
+  `perf_acl` on a table of 320 routes, not on the small table of `make
+  perf`, and the single-port control copies of the tile-model geometry are
+  trees of one group only.
 - The run pool synthesis top (syn/gr_run_pool_syn.sv, `make synth
   UNIT=gr_run_pool`) still builds its banks at a latency of 1, although
   they derive 2 from their depth, so it does not show the tile tree that
