@@ -675,14 +675,20 @@ package gr_pkg;
   endfunction
 
   // Run pool address of run index `index` of a dense node
+  // This function and the two below return only at their end. Verilator
+  // places a branch's coverage counter after the branch's last statement,
+  // so a branch that ends in a return is never counted.
   function automatic logic [RUN_AW-1:0] dense_run_addr(input node_t node,
                                                        input logic [STRIDE-1:0] index);
-    logic [STRIDE:0] size;
+    logic [  STRIDE:0] size;
+    logic [RUN_AW-1:0] addr;
     size = (STRIDE + 1)'(1) << dense_order(node);
     if ((STRIDE + 1)'(index) >= size) begin
-      return dense_tail(node) + RUN_AW'((STRIDE + 1)'(index) - size);
+      addr = dense_tail(node) + RUN_AW'((STRIDE + 1)'(index) - size);
+    end else begin
+      addr = dense_head(node) + RUN_AW'(index);
     end
-    return dense_head(node) + RUN_AW'(index);
+    return addr;
   endfunction
 
   // Run pool row of run group `group`, the run indexes RUN_BANKS group to
@@ -766,11 +772,14 @@ package gr_pkg;
                                                     input logic family,
                                                     input int unsigned level);
     int unsigned top;
+    logic [STRIDE-1:0] slice;
     top = (family == FAMILY_V6) ? ADDR_W : V4_ADDR_W;
     if (STRIDE * (level + 1) > top) begin
-      return '0;
+      slice = '0;
+    end else begin
+      slice = dst[top-STRIDE*(level+1)+:STRIDE];
     end
-    return dst[top-STRIDE*(level+1)+:STRIDE];
+    return slice;
   endfunction
 
   // Number of levels that a family uses
@@ -794,12 +803,14 @@ package gr_pkg;
 
   // ACL slot visibility under a committed generation
   function automatic logic acl_slot_visible(input acl_slot_t slot, input logic committed_gen);
+    logic visible;
     unique case (slot.state)
-      SLOT_LIVE: return 1'b1;
-      SLOT_INS: return slot.gen == committed_gen;
-      SLOT_DEL: return slot.gen != committed_gen;
-      default: return 1'b0;
+      SLOT_LIVE: visible = 1'b1;
+      SLOT_INS: visible = slot.gen == committed_gen;
+      SLOT_DEL: visible = slot.gen != committed_gen;
+      default: visible = 1'b0;
     endcase
+    return visible;
   endfunction
 
   // Fold a masked address into ACL_FOLD_W bits by XOR of its words
