@@ -417,13 +417,21 @@ RAM_SOURCES := rtl/lint.vlt rtl/pkg/gr_pkg.sv rtl/prim/gr_ram_or_tree.sv rtl/pri
 RAM_BUILD = $(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) -fno-inline \
 	--top-module tb_gr_ram $(RAM_SOURCES) -o tb_gr_ram
 
+# Both runs count lines, because only this test reaches the input stages of
+# the flop arrays and the reads that miss a single-port tile group. The two
+# data files are merged into ram.dat for make coverage.
+RAM_COV := $(BUILD)/ram/cov
+
 test-ram:
-	$(call run_test,ram,ram,echo "test-ram: tile models" && \
-	  $(RAM_BUILD) -DGR_ASAP7_MACROS --Mdir $(BUILD)/ram/obj_macro && \
-	  $(BUILD)/ram/obj_macro/tb_gr_ram +verilator+rand+reset+2 && \
+	$(call run_test,ram,ram,mkdir -p $(RAM_COV) && rm -f $(RAM_COV)/*.dat && \
+	  echo "test-ram: tile models" && \
+	  $(RAM_BUILD) --coverage-line -DGR_ASAP7_MACROS --Mdir $(BUILD)/ram/obj_macro && \
+	  $(BUILD)/ram/obj_macro/tb_gr_ram +verilator+rand+reset+2 +verilator+coverage+file+$(RAM_COV)/ram_macro.dat && \
 	  echo "test-ram: flop arrays" && \
-	  $(RAM_BUILD) --Mdir $(BUILD)/ram/obj_flop && \
-	  $(BUILD)/ram/obj_flop/tb_gr_ram +verilator+rand+reset+2)
+	  $(RAM_BUILD) --coverage-line --Mdir $(BUILD)/ram/obj_flop && \
+	  $(BUILD)/ram/obj_flop/tb_gr_ram +verilator+rand+reset+2 +verilator+coverage+file+$(RAM_COV)/ram_flop.dat && \
+	  echo "test-ram: merging the coverage of both runs" && \
+	  verilator_coverage --write $(RAM_COV)/ram.dat $(RAM_COV)/ram_macro.dat $(RAM_COV)/ram_flop.dat)
 
 # Deliberate one-line faults of the units whose own tests pass
 # The mutants of each catching test form one step, which starts after the
@@ -590,16 +598,17 @@ encoding:
 clean:
 	rm -rf $(BUILD)
 
-# Code coverage of both builds
-# The top-level tests of both builds write the data files as they run, so
+# Code coverage of the top-level builds and the RAM unit test
+# The top-level tests and test-ram write the data files as they run, so
 # that make coverage only merges them, and in make ci it waits for those test
 # steps instead of running the tests again. The figures count every file
 # under rtl/ after the exclusions of each build, merged per file over the
-# route, route-ACL, small-pool and tile-model builds. Lines and branches
-# must each reach COV_MIN percent over the RTL, and every cover point must be
-# hit. Each unit folder's figure is printed beside it, and a folder below
-# COV_MIN is named but does not fail the target. A test that failed leaves no data file and
-# fails the target.
+# route, route-ACL, small-pool and tile-model builds and the RAM unit test.
+# Lines and branches must each reach COV_MIN percent over the RTL and in the
+# shared folders rtl/pkg and rtl/prim, and every cover point must be hit.
+# Each unit folder's figure is printed beside it, and another folder below
+# COV_MIN is named but does not fail the target. A test that failed leaves no
+# data file and fails the target.
 COV_MIN ?= 90
 COV_TESTS := $(addprefix top_,$(TOP_TESTS) $(COVER_TOP_TESTS)) perf
 ACL_COV_TESTS := $(ACL_TOP_ALL)
@@ -609,16 +618,17 @@ POOL_COV_TESTS := $(addprefix top_pool_,$(POOL_TOP_TESTS))
 COV_POOL = --build pool $(POOL_TOP_DIR) dv/coverage_exclusions.txt "$(POOL_COV_TESTS)"
 TILE_COV_TESTS := $(addprefix tiles_,$(TILE_TOP_TESTS))
 COV_TILES = --build tiles $(TILE_TOP_DIR) dv/coverage_acl_exclusions.txt "$(TILE_COV_TESTS)"
+COV_RAM = --build ram $(BUILD)/ram dv/coverage_ram_exclusions.txt ram
 COV_REPORT = python3 dv/coverage.py --results $(RESULTS) --out $(BUILD)/cov --min $(COV_MIN)
 
 .PHONY: coverage coverage_acl ci-coverage
 
 coverage:
 	@mkdir -p $(RESULTS)
-	@rm -f $(foreach name,$(COV_TESTS) $(ACL_COV_TESTS) $(POOL_COV_TESTS) $(TILE_COV_TESTS),$(RESULTS)/$(name).status)
-	@start=$$(date +%s); $(MAKE) --no-print-directory -k $(addprefix test-,$(TILE_COV_TESTS) $(ACL_COV_TESTS) $(COV_TESTS) $(POOL_COV_TESTS)) || true; \
+	@rm -f $(foreach name,$(COV_TESTS) $(ACL_COV_TESTS) $(POOL_COV_TESTS) $(TILE_COV_TESTS) ram,$(RESULTS)/$(name).status)
+	@start=$$(date +%s); $(MAKE) --no-print-directory -k $(addprefix test-,$(TILE_COV_TESTS) $(ACL_COV_TESTS) $(COV_TESTS) $(POOL_COV_TESTS) ram) || true; \
 	  echo "coverage: tests ended after $$(( $$(date +%s) - start )) s"
-	$(COV_REPORT) $(COV_ROUTE) $(COV_ACL) $(COV_POOL) $(COV_TILES)
+	$(COV_REPORT) $(COV_ROUTE) $(COV_ACL) $(COV_POOL) $(COV_TILES) $(COV_RAM)
 
 # The route-ACL build on its own
 coverage_acl:
@@ -628,5 +638,5 @@ coverage_acl:
 	$(COV_REPORT) $(COV_ACL)
 
 # Coverage as one step of make ci, after the test steps that give its data
-ci-coverage: $(addprefix test-,$(COV_TESTS) $(ACL_COV_TESTS) $(POOL_COV_TESTS) $(TILE_COV_TESTS))
-	$(call run_step,coverage,$(COV_REPORT) $(COV_ROUTE) $(COV_ACL) $(COV_POOL) $(COV_TILES))
+ci-coverage: $(addprefix test-,$(COV_TESTS) $(ACL_COV_TESTS) $(POOL_COV_TESTS) $(TILE_COV_TESTS) ram)
+	$(call run_step,coverage,$(COV_REPORT) $(COV_ROUTE) $(COV_ACL) $(COV_POOL) $(COV_TILES) $(COV_RAM))

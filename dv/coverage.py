@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Code and cover-point coverage of the top-level tests of both builds"""
+"""Code and cover-point coverage of the top-level builds and the RAM unit test"""
 
 import argparse
 import collections
@@ -62,7 +62,10 @@ ACL_POINTS = [
     ("Commit in flight, new view", ["log:new_views"]),
 ]
 
-POINT_SETS = {"route": PLAN_POINTS, "acl": ACL_POINTS, "pool": (), "tiles": ()}
+POINT_SETS = {"route": PLAN_POINTS, "acl": ACL_POINTS, "pool": (), "tiles": (), "ram": ()}
+
+# Shared folders that fail the gate below the minimum, as the whole RTL does
+SHARED_FOLDERS = ("rtl/pkg/", "rtl/prim/")
 
 LOG_COVER = re.compile(
     r"cover: (\d+) results with a change in flight, (\d+) old and (\d+) new answers")
@@ -93,8 +96,8 @@ def parse_arguments():
     parser.add_argument("--out", required=True, help="folder of the merged data and annotation")
     parser.add_argument("--build", nargs=4, action="append", required=True,
                         metavar=("NAME", "DIR", "EXCLUSIONS", "TESTS"),
-                        help="a build: its name (route or acl), its testbench folder with "
-                             "the data files in cov/, its exclusions and its tests")
+                        help="a build: its name (" + ", ".join(POINT_SETS) + "), its testbench "
+                             "folder with the data files in cov/, its exclusions and its tests")
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("--root", default="rtl/", help="source folder that counts")
     parser.add_argument("--holes", type=int, default=15, help="largest holes to list")
@@ -396,18 +399,23 @@ def main():
 
     # Every unit folder must reach the minimum on its own
     units = sorted({"/".join(name.split("/")[:2]) + "/"
-                    for name in set(merged_lines) | set(merged_branches)})
+                    for name in set(merged_lines) | set(merged_branches)} | set(SHARED_FOLDERS))
     low_units = []
+    low_shared = []
     for unit in units:
         counts = totals_of(merged_lines, merged_branches, lambda name: name.startswith(unit))
         low = (percent(counts[0], counts[1]) < arguments.min
                or percent(counts[2], counts[3]) < arguments.min)
+        if unit in SHARED_FOLDERS and counts[1] == 0:
+            low = True
+            print(f"coverage: {unit:12} has no counted line")
         if low:
-            low_units.append(unit)
+            (low_shared if unit in SHARED_FOLDERS else low_units).append(unit)
         print(f"coverage: {unit:12} {figure(counts)}" + (" BELOW MINIMUM" if low else ""))
     overall = totals_of(merged_lines, merged_branches)
     print(f"coverage: {' and '.join(builds)} merged, {figure(overall)}, "
-          f"minimum {arguments.min:.0f}% over the RTL, aim {arguments.min:.0f}% in every unit folder")
+          f"minimum {arguments.min:.0f}% over the RTL and in {' and '.join(SHARED_FOLDERS)}, "
+          f"aim {arguments.min:.0f}% in every other unit folder")
 
     # List the largest holes
     print(f"coverage: largest unhit line ranges (annotated sources in {annotate})")
@@ -434,9 +442,12 @@ def main():
                 missed_points += 1
             print(f"cover: {label:48} {state}")
 
-    # Gate on the whole RTL and report the unit folders below the aim
+    # Gate on the whole RTL and the shared folders, and report the unit folders below the aim
     if percent(overall[0], overall[1]) < arguments.min or percent(overall[2], overall[3]) < arguments.min:
         print(f"coverage: FAILED, the RTL is below {arguments.min:.0f}%")
+        failed = True
+    if low_shared:
+        print(f"coverage: FAILED, shared folders below {arguments.min:.0f}%: {' '.join(low_shared)}")
         failed = True
     if low_units:
         print(f"coverage: unit folders below the {arguments.min:.0f}% aim: {' '.join(low_units)}")

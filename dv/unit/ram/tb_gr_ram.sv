@@ -3,9 +3,10 @@
 module tb_gr_ram;
 
   // Latency pairs of the sweeps
-  localparam int unsigned COMBOS = 9;
-  localparam int unsigned COMBO_WR[COMBOS] = '{1, 1, 1, 2, 2, 2, 3, 3, 3};
-  localparam int unsigned COMBO_RD[COMBOS] = '{1, 2, 3, 2, 3, 4, 3, 4, 5};
+  // The last pair leaves two stages after the tile tree.
+  localparam int unsigned COMBOS = 10;
+  localparam int unsigned COMBO_WR[COMBOS] = '{1, 1, 1, 2, 2, 2, 3, 3, 3, 2};
+  localparam int unsigned COMBO_RD[COMBOS] = '{1, 2, 3, 2, 3, 4, 3, 4, 5, 5};
 
   // Case slots
   localparam int unsigned SMALL = 0;
