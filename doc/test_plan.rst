@@ -513,6 +513,7 @@ read in another group is not reached, because every single-port copy in
 this geometry is a tree of one group. In ``gr_pkg.sv`` the tail block arm
 of ``dense_run_addr()``, the slice beyond the family's last level in
 ``level_slice()`` and the arms of ``acl_slot_visible()`` are shown unhit.
+Both holes are treated under Shared folders below.
 
 Cover points
 ------------
@@ -573,10 +574,20 @@ and of ``ACL_COV_TESTS`` (``ACL_TOP_TESTS`` and ``perf_acl``), which you can
 run in parallel with ``make -j4 coverage``. In ``make ci`` the coverage step
 waits for those test steps and runs no test itself. ``dv/coverage.py`` then
 merges the data files of each build with ``verilator_coverage``, places the
-exclusions of each build, and merges the two builds per source file. A line
+exclusions of each build, and merges the builds per source file. A line
 or branch counts when one build counts it after its exclusions, and it is
-hit when either build hit it. The script prints the figures of each build,
+hit when any build hit it. The script prints the figures of each build,
 of each file under ``rtl/`` and of each unit folder (``rtl/<unit>/``).
+
+The RAM unit test (``make test-ram``) is merged as a further build named
+``ram``. Both of its runs, on the tile models and on flop arrays, are built
+with ``--coverage-line`` and write ``$(BUILD)/ram/cov/ram_macro.dat`` and
+``ram_flop.dat``, which the test merges into ``ram.dat``. It is the only
+test that takes the wrappers through write latencies of 3, two stages after
+a tile tree and a read that misses a single-port tile group, so without it
+the input stages of ``gr_ram_sp.sv`` and ``gr_ram_1r1w.sv`` stay unhit. Its
+exclusions are in ``dv/coverage_ram_exclusions.txt``, which lists no code
+today, because the build counts no point of ``rtl/pkg``.
 
 =============  ================================================================
 Measure        Counted as
@@ -589,11 +600,14 @@ Cover point    One of the cover points above. It is hit when its cover
                property or the model counted it at least once
 =============  ================================================================
 
-The target passes when lines and branches each reach 90% (``COV_MIN``) in
-every unit folder after exclusions, every test passed, every exclusion has a
-reason and finds its code, and every cover point of both builds was hit. It
-also lists the largest unhit line ranges, and ``$(BUILD)/cov/annotate``
-holds the sources annotated with the counts of both builds.
+The target passes when lines and branches each reach 90% (``COV_MIN``) over
+the RTL and in each of the shared folders ``rtl/pkg`` and ``rtl/prim`` after
+exclusions, every test passed, every exclusion has a reason and finds its
+code, and every cover point of both builds was hit. A shared folder with no
+counted line fails as well. Any other unit folder below 90% is named in the
+report without failing the target. The script also lists the largest unhit
+line ranges, and ``$(BUILD)/cov/annotate`` holds the sources annotated with
+the counts of every build.
 
 Most cover points are cover properties in ``dv/cover``, bound to
 ``gr_fib`` (port events), ``gr_cmd`` (the completion queue) and
@@ -606,8 +620,9 @@ Exclusions
 ~~~~~~~~~~
 
 ``dv/coverage_exclusions.txt`` lists the code that the route build cannot
-reach, and ``dv/coverage_acl_exclusions.txt`` the code that the route-ACL
-build cannot reach. Each line gives the file, the code and the reason. The
+reach, ``dv/coverage_acl_exclusions.txt`` the code that the route-ACL
+build cannot reach, and ``dv/coverage_ram_exclusions.txt`` the code that the
+RAM unit test cannot reach. Each line gives the file, the code and the reason. The
 code is named by its source text, so that an exclusion follows the code when
 the lines around it move:
 
@@ -699,7 +714,9 @@ Code                                               Test that would reach it
                                                    backdoor image reaches it
 ``gr_axil.sv`` 145, ``gr_pkg.sv`` 460 to 461       Not yet analysed (a read answered without
                                                    register data, and a key slice beyond the
-                                                   family's last level)
+                                                   family's last level). The key slice is run
+                                                   by every IPv4 token at the deeper levels, see
+                                                   Shared folders below
 =================================================  ==============================================
 
 Coverage of the route-ACL build
@@ -819,8 +836,62 @@ limbo paths of the rebuilder and the allocator). The route tests that reach
 it in ``make coverage`` do not run on this build. The four case arms of
 ``acl_slot_visible()`` in ``gr_pkg.sv`` are shown unhit, although
 ``acl_compare()`` calls that function for every slot of every lookup and
-rule hits need its SLOT_LIVE arm. The cause was not found, so the lines stay
-counted.
+rule hits need its SLOT_LIVE arm. The cause is a counting fault of
+Verilator, described under Shared folders below.
+
+Shared folders
+~~~~~~~~~~~~~~
+
+The package (``rtl/pkg``) and the RAM wrappers with their helpers
+(``rtl/prim``) serve every unit, so each of the two folders must reach 90%
+of lines and of branches on its own. Functions that only set parameters at
+elaboration stay excluded by name, as in the other lists. The remaining
+holes of the merged top-level builds had three causes:
+
+* The input stages after the first (the loops of ``g_in_stage`` in
+  ``gr_ram_sp.sv`` and ``gr_ram_1r1w.sv``) exist only at a write latency of
+  3 or more on flop arrays. No top-level build has such a copy, but the RAM
+  unit test sweeps write latencies up to 3.
+* The arm of ``gr_ram_sp_group.sv`` that clears the row select after a read
+  in another group needs a single-port copy of two groups or more. The
+  deep single-port case of the RAM unit test has two.
+* Verilator 5.052 places the counter of a branch after the branch's last
+  statement. When that statement is a ``return``, the counter never runs,
+  and the branch is shown unhit however often it is taken. This hid the tail
+  block arm of ``dense_run_addr()``, the slice beyond the family's last level
+  in ``level_slice()`` and the four arms of ``acl_slot_visible()``. The three
+  functions now assign their result and return it once at the end.
+
+Merging the RAM unit test addresses the first two holes. Its latency sweep
+also gained the pair of write latency 2 and read latency 5, so that the loop
+of ``g_tail_stage`` (two stages after a tile tree) runs as well. The
+function change alters no value. The old and new functions were compared on
+random inputs, 5,880,000 comparisons in the shipped parameter set and as
+many with ``GR_SMALL_POOLS``, with no difference, and ``make lint`` passed.
+
+The figures below come from ``dv/coverage.py`` on the data files of the last
+CI run of the four top-level builds, which predate the function change. In
+the After column the tile-model run of the RAM unit test (42 cases, 177,723
+checks passed, 0 failed) is merged as the ``ram`` build. Its flop-array run
+did not get a build slot in time and is not merged.
+
+============  ===================================  ===================================
+Folder        Before (four top-level builds)       After (RAM unit test merged)
+============  ===================================  ===================================
+``rtl/prim``  47 of 58 lines (81.0%), 55 of 56     82 of 99 lines (82.8%), 76 of 76
+              branches (98.2%)                     branches (100%)
+``rtl/pkg``   103 of 107 lines (96.3%), 6 of 8     103 of 107 lines (96.3%), 6 of 8
+              branches (75.0%)                     branches (75.0%), on the old data
+============  ===================================  ===================================
+
+The RAM unit test adds 41 lines and 20 branches of ``rtl/prim`` that no
+top-level build instantiates. The 17 lines still unhit are the loops of
+``g_in_stage`` in ``gr_ram_sp.sv``, ``gr_ram_1r1w.sv`` and
+``gr_ram_1r1w_pack.sv``, which exist only in the flop-array run. The
+package figures after the function change were not measured, because that
+needs new runs of the route-ACL or tile-model tests, whose builds took 27
+and 40 minutes in the last CI run. Until a full ``make coverage`` has run, the
+gate is unconfirmed on both folders, and on the old data it fails on both.
 
 Route-ACL build
 ---------------

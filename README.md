@@ -89,7 +89,7 @@ and encoding model in `doc/table_model.rst`, the verification plan in
 | `make test-<name>` | One test, for example `make test-aclupd` or `make test-top_route` |
 | `make test-tiles_<name>` | One test on the route-ACL testbench built on the tile models with the `GR_TREE_POOLS` depths (`lookup`, `random`, `acl_commit`), with the fixed-latency check |
 | `make perf` | The performance runs alone: keys at two per clock while commands run, on a small table in both builds and on the loaded full-size table (perf_loaded, outside CI) |
-| `make coverage` | The route, route-ACL, small-pool and tile-model top-level tests on their coverage builds, merged per file, against 90% of lines and of branches over the RTL after the exclusions in `dv/coverage_exclusions.txt` and `dv/coverage_acl_exclusions.txt`, with every cover point of both builds hit. Each unit folder's figure is printed beside it |
+| `make coverage` | The route, route-ACL, small-pool and tile-model top-level tests on their coverage builds and the RAM unit test, merged per file, against 90% of lines and of branches over the RTL and in each of rtl/pkg and rtl/prim after the exclusions in `dv/coverage_exclusions.txt`, `dv/coverage_acl_exclusions.txt` and `dv/coverage_ram_exclusions.txt`, with every cover point of both builds hit. Each other unit folder's figure is printed beside it |
 | `make coverage_acl` | The same for the route-ACL build alone |
 | `make formal` | The SymbiYosys proofs at the small parameter set (doc/formal.rst); `make formal-<file>.<task>` runs one |
 | `make mutants` | The mutation table's one-line faults, one step per catching test (`make mutants-build` runs the rebuilder's), each after its unit test, whose result is the baseline |
@@ -129,7 +129,7 @@ Each figure names the make target whose run printed it.
 | Clock | 384 MHz on ASAP7 | Met after synthesis, before placement, by gr_walk, gr_crc32, gr_lkfe, gr_nhop_lane, gr_cmd_decode, gr_cmd, gr_alloc_buddy, gr_cnt and gr_build (on the sources before the RAM latencies), and by one lane copy of the level-8 node pool as a tile-group tree (+1,334.3 ps setup, +7.5 ps hold). gr_nhop at full size, with its tile trees: 293,263 cells and 3,334 macros, setup +759.8 ps, hold -1.6 ps (a register straight into a result queue tile). Its two paths between tables meet: a bucket tile to the next-hop group registers +1,558.3 ps setup and +361.1 ps hold, a next-hop tile to the result queue +1,887.7 ps and +243.7 ps. The whole block has no figure: its synthesis was stopped in its first coarse pass. See doc/timing.rst | `make synth UNIT=...` |
 | Layout | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 384 MHz, minimum and maximum delays on every port; the whole block at a reduced size, the units below 40,000 cells at full size | gr_cmd_decode met: 4,641 of 4,641 nets routed, 0 DRC, setup +415.2 ps (WC), hold +25.2 ps (WC) and +26.5 ps (BC), 919 of 919 ports with both delays. The route build at the small parameter set reached detailed routing twice (after global route: setup +0.3 ps, hold +20.4 ps), and both times the out-of-memory killer ended the router at 7.7 GB on the shared machine. gr_nhop_lane (best after global route: setup +822.8 ps, hold +20.4 ps) and gr_lkfe (best after global route with the port clock latency: setup +205.0 ps, hold +37.0 ps) were stopped in detailed routing, gr_acl_table and gr_cmd have no routed result, and the route-ACL build at the small parameter set (96,434 cells) is not laid out. See doc/timing.rst | `make pnr` (its flow call, on a copy of the sources) |
 | Gate-level test | The synthesized netlist passes one top-level test and, from X in Icarus, leaves reset with every control output known | Both builds at the small parameter set pass: 822 checks and 0 errors each, with every control output known from the first cycle after reset, ID read in that cycle, and 130 lookups of both families on both lanes checked after next-hop and route commands | `make gates` |
-| Code coverage | 90% of lines and branches | Merged over the route, route-ACL, small-pool and tile-model builds: 98.8% of lines and 99.0% of branches after the listed exclusions, every cover point of both builds hit, every test passed. Every unit folder is at 90% or more of lines and of branches, except the shared folders rtl/pkg (96.3% of lines, 75.0% of branches) and rtl/prim (81.0% of lines, 98.2% of branches) | `make coverage` (in `make ci`) |
+| Code coverage | 90% of lines and branches | Merged over the route, route-ACL, small-pool and tile-model builds: 98.8% of lines and 99.0% of branches after the listed exclusions, every cover point of both builds hit, every test passed. Every unit folder is at 90% or more of lines and of branches, except the shared folders rtl/pkg (96.3% of lines, 75.0% of branches) and rtl/prim (81.0% of lines, 98.2% of branches). With the tile-model run of the RAM unit test merged, rtl/prim has 82.8% of its lines (82 of 99) and 100% of its branches (76 of 76). The flop-array run and the rtl/pkg figures after the package change were not measured, see Known issues | `make coverage` (in `make ci`) |
 
 ## Known issues
 
@@ -218,7 +218,18 @@ Each figure names the make target whose run printed it.
   tests that wait for one of the five Verilator build slots hold jobs of
   the make pool, so the long top-level tests start only about 50 minutes
   in, while the machine's load stays near 5.
-- The coverage of the shared folders is below 90%: rtl/pkg has 75.0% of
-  its branches (6 of 8) and rtl/prim 81.0% of its lines (47 of 58), with
-  the tile-model build merged in. The gate of `make coverage` is the whole
-  RTL, and each folder's figure is printed beside it.
+- The shared folders rtl/pkg and rtl/prim must each reach 90% of lines and
+  of branches, and `make coverage` now fails below that. On the data of the
+  last CI run they do not: rtl/pkg has 75.0% of its branches (6 of 8) and
+  rtl/prim 81.0% of its lines (47 of 58). Two changes address this. The RAM
+  unit test is built with line coverage and merged, because only it takes
+  the wrappers through write latencies of 3 and reads that miss a
+  single-port tile group. Three package functions (`dense_run_addr()`,
+  `level_slice()` and `acl_slot_visible()`) now return once at their end,
+  because Verilator 5.052 never counts a branch that ends in a return. Only
+  the tile-model run of the RAM unit test has been merged so far, which
+  gives rtl/prim 82 of 99 lines and 76 of 76 branches. The 17 unhit lines
+  are input-stage loops that only the flop-array run reaches, and that run
+  did not get a build slot in time. The package figures need new runs of
+  the route-ACL or tile-model tests. Until a full `make coverage` has run, the gate on both folders is
+  unconfirmed.
