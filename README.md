@@ -231,5 +231,5 @@ Each figure names the make target whose run printed it.
   gives rtl/prim 82 of 99 lines and 76 of 76 branches. The 17 unhit lines
   are input-stage loops that only the flop-array run reaches, and that run
   did not get a build slot in time. The package figures need new runs of
-  the route-ACL or tile-model tests. Until a full `make coverage` has run, the gate on both folders is
-  unconfirmed.
+  the route-ACL or tile-model tests. Until a full `make coverage` has run,
+  the gate on both folders is unconfirmed.
