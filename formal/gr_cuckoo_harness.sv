@@ -257,10 +257,10 @@ module gr_cuckoo_harness
     read_meets_write = 1'b0;
     for (int stage = 1; stage < ACL_WR_LAT; stage++) begin
       for (int way = 0; way < WAYS; way++) begin
-        if (landing[stage].valid && !landing[stage].all && u_dut.ctl_rd_en[way]
-            && (landing[stage].table_index == u_dut.ctl_rd_table)
+        if (landing[stage].valid && !landing[stage].all && u_dut.request.ctl_rd_en[way]
+            && (landing[stage].table_index == u_dut.request.ctl_rd_table)
             && (int'(landing[stage].way) == way)
-            && (landing[stage].bucket == u_dut.ctl_rd_bucket[way])) begin
+            && (landing[stage].bucket == u_dut.request.ctl_rd_bucket[way])) begin
           read_meets_write = 1'b1;
         end
       end

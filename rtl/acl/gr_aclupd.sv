@@ -37,117 +37,93 @@ module gr_aclupd
     return src_len > family_max_len(family) || dst_len > family_max_len(family);
   endfunction
 
-  state_e                                              state;
+  state_e                                         state;
   // Route and next-hop fields of the command are not used here.
   /* verilator lint_off UNUSEDSIGNAL */
-  cmd_t                                                cmd_q;
+  cmd_t                                           cmd_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  acl_rule_t                                           accepted_rule;
-  error_e                                              code_q;
-  logic                                                no_change_q;
-  logic                                                init_done_q;
-  logic        [ ACL_BUCKET_AW-1:0]                    sweep_bucket;
-  logic                                                committed_gen_q;
-  acl_tuple_t  [    ACL_TABLES-1:0]                    tuple_q;
-  logic        [    ACL_TABLES-1:0][       FILL_W-1:0] fill_q;
-  logic        [       RULE_ID_W:0]                    rules_q;
-  logic        [        LFSR_W-1:0]                    lfsr;
-  logic                                                cmd_fire;
-  acl_tuple_t                                          table_tuple;
-  acl_slot_t                                           new_slot;
-  acl_bucket_t [               1:0]                    words_q;
-  logic                                                insert_step;
+  acl_rule_t                                      accepted_rule;
+  error_e                                         code_q;
+  logic                                           no_change_q;
+  logic                                           init_done_q;
+  logic          [ ACL_BUCKET_AW-1:0]             sweep_bucket;
+  logic                                           committed_gen_q;
+  acl_tuple_t    [    ACL_TABLES-1:0]             tuple_q;
+  logic          [    ACL_TABLES-1:0][FILL_W-1:0] fill_q;
+  logic          [       RULE_ID_W:0]             rules_q;
+  logic          [        LFSR_W-1:0]             lfsr;
+  logic                                           cmd_fire;
+  acl_tuple_t                                     table_tuple;
+  acl_slot_t                                      new_slot;
+  acl_bucket_t   [               1:0]             words_q;
+  logic                                           insert_step;
 
   // Insert and path search
-  logic                                                field_bad_q;
-  logic                                                present_q;
-  logic                                                cur_way_q;
-  logic                                                hash_done;
-  logic                                                home_has_free;
-  logic                                                home_way;
-  logic        [ ACL_BUCKET_AW-1:0]                    cur_bucket;
-  logic        [    ACL_SLOT_W-1:0]                    cur_free_slot;
-  logic        [ PATH_LENGTH_W-1:0]                    path_length;
-  logic                                                path_end_free;
-  logic                                                path_end_stash;
+  logic                                           field_bad_q;
+  logic                                           present_q;
+  logic                                           cur_way_q;
+  logic                                           hash_done;
+  logic                                           home_has_free;
+  logic                                           home_way;
+  logic          [ ACL_BUCKET_AW-1:0]             cur_bucket;
+  logic          [    ACL_SLOT_W-1:0]             cur_free_slot;
+  logic          [ PATH_LENGTH_W-1:0]             path_length;
+  logic                                           path_end_free;
+  logic                                           path_end_stash;
 
   // Path execution
-  logic        [  PATH_INDEX_W-1:0]                    exec_index_q;
-  logic                                                exec_new_q;
-  location_t                                           dest_q;
-  location_t                                           src_location;
+  logic          [  PATH_INDEX_W-1:0]             exec_index_q;
+  logic                                           exec_new_q;
+  location_t                                      dest_q;
+  location_t                                      src_location;
 
   // Delete and normalization
-  location_t                                           dir_location_q;
-  logic        [ STAGE_INDEX_W-1:0]                    norm_index_q;
-  logic                                                focus_stash;
-  slot_state_e                                         focus_state;
-  logic                                                norm_last;
+  location_t                                      dir_location_q;
+  logic          [ STAGE_INDEX_W-1:0]             norm_index_q;
+  logic                                           focus_stash;
+  slot_state_e                                    focus_state;
+  logic                                           norm_last;
   // Observed by the cover module
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                norm_change;
+  logic                                           norm_change;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Control copy
-  logic                                                ctl_issue;
-  logic        [ACL_CTL_RD_LAT-1:0]                    ctl_pending;
-  logic                                                ctl_done;
-  logic        [        LAND_W-1:0]                    land_q;
-  logic                                                landed;
-  logic        [   ACL_TABLE_W-1:0]                    ctl_rd_table;
-  logic        [               1:0]                    ctl_rd_en;
-  logic        [               1:0][ACL_BUCKET_AW-1:0] ctl_rd_bucket;
-  acl_bucket_t [               1:0]                    ctl_rd_data;
+  // Requests of the step and the control copy
+  step_request_t                                  request;
+  logic          [ACL_CTL_RD_LAT-1:0]             ctl_pending;
+  logic                                           ctl_done;
+  logic          [        LAND_W-1:0]             land_q;
+  logic                                           landed;
+  acl_bucket_t   [               1:0]             ctl_rd_data;
 
   // Bucket write to every copy
-  logic                                                wr_en;
-  logic                                                wr_all;
-  logic        [   ACL_TABLE_W-1:0]                    wr_table;
-  logic                                                wr_way;
-  logic        [ ACL_BUCKET_AW-1:0]                    wr_bucket;
-  acl_bucket_t                                         wr_data;
+  logic                                           wr_en;
+  logic                                           wr_all;
+  logic          [ ACL_BUCKET_AW-1:0]             wr_bucket;
 
   // Stash
-  logic                                                stash_wr_en;
-  logic        [   ACL_STASH_W-1:0]                    stash_wr_index;
-  acl_slot_t                                           stash_wr_data;
-  logic        [   ACL_TABLE_W-1:0]                    stash_rd_table;
-  logic        [   ACL_STASH_W-1:0]                    stash_rd_index;
-  acl_slot_t                                           stash_rd_data;
-  logic                                                stash_free_any;
-  logic        [   ACL_STASH_W-1:0]                    stash_free_index;
+  logic          [   ACL_TABLE_W-1:0]             stash_rd_table;
+  logic          [   ACL_STASH_W-1:0]             stash_rd_index;
+  acl_slot_t                                      stash_rd_data;
+  logic                                           stash_free_any;
+  logic          [   ACL_STASH_W-1:0]             stash_free_index;
 
   // Directory
-  logic                                                dir_init_done;
-  logic                                                dir_rd_en;
-  logic                                                dir_rd_valid;
-  logic        [     RULE_ID_W-1:0]                    dir_rd_id;
-  dir_entry_t                                          dir_rd_data;
-  logic                                                dir_wr_en;
-  logic        [     RULE_ID_W-1:0]                    dir_wr_id;
-  dir_entry_t                                          dir_wr_data;
+  logic                                           dir_init_done;
+  logic                                           dir_rd_valid;
+  dir_entry_t                                     dir_rd_data;
 
   // Staged list
-  logic        [ STAGE_COUNT_W-1:0]                    stage_count;
-  logic                                                stage_full;
-  logic                                                stage_add;
-  logic                                                stage_add_void;
-  location_t                                           stage_add_location;
-  logic                                                stage_relocate;
-  logic                                                stage_clear;
-  logic                                                stage_rd_void;
-  location_t                                           stage_rd_location;
-
-  // Counter changes
-  logic                                                fill_up;
-  logic                                                fill_down;
-  logic        [   ACL_TABLE_W-1:0]                    fill_table;
+  logic          [ STAGE_COUNT_W-1:0]             stage_count;
+  logic                                           stage_full;
+  logic                                           stage_rd_void;
+  location_t                                      stage_rd_location;
 
   // Executed path, observed by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                move_valid;
-  logic                                                move_src_valid;
-  logic                                                move_dst_occupied;
+  logic                                           move_valid;
+  logic                                           move_src_valid;
+  logic                                           move_dst_occupied;
   /* verilator lint_on UNUSEDSIGNAL */
 
   gr_aclupd_req_if insert_req ();
@@ -176,10 +152,10 @@ module gr_aclupd
   // Table and register outputs
   assign tbl.wr_en = wr_en;
   assign tbl.wr_all = wr_all;
-  assign tbl.wr_table = wr_table;
-  assign tbl.wr_way = wr_way;
+  assign tbl.wr_table = request.wr_table;
+  assign tbl.wr_way = request.wr_way;
   assign tbl.wr_bucket = wr_bucket;
-  assign tbl.wr_data = wr_data;
+  assign tbl.wr_data = request.wr_data;
   assign tbl.committed_gen = committed_gen_q;
   assign tbl.tuple = tuple_q;
 
@@ -200,38 +176,15 @@ module gr_aclupd
   assign insert_step = state inside {S_INS_START, S_INS_DIR, S_INS_HASH, S_INS_READ, S_INS_PICK,
       S_PATH_HASH, S_PATH_READ, S_PATH_PICK, S_EXEC_READ, S_EXEC_DATA, S_EXEC_WRITE};
 
-  assign ctl_issue = insert_step ? insert_req.ctl_issue : norm_req.ctl_issue;
-  assign ctl_rd_table = insert_step ? insert_req.ctl_rd_table : norm_req.ctl_rd_table;
-  assign ctl_rd_en = insert_step ? insert_req.ctl_rd_en : norm_req.ctl_rd_en;
-  assign ctl_rd_bucket = insert_step ? insert_req.ctl_rd_bucket : norm_req.ctl_rd_bucket;
-  assign wr_table = insert_step ? insert_req.wr_table : norm_req.wr_table;
-  assign wr_way = insert_step ? insert_req.wr_way : norm_req.wr_way;
-  assign wr_data = insert_step ? insert_req.wr_data : norm_req.wr_data;
-  assign stash_wr_en = insert_step ? insert_req.stash_wr_en : norm_req.stash_wr_en;
-  assign stash_wr_index = insert_step ? insert_req.stash_wr_index : norm_req.stash_wr_index;
-  assign stash_wr_data = insert_step ? insert_req.stash_wr_data : norm_req.stash_wr_data;
+  assign request = insert_step ? insert_req.request : norm_req.request;
   assign stash_rd_table = insert_step ? insert_req.stash_rd_table : norm_req.stash_rd_table;
   assign stash_rd_index = insert_step ? insert_req.stash_rd_index : norm_req.stash_rd_index;
-  assign dir_rd_en = insert_step ? insert_req.dir_rd_en : norm_req.dir_rd_en;
-  assign dir_rd_id = insert_step ? insert_req.dir_rd_id : norm_req.dir_rd_id;
-  assign dir_wr_en = insert_step ? insert_req.dir_wr_en : norm_req.dir_wr_en;
-  assign dir_wr_id = insert_step ? insert_req.dir_wr_id : norm_req.dir_wr_id;
-  assign dir_wr_data = insert_step ? insert_req.dir_wr_data : norm_req.dir_wr_data;
-  assign stage_add = insert_step ? insert_req.stage_add : norm_req.stage_add;
-  assign stage_add_void = insert_step ? insert_req.stage_add_void : norm_req.stage_add_void;
-  assign stage_add_location =
-      insert_step ? insert_req.stage_add_location : norm_req.stage_add_location;
-  assign stage_relocate = insert_step ? insert_req.stage_relocate : norm_req.stage_relocate;
-  assign stage_clear = insert_step ? insert_req.stage_clear : norm_req.stage_clear;
-  assign fill_up = insert_step ? insert_req.fill_up : norm_req.fill_up;
-  assign fill_down = insert_step ? insert_req.fill_down : norm_req.fill_down;
-  assign fill_table = insert_step ? insert_req.fill_table : norm_req.fill_table;
 
   // Write every table and way of one bucket during the sweep
-  assign wr_en = (state == S_SWEEP) || (insert_step ? insert_req.wr_en : norm_req.wr_en);
+  assign wr_en = (state == S_SWEEP) || request.wr_en;
   assign wr_all = state == S_SWEEP;
   always_comb begin
-    wr_bucket = insert_step ? insert_req.wr_bucket : norm_req.wr_bucket;
+    wr_bucket = request.wr_bucket;
     if (state == S_SWEEP) begin
       wr_bucket = sweep_bucket;
     end
@@ -500,11 +453,11 @@ module gr_aclupd
     if (rst) begin
       fill_q  <= '0;
       rules_q <= '0;
-    end else if (fill_up) begin
-      fill_q[fill_table] <= fill_q[fill_table] + 1'b1;
+    end else if (request.fill_up) begin
+      fill_q[request.fill_table] <= fill_q[request.fill_table] + 1'b1;
       rules_q <= rules_q + 1'b1;
-    end else if (fill_down) begin
-      fill_q[fill_table] <= fill_q[fill_table] - 1'b1;
+    end else if (request.fill_down) begin
+      fill_q[request.fill_table] <= fill_q[request.fill_table] - 1'b1;
       rules_q <= rules_q - 1'b1;
     end
   end
@@ -514,7 +467,7 @@ module gr_aclupd
     if (rst) begin
       ctl_pending <= '0;
     end else begin
-      ctl_pending[0] <= ctl_issue;
+      ctl_pending[0] <= request.ctl_issue;
       for (int stage = 1; stage < ACL_CTL_RD_LAT; stage++) begin
         ctl_pending[stage] <= ctl_pending[stage-1];
       end
@@ -603,26 +556,26 @@ module gr_aclupd
   gr_aclupd_ctl u_ctl (
       .clk      (clk),
       .rst      (rst),
-      .rd_table (ctl_rd_table),
-      .rd_en    (ctl_rd_en),
-      .rd_bucket(ctl_rd_bucket),
+      .rd_table (request.ctl_rd_table),
+      .rd_en    (request.ctl_rd_en),
+      .rd_bucket(request.ctl_rd_bucket),
       .rd_data  (ctl_rd_data),
       .wr_en    (wr_en),
       .wr_all   (wr_all),
-      .wr_table (wr_table),
-      .wr_way   (wr_way),
+      .wr_table (request.wr_table),
+      .wr_way   (request.wr_way),
       .wr_bucket(wr_bucket),
-      .wr_data  (wr_data)
+      .wr_data  (request.wr_data)
   );
 
   gr_aclupd_stash u_stash (
       .clk       (clk),
       .rst       (rst),
       .stash     (tbl.stash),
-      .wr_en     (stash_wr_en),
-      .wr_table  (wr_table),
-      .wr_index  (stash_wr_index),
-      .wr_data   (stash_wr_data),
+      .wr_en     (request.stash_wr_en),
+      .wr_table  (request.wr_table),
+      .wr_index  (request.stash_wr_index),
+      .wr_data   (request.stash_wr_data),
       .rd_table  (stash_rd_table),
       .rd_index  (stash_rd_index),
       .rd_data   (stash_rd_data),
@@ -636,13 +589,13 @@ module gr_aclupd
       .clk      (clk),
       .rst      (rst),
       .init_done(dir_init_done),
-      .rd_en    (dir_rd_en),
-      .rd_id    (dir_rd_id),
+      .rd_en    (request.dir_rd_en),
+      .rd_id    (request.dir_rd_id),
       .rd_valid (dir_rd_valid),
       .rd_data  (dir_rd_data),
-      .wr_en    (dir_wr_en),
-      .wr_id    (dir_wr_id),
-      .wr_data  (dir_wr_data)
+      .wr_en    (request.dir_wr_en),
+      .wr_id    (request.dir_wr_id),
+      .wr_data  (request.dir_wr_data)
   );
 
   gr_aclupd_stage #(
@@ -652,13 +605,13 @@ module gr_aclupd
       .rst          (rst),
       .count        (stage_count),
       .full         (stage_full),
-      .add          (stage_add),
-      .add_void     (stage_add_void),
-      .add_location (stage_add_location),
-      .relocate     (stage_relocate),
+      .add          (request.stage_add),
+      .add_void     (request.stage_add_void),
+      .add_location (request.stage_add_location),
+      .relocate     (request.stage_relocate),
       .relocate_from(src_location),
       .relocate_to  (dest_q),
-      .clear        (stage_clear),
+      .clear        (request.stage_clear),
       .rd_index     (norm_index_q),
       .rd_void      (stage_rd_void),
       .rd_location  (stage_rd_location)

@@ -43,39 +43,40 @@ module gr_aclupd_insert
     output logic move_dst_occupied
 );
 
-  logic      [              1:0][ACL_BUCKET_AW-1:0] home_bucket_q;
-  logic      [   CANDIDATES-1:0]                    home_free;
-  logic      [    ACL_SLOTS-1:0]                    cur_free;
-  logic      [    ACL_SLOTS-1:0]                    cur_eligible;
-  logic      [  CANDIDATE_W-1:0]                    home_choice;
+  logic          [              1:0][ACL_BUCKET_AW-1:0] home_bucket_q;
+  logic          [   CANDIDATES-1:0]                    home_free;
+  logic          [    ACL_SLOTS-1:0]                    cur_free;
+  logic          [    ACL_SLOTS-1:0]                    cur_eligible;
+  logic          [  CANDIDATE_W-1:0]                    home_choice;
   // The choice wraps over a doubled mask, so its top bit is not a slot.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [  CANDIDATE_W-1:0]                    cur_choice;
+  logic          [  CANDIDATE_W-1:0]                    cur_choice;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [   ACL_SLOT_W-1:0]                    home_slot;
-  acl_slot_t                                        carry;
+  logic          [   ACL_SLOT_W-1:0]                    home_slot;
+  acl_slot_t                                            carry;
+  step_request_t                                        request;
 
   // Hash pipeline
-  logic                                             hash_start;
+  logic                                                 hash_start;
   // Only the hashed fields of the rule reach the pipeline.
   /* verilator lint_off UNUSEDSIGNAL */
-  acl_rule_t                                        hash_rule;
+  acl_rule_t                                            hash_rule;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [ACL_BUCKET_AW-1:0]                    hash_bucket0;
-  logic      [ACL_BUCKET_AW-1:0]                    hash_bucket1;
-  logic      [ACL_BUCKET_AW-1:0]                    hash_alt_bucket;
+  logic          [ACL_BUCKET_AW-1:0]                    hash_bucket0;
+  logic          [ACL_BUCKET_AW-1:0]                    hash_bucket1;
+  logic          [ACL_BUCKET_AW-1:0]                    hash_alt_bucket;
 
   // Path registers
-  logic                                             path_clear;
-  logic                                             path_push;
-  logic                                             path_push_way;
-  logic      [ACL_BUCKET_AW-1:0]                    path_push_bucket;
-  logic      [   ACL_SLOT_W-1:0]                    path_push_slot;
-  logic                                             path_probe;
-  logic      [    ACL_SLOTS-1:0]                    on_path;
-  logic                                             path_rd_way;
-  logic      [ACL_BUCKET_AW-1:0]                    path_rd_bucket;
-  logic      [   ACL_SLOT_W-1:0]                    path_rd_slot;
+  logic                                                 path_clear;
+  logic                                                 path_push;
+  logic                                                 path_push_way;
+  logic          [ACL_BUCKET_AW-1:0]                    path_push_bucket;
+  logic          [   ACL_SLOT_W-1:0]                    path_push_slot;
+  logic                                                 path_probe;
+  logic          [    ACL_SLOTS-1:0]                    on_path;
+  logic                                                 path_rd_way;
+  logic          [ACL_BUCKET_AW-1:0]                    path_rd_bucket;
+  logic          [   ACL_SLOT_W-1:0]                    path_rd_slot;
 
   // Free and eligible slots of the buckets read
   always_comb begin
@@ -125,31 +126,31 @@ module gr_aclupd_insert
   always_comb begin
     hash_start = 1'b0;
     hash_rule = new_slot.rule;
-    req.ctl_issue = 1'b0;
-    req.ctl_rd_table = table_id;
-    req.ctl_rd_en = '0;
-    req.ctl_rd_bucket = '0;
-    req.wr_en = 1'b0;
-    req.wr_table = table_id;
-    req.wr_way = 1'b0;
-    req.wr_bucket = '0;
-    req.wr_data = '0;
-    req.stash_wr_en = 1'b0;
-    req.stash_wr_index = '0;
-    req.stash_wr_data = carry;
-    req.dir_rd_en = 1'b0;
-    req.dir_rd_id = new_slot.rule.id;
-    req.dir_wr_en = 1'b0;
-    req.dir_wr_id = new_slot.rule.id;
-    req.dir_wr_data = '0;
-    req.stage_add = 1'b0;
-    req.stage_add_void = 1'b0;
-    req.stage_add_location = '0;
-    req.stage_relocate = 1'b0;
-    req.stage_clear = 1'b0;
-    req.fill_up = 1'b0;
-    req.fill_down = 1'b0;
-    req.fill_table = table_id;
+    request.ctl_issue = 1'b0;
+    request.ctl_rd_table = table_id;
+    request.ctl_rd_en = '0;
+    request.ctl_rd_bucket = '0;
+    request.wr_en = 1'b0;
+    request.wr_table = table_id;
+    request.wr_way = 1'b0;
+    request.wr_bucket = '0;
+    request.wr_data = '0;
+    request.stash_wr_en = 1'b0;
+    request.stash_wr_index = '0;
+    request.stash_wr_data = carry;
+    request.dir_rd_en = 1'b0;
+    request.dir_rd_id = new_slot.rule.id;
+    request.dir_wr_en = 1'b0;
+    request.dir_wr_id = new_slot.rule.id;
+    request.dir_wr_data = '0;
+    request.stage_add = 1'b0;
+    request.stage_add_void = 1'b0;
+    request.stage_add_location = '0;
+    request.stage_relocate = 1'b0;
+    request.stage_clear = 1'b0;
+    request.fill_up = 1'b0;
+    request.fill_down = 1'b0;
+    request.fill_table = table_id;
     path_clear = 1'b0;
     path_push = 1'b0;
     path_push_way = 1'b0;
@@ -162,33 +163,33 @@ module gr_aclupd_insert
 
     unique case (state)
       S_INS_START: begin
-        req.dir_rd_en = 1'b1;
+        request.dir_rd_en = 1'b1;
         hash_start = 1'b1;
         path_clear = 1'b1;
       end
 
       S_INS_HASH: begin
         if (hash_done && !field_bad && !present && !stage_full) begin
-          req.ctl_issue = 1'b1;
-          req.ctl_rd_en = 2'b11;
-          req.ctl_rd_bucket = {hash_bucket1, hash_bucket0};
+          request.ctl_issue = 1'b1;
+          request.ctl_rd_en = 2'b11;
+          request.ctl_rd_bucket = {hash_bucket1, hash_bucket0};
         end
       end
 
       S_INS_PICK: begin
         if (home_has_free) begin
-          req.wr_en = 1'b1;
-          req.wr_way = home_way;
-          req.wr_bucket = home_bucket_q[home_way];
-          req.wr_data = replace_slot(words[home_way], home_slot, new_slot);
-          req.dir_wr_en = 1'b1;
-          req.dir_wr_data = '{
+          request.wr_en = 1'b1;
+          request.wr_way = home_way;
+          request.wr_bucket = home_bucket_q[home_way];
+          request.wr_data = replace_slot(words[home_way], home_slot, new_slot);
+          request.dir_wr_en = 1'b1;
+          request.dir_wr_data = '{
               present: 1'b1,
               location: '{table_id, 1'b0, home_way, home_bucket_q[home_way], INDEX_W'(home_slot)}
           };
-          req.stage_add = 1'b1;
-          req.stage_add_location = req.dir_wr_data.location;
-          req.fill_up = 1'b1;
+          request.stage_add = 1'b1;
+          request.stage_add_location = request.dir_wr_data.location;
+          request.fill_up = 1'b1;
         end else begin
           path_push = 1'b1;
           path_push_way = home_way;
@@ -201,9 +202,9 @@ module gr_aclupd_insert
 
       S_PATH_HASH: begin
         if (hash_done) begin
-          req.ctl_issue = 1'b1;
-          req.ctl_rd_en[cur_way] = 1'b1;
-          req.ctl_rd_bucket[cur_way] = hash_alt_bucket;
+          request.ctl_issue = 1'b1;
+          request.ctl_rd_en[cur_way] = 1'b1;
+          request.ctl_rd_bucket[cur_way] = hash_alt_bucket;
           path_probe = 1'b1;
         end
       end
@@ -220,41 +221,41 @@ module gr_aclupd_insert
       end
 
       S_EXEC_READ: begin
-        req.ctl_issue = 1'b1;
+        request.ctl_issue = 1'b1;
         if (!exec_new) begin
-          req.ctl_rd_en[path_rd_way] = 1'b1;
-          req.ctl_rd_bucket[path_rd_way] = path_rd_bucket;
+          request.ctl_rd_en[path_rd_way] = 1'b1;
+          request.ctl_rd_bucket[path_rd_way] = path_rd_bucket;
         end
         if (!dest.stash) begin
-          req.ctl_rd_en[dest.way] = 1'b1;
-          req.ctl_rd_bucket[dest.way] = dest.bucket;
+          request.ctl_rd_en[dest.way] = 1'b1;
+          request.ctl_rd_bucket[dest.way] = dest.bucket;
         end
       end
 
       // Write the moved rule to its new place, whose old rule already moved
       S_EXEC_WRITE: begin
         if (dest.stash) begin
-          req.stash_wr_en = 1'b1;
-          req.stash_wr_index = dest.index[ACL_STASH_W-1:0];
+          request.stash_wr_en = 1'b1;
+          request.stash_wr_index = dest.index[ACL_STASH_W-1:0];
           move_dst_occupied = stash_rd_state != SLOT_FREE;
         end else begin
-          req.wr_en = 1'b1;
-          req.wr_way = dest.way;
-          req.wr_bucket = dest.bucket;
-          req.wr_data = replace_slot(words[dest.way], dest.index[ACL_SLOT_W-1:0], carry);
+          request.wr_en = 1'b1;
+          request.wr_way = dest.way;
+          request.wr_bucket = dest.bucket;
+          request.wr_data = replace_slot(words[dest.way], dest.index[ACL_SLOT_W-1:0], carry);
           move_dst_occupied = words[dest.way][dest.index[ACL_SLOT_W-1:0]].state != SLOT_FREE;
         end
-        req.dir_wr_en = 1'b1;
-        req.dir_wr_id = carry.rule.id;
-        req.dir_wr_data = '{present: 1'b1, location: dest};
+        request.dir_wr_en = 1'b1;
+        request.dir_wr_id = carry.rule.id;
+        request.dir_wr_data = '{present: 1'b1, location: dest};
         move_valid = 1'b1;
         move_src_valid = !exec_new;
         if (exec_new) begin
-          req.stage_add = 1'b1;
-          req.stage_add_location = dest;
-          req.fill_up = 1'b1;
+          request.stage_add = 1'b1;
+          request.stage_add_location = dest;
+          request.fill_up = 1'b1;
         end else begin
-          req.stage_relocate = 1'b1;
+          request.stage_relocate = 1'b1;
         end
       end
 
@@ -262,6 +263,8 @@ module gr_aclupd_insert
       end
     endcase
   end
+
+  assign req.request = request;
 
   // Capture the home buckets and the bucket of each path step
   always_ff @(posedge clk) begin

@@ -34,6 +34,7 @@ module gr_aclupd_norm
   location_t focus;
   acl_slot_t focus_slot;
   acl_slot_t norm_slot;
+  step_request_t request;
 
   // Slot that a delete or a normalization step works on
   always_comb begin
@@ -73,103 +74,113 @@ module gr_aclupd_norm
 
   // Drive the ports of each delete and normalization step
   always_comb begin
-    req.ctl_issue = 1'b0;
-    req.ctl_rd_table = table_id;
-    req.ctl_rd_en = '0;
-    req.ctl_rd_bucket = '0;
-    req.wr_en = 1'b0;
-    req.wr_table = table_id;
-    req.wr_way = 1'b0;
-    req.wr_bucket = '0;
-    req.wr_data = '0;
-    req.stash_wr_en = 1'b0;
-    req.stash_wr_index = '0;
-    req.stash_wr_data = '0;
-    req.dir_rd_en = 1'b0;
-    req.dir_rd_id = rule_id;
-    req.dir_wr_en = 1'b0;
-    req.dir_wr_id = rule_id;
-    req.dir_wr_data = '0;
-    req.stage_add = 1'b0;
-    req.stage_add_void = 1'b0;
-    req.stage_add_location = '0;
-    req.stage_relocate = 1'b0;
-    req.stage_clear = 1'b0;
-    req.fill_up = 1'b0;
-    req.fill_down = 1'b0;
-    req.fill_table = table_id;
+    request.ctl_issue = 1'b0;
+    request.ctl_rd_table = table_id;
+    request.ctl_rd_en = '0;
+    request.ctl_rd_bucket = '0;
+    request.wr_en = 1'b0;
+    request.wr_table = table_id;
+    request.wr_way = 1'b0;
+    request.wr_bucket = '0;
+    request.wr_data = '0;
+    request.stash_wr_en = 1'b0;
+    request.stash_wr_index = '0;
+    request.stash_wr_data = '0;
+    request.dir_rd_en = 1'b0;
+    request.dir_rd_id = rule_id;
+    request.dir_wr_en = 1'b0;
+    request.dir_wr_id = rule_id;
+    request.dir_wr_data = '0;
+    request.stage_add = 1'b0;
+    request.stage_add_void = 1'b0;
+    request.stage_add_location = '0;
+    request.stage_relocate = 1'b0;
+    request.stage_clear = 1'b0;
+    request.fill_up = 1'b0;
+    request.fill_down = 1'b0;
+    request.fill_table = table_id;
 
     unique case (state)
       S_DEL_START: begin
-        req.dir_rd_en = 1'b1;
+        request.dir_rd_en = 1'b1;
       end
 
       S_DEL_DIR: begin
-        req.ctl_rd_table = focus.table_id;
+        request.ctl_rd_table = focus.table_id;
         if (dir_rd_valid && dir_rd_data.present && !focus.stash) begin
-          req.ctl_issue = 1'b1;
-          req.ctl_rd_en[focus.way] = 1'b1;
-          req.ctl_rd_bucket[focus.way] = focus.bucket;
+          request.ctl_issue = 1'b1;
+          request.ctl_rd_en[focus.way] = 1'b1;
+          request.ctl_rd_bucket[focus.way] = focus.bucket;
         end
       end
 
       S_DEL_DECIDE: begin
-        req.wr_table   = focus.table_id;
-        req.fill_table = focus.table_id;
+        request.wr_table   = focus.table_id;
+        request.fill_table = focus.table_id;
         if (focus_slot.state != SLOT_DEL && focus_slot.state != SLOT_FREE && !stage_full) begin
-          req.stage_add = 1'b1;
-          req.stage_add_location = focus;
-          req.stash_wr_en = focus.stash;
-          req.stash_wr_index = focus.index[ACL_STASH_W-1:0];
-          req.wr_en = !focus.stash;
-          req.wr_way = focus.way;
-          req.wr_bucket = focus.bucket;
+          request.stage_add = 1'b1;
+          request.stage_add_location = focus;
+          request.stash_wr_en = focus.stash;
+          request.stash_wr_index = focus.index[ACL_STASH_W-1:0];
+          request.wr_en = !focus.stash;
+          request.wr_way = focus.way;
+          request.wr_bucket = focus.bucket;
           if (focus_slot.state == SLOT_INS) begin
-            req.stash_wr_data = '{state: SLOT_FREE, gen: focus_slot.gen, rule: focus_slot.rule};
-            req.stage_add_void = 1'b1;
-            req.dir_wr_en = 1'b1;
-            req.fill_down = 1'b1;
+            request.stash_wr_data = '{
+                state: SLOT_FREE,
+                gen: focus_slot.gen,
+                rule: focus_slot.rule
+            };
+            request.stage_add_void = 1'b1;
+            request.dir_wr_en = 1'b1;
+            request.fill_down = 1'b1;
           end else begin
-            req.stash_wr_data = '{state: SLOT_DEL, gen: ~committed_gen, rule: focus_slot.rule};
+            request.stash_wr_data = '{
+                state: SLOT_DEL,
+                gen: ~committed_gen,
+                rule: focus_slot.rule
+            };
           end
-          req.wr_data =
-              replace_slot(words[focus.way], focus.index[ACL_SLOT_W-1:0], req.stash_wr_data);
+          request.wr_data =
+              replace_slot(words[focus.way], focus.index[ACL_SLOT_W-1:0], request.stash_wr_data);
         end
       end
 
       S_NORM_READ: begin
-        req.ctl_rd_table = focus.table_id;
-        req.stage_clear  = stage_rd_void && norm_last;
+        request.ctl_rd_table = focus.table_id;
+        request.stage_clear  = stage_rd_void && norm_last;
         if (!stage_rd_void && !focus.stash) begin
-          req.ctl_issue = 1'b1;
-          req.ctl_rd_en[focus.way] = 1'b1;
-          req.ctl_rd_bucket[focus.way] = focus.bucket;
+          request.ctl_issue = 1'b1;
+          request.ctl_rd_en[focus.way] = 1'b1;
+          request.ctl_rd_bucket[focus.way] = focus.bucket;
         end
       end
 
       S_NORM_WRITE: begin
-        req.wr_table   = focus.table_id;
-        req.fill_table = focus.table_id;
+        request.wr_table   = focus.table_id;
+        request.fill_table = focus.table_id;
         if (norm_change) begin
-          req.stash_wr_en = focus.stash;
-          req.stash_wr_index = focus.index[ACL_STASH_W-1:0];
-          req.stash_wr_data = norm_slot;
-          req.wr_en = !focus.stash;
-          req.wr_way = focus.way;
-          req.wr_bucket = focus.bucket;
-          req.wr_data = replace_slot(words[focus.way], focus.index[ACL_SLOT_W-1:0], norm_slot);
+          request.stash_wr_en = focus.stash;
+          request.stash_wr_index = focus.index[ACL_STASH_W-1:0];
+          request.stash_wr_data = norm_slot;
+          request.wr_en = !focus.stash;
+          request.wr_way = focus.way;
+          request.wr_bucket = focus.bucket;
+          request.wr_data = replace_slot(words[focus.way], focus.index[ACL_SLOT_W-1:0], norm_slot);
           if (norm_slot.state == SLOT_FREE) begin
-            req.dir_wr_en = 1'b1;
-            req.dir_wr_id = focus_slot.rule.id;
-            req.fill_down = 1'b1;
+            request.dir_wr_en = 1'b1;
+            request.dir_wr_id = focus_slot.rule.id;
+            request.fill_down = 1'b1;
           end
         end
-        req.stage_clear = norm_last;
+        request.stage_clear = norm_last;
       end
 
       default: begin
       end
     endcase
   end
+
+  assign req.request = request;
 
 endmodule

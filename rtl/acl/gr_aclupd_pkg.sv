@@ -25,6 +25,46 @@ package gr_aclupd_pkg;
     location_t location;
   } dir_entry_t;
 
+  // Table, directory and list requests of one step
+  typedef struct packed {
+    // Control-copy bucket reads, one per way
+    logic                          ctl_issue;
+    logic [ACL_TABLE_W-1:0]        ctl_rd_table;
+    logic [1:0]                    ctl_rd_en;
+    logic [1:0][ACL_BUCKET_AW-1:0] ctl_rd_bucket;
+
+    // Bucket write to every copy
+    logic                     wr_en;
+    logic [ACL_TABLE_W-1:0]   wr_table;
+    logic                     wr_way;
+    logic [ACL_BUCKET_AW-1:0] wr_bucket;
+    acl_bucket_t              wr_data;
+
+    // Stash entry written
+    logic                   stash_wr_en;
+    logic [ACL_STASH_W-1:0] stash_wr_index;
+    acl_slot_t              stash_wr_data;
+
+    // Directory
+    logic                 dir_rd_en;
+    logic [RULE_ID_W-1:0] dir_rd_id;
+    logic                 dir_wr_en;
+    logic [RULE_ID_W-1:0] dir_wr_id;
+    dir_entry_t           dir_wr_data;
+
+    // Staged list
+    logic      stage_add;
+    logic      stage_add_void;
+    location_t stage_add_location;
+    logic      stage_relocate;
+    logic      stage_clear;
+
+    // Fill counters
+    logic                   fill_up;
+    logic                   fill_down;
+    logic [ACL_TABLE_W-1:0] fill_table;
+  } step_request_t;
+
   localparam int unsigned LOC_W = $bits(location_t);
   localparam int unsigned DIR_W = $bits(dir_entry_t);
 

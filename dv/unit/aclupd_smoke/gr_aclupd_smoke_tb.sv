@@ -154,9 +154,9 @@ module gr_aclupd_smoke_tb;
         shadow[tbl_if.wr_table][tbl_if.wr_way][tbl_if.wr_bucket] = tbl_if.wr_data;
       end
     end
-    if (!rst && u_dut.stash_wr_en) begin
+    if (!rst && u_dut.request.stash_wr_en) begin
       stash_pending = 1'b1;
-      stash_pending_table = u_dut.wr_table;
+      stash_pending_table = u_dut.request.wr_table;
     end
     foreach (removed[index]) begin
       if (loc_count[removed[index]] < 1) begin
