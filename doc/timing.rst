@@ -311,7 +311,7 @@ With a larger ``WR_LAT`` the tiles are built as a tree of tile groups, so that n
 
 The group registers take the place of the last input stage, so a tree has WR_LAT - 2 input stages before them and a flat array WR_LAT - 1. When ``RD_LAT`` is greater than ``WR_LAT``, a tree registers the read data of each group before the OR across the groups and places any further registers after it. A flat array or a flop array places all of them after the read multiplexer.
 
-At full size the node pools, the root table, the run pools of levels 1, 2, 4 and 5, the next-hop table, the ECMP bucket copies and the ACL bucket tables derive a write latency of 2. A level-8 node lane copy (303 bits by 8,192) has 64 tile rows of five columns in 11 groups, ten of six rows and one of four. A level-2 run pool pair (two 26-bit banks by 210,944) has 1,648 tile rows of one column in 52 groups, 51 of 32 rows and one of 16. The RAMs inside ``gr_alloc_buddy``, ``gr_alloc_pending``, ``gr_alloc_limbo``, ``gr_build_runbuf`` and ``gr_resq`` derive 1 and use the default. The node free lists of ``gr_alloc_node`` (13 to 18 bits by 8,192 to 135,168) derive 2 and use it. ``syn/gr_run_pool_syn.sv`` derives 2 and is still held at 1.
+At full size the node pools, the root table, the run pools of levels 1, 2, 4 and 5, the next-hop table, the ECMP bucket copies and the ACL bucket tables derive a write latency of 2. A level-8 node lane copy (303 bits by 8,192) has 64 tile rows of five columns in 11 groups, ten of six rows and one of four. A level-2 run pool pair (two 26-bit banks by 210,944) has 1,648 tile rows of one column in 52 groups, 51 of 32 rows and one of 16. The RAMs inside ``gr_alloc_buddy``, ``gr_alloc_pending``, ``gr_alloc_limbo``, ``gr_build_runbuf`` and ``gr_resq`` derive 1 and use the default. The node free lists of ``gr_alloc_node`` (13 to 18 bits by 8,192 to 135,168) derive 2 and use it. ``syn/gr_run_pool_syn.sv`` builds its banks at the latencies of ``gr_pool``, so it also uses 2.
 
 A node free list is a stack in its RAM with a few head registers in front of it. A request is granted from the head registers, or above the high-water mark once the list is empty, and is answered one cycle later at any RAM latency. Whenever the head registers and the reads under way leave room, the list reads the top of its stack, and the data fills a head register when it returns. A returned node is placed in a head register while there is room and written to the stack otherwise. ``gr_alloc`` gives every list RD_LAT / 4 + 2 head registers, with the quotient rounded down (two at full size), because its node requests are at least four cycles apart, so a request never waits for a refill. The bound checker ``gr_alloc_chk`` asserts this, and it also asserts that every granted node was free and that ``NODE_USED`` equals the nodes granted and not returned. The free list proof (``formal/gr_alloc_node.sby``) runs one list at a write latency of 2 and a read latency of 3.
 

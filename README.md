@@ -161,9 +161,9 @@ Each figure names the make target whose run printed it.
   and the single-port control copies of the tile-model geometry are trees
   of one group only.
 - The run pool synthesis top (syn/gr_run_pool_syn.sv, `make synth
-  UNIT=gr_run_pool`) still builds its banks at a latency of 1, although
-  they derive 2 from their depth, so it does not show the tile tree that
-  gr_pool builds.
+  UNIT=gr_run_pool`) builds its banks at the latencies that gr_pool
+  derives (2 for the level-2 pool), with the tile tree, but it has only
+  been elaborated at them, so it has no timing figure.
 - The tile-group registers load only on a hit, so that synthesis keeps one
   copy per group, and they cost area: about 3,500 write-data registers for
   a lane copy of the level-8 node pool, and about 56,000 for one of the
