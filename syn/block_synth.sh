@@ -10,15 +10,21 @@ shape_jobs=${SHAPE_JOBS:-3}
 orfs() {
   TMPDIR=/tmp make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$repo/syn/config.mk" "$@"
 }
-setting() {
-  orfs WORK_HOME="$work" UNIT="$unit" "print-$1" | sed "s/^$1: //"
-}
 
-# Take the flow's settings for the unit
+# Take the flow's settings for the unit in one make call
+# Each print target writes one line, "NAME: value". An empty value is allowed,
+# but a missing line stops the script.
 export SYN_DIR=$repo/syn
-for name in LIB_FILES RESULTS_DIR LOG_DIR REPORTS_DIR DESIGN_NAME VERILOG_FILES VERILOG_DEFINES \
-  VERILOG_TOP_PARAMS WC_LIB_FILES BC_LIB_FILES SDC_FILE TECH_LEF SC_LEF ADDITIONAL_LEFS PLATFORM_DIR; do
-  export "$name=$(setting $name)"
+names=(LIB_FILES RESULTS_DIR LOG_DIR REPORTS_DIR DESIGN_NAME VERILOG_FILES VERILOG_DEFINES
+  VERILOG_TOP_PARAMS WC_LIB_FILES BC_LIB_FILES SDC_FILE TECH_LEF SC_LEF ADDITIONAL_LEFS PLATFORM_DIR)
+settings=$(orfs WORK_HOME="$work" UNIT="$unit" "${names[@]/#/print-}")
+for name in "${names[@]}"; do
+  line=$(grep -m 1 -E "^$name:( |$)" <<< "$settings") || {
+    echo "block: the flow printed no $name for $unit"
+    exit 1
+  }
+  value=${line#"$name:"}
+  export "$name=${value# }"
 done
 mkdir -p "$RESULTS_DIR" "$LOG_DIR" "$REPORTS_DIR"
 
