@@ -1095,11 +1095,12 @@ earlier write has landed. The
 rule engine's checker (``dv/chk/gr_aclupd_chk.sv``) asserts the same three
 rules in the smoke test and the route-ACL build. The checker is also
 bound in the three unit runs, where its assertion a_path_slot_once checks
-every executed move, including those of the 64-move paths. Its 300-cycle
-bound on deletes, commits, discards and tuple commands is the figure of
-the shipped latency. At latency 5 a discard of 64 staged changes takes
-longer, so ``test-aclupd_lat5`` stops in case ``stage_full`` and is listed
-in ``dv/known_failures.txt``.
+every executed move, including those of the 64-move paths. Its bounds of
+1,200 cycles on an insert and 300 cycles on the other commands are the
+figures of the shipped latency. Above a write latency of 2 each bound
+grows by 64 cycles for every extra cycle, one for each of the up to 64
+staged or moved writes, because at latency 5 a discard of 64 staged
+changes took longer than 300 cycles.
 
 Mutation table
 --------------
