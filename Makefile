@@ -10,7 +10,7 @@ ROUTE_F := rtl/gr_fib_route.f
 RUMUR_CFLAGS := -O2 -mcx16
 
 RESULTS := $(BUILD)/results
-UNIT_TESTS := cmd nhop_upd lookup walk alloc build build_model ram cnt aclupd_smoke acl aclupd \
+UNIT_TESTS := cmd nhop_upd lookup walk alloc build build_model ram prim cnt aclupd_smoke acl aclupd \
 	aclupd_lat1 aclupd_lat5
 TOP_TESTS := registers smoke lookup route errors ecmp barrier reset random1 random2 random3 fill fanout dense \
 	blocks_v4 blocks_v6 blocks_cover ecmp_race hash_change ipv4_upper ready_valid init_time unsupported
@@ -424,6 +424,15 @@ test-ram:
 	  echo "test-ram: flop arrays" && \
 	  $(RAM_BUILD) --Mdir $(BUILD)/ram/obj_flop && \
 	  $(BUILD)/ram/obj_flop/tb_gr_ram +verilator+rand+reset+2)
+
+# FIFO and skid buffer at the depths and widths of their instances
+# The testbench stops itself on a cycle watchdog.
+PRIM_SOURCES := rtl/lint.vlt rtl/pkg/gr_pkg.sv rtl/prim/gr_fifo.sv rtl/prim/gr_skid.sv dv/unit/prim/*.sv
+
+test-prim:
+	$(call run_test,prim,prim,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) \
+	  --top-module tb_gr_prim --Mdir $(BUILD)/prim/obj $(PRIM_SOURCES) -o tb_gr_prim && \
+	  $(BUILD)/prim/obj/tb_gr_prim +verilator+rand+reset+2)
 
 # Deliberate one-line faults of the units whose own tests pass
 # The mutants of each catching test form one step, which starts after the
