@@ -440,7 +440,7 @@ test-prim:
 # MUTANT_JOBS mutants at a time, with the jobs taken from the pool of the
 # calling make when there is one.
 MUTANT_JOBS ?= 3
-MUTANT_TESTS := build cmd acl aclupd lookup walk alloc nhop_upd cnt ram
+MUTANT_TESTS := build cmd acl aclupd lookup walk alloc nhop_upd cnt ram prim
 MUTANT_STEPS := $(addprefix mutants-,$(MUTANT_TESTS))
 
 mutants:

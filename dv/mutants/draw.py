@@ -26,6 +26,13 @@ UNIT_SHARE = 3
 WRAPPER_UNITS = ["prim"]
 WRAPPER_SHARE = 6
 
+# The FIFO and the skid buffer in rtl/prim have a unit test of their own and
+# draw as the unit buffer, shuffled apart from the wrappers for the same
+# reason. Half of their share is control too.
+BUFFER_UNITS = ["buffer"]
+BUFFER_SHARE = 6
+BUFFER_FILES = ["gr_fifo.sv", "gr_skid.sv"]
+
 RANDOM_SOURCE = "grenoble-fib-mutants"
 COLUMNS = ["id", "file", "line", "old", "new", "operator", "class", "test", "status"]
 
@@ -251,12 +258,16 @@ def unit_of(file):
     path = pathlib.PurePath(file)
     if path.parts[1] == "acl" and path.name.startswith("gr_aclupd"):
         return "aclupd"
+    if path.parts[1] == "prim" and path.name in BUFFER_FILES:
+        return "buffer"
     return path.parts[1]
 
 
 def unit_sources(unit):
     if unit == "prim":
         return sorted((ROOT / "rtl" / "prim").glob("gr_ram_*.sv"))
+    if unit == "buffer":
+        return [ROOT / "rtl" / "prim" / name for name in BUFFER_FILES]
     if unit == "aclupd":
         return sorted((ROOT / "rtl" / "acl").glob("gr_aclupd*.sv"))
     paths = sorted((ROOT / "rtl" / unit).glob("*.sv"))
@@ -271,6 +282,8 @@ def catching_test(path):
         return unit
     if unit == "prim":
         return "ram"
+    if unit == "buffer":
+        return "prim"
     if unit == "lkfe":
         return "lookup/tb_gr_lkfe"
     if unit == "pool":
@@ -358,7 +371,7 @@ def main():
     parser = argparse.ArgumentParser(description="Draw mutant lines into the mutation table")
     parser.add_argument("units", nargs="*", help="draw only for these units (default every unit)")
     arguments = parser.parse_args()
-    known = UNITS + ACL_UNITS + WRAPPER_UNITS
+    known = UNITS + ACL_UNITS + WRAPPER_UNITS + BUFFER_UNITS
     unknown = [unit for unit in arguments.units if unit not in known]
     if unknown:
         print(f"draw: unknown units {' '.join(unknown)}, known are {' '.join(known)}")
@@ -368,7 +381,7 @@ def main():
     operators = load_operators()
     table = read_table()
     taken = {(row["file"], row["old"]) for row in table}
-    groups = [UNITS + ACL_UNITS, WRAPPER_UNITS]
+    groups = [UNITS + ACL_UNITS, WRAPPER_UNITS, BUFFER_UNITS]
     pools = [[row for row in candidates(operators, units) if (row["file"], row["old"]) not in taken]
              for units in groups]
     print(f"draw: {sum(len(pool) for pool in pools)} candidate lines, "
@@ -434,11 +447,13 @@ def main():
                 return 1
             take(*picks[0])
 
-    # Give each wrapper unit its share, half of it control
-    for unit in [unit for unit in WRAPPER_UNITS if unit in wanted]:
+    # Give each wrapper and buffer unit its share, half of it control
+    shares = [(unit, WRAPPER_SHARE) for unit in WRAPPER_UNITS]
+    shares += [(unit, BUFFER_SHARE) for unit in BUFFER_UNITS]
+    for unit, share in [(unit, share) for unit, share in shares if unit in wanted]:
         while True:
             own = [row for row in table + added if is_active(row) and unit_of(row["file"]) == unit]
-            if len(own) >= WRAPPER_SHARE:
+            if len(own) >= share:
                 break
             control = sum(row["class"] == "control" for row in own)
             order = ["control", "datapath"] if 2 * control <= len(own) else ["datapath", "control"]

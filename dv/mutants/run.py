@@ -37,6 +37,7 @@ TESTS = {
     "aclupd_smoke": ("aclupd_smoke", ""),
     "cnt": ("cnt", ""),
     "ram": ("ram", ""),
+    "prim": ("prim", ""),
 }
 
 print_lock = threading.Lock()
