@@ -978,14 +978,67 @@ earlier write has landed. The
 rule engine's checker (``dv/chk/gr_aclupd_chk.sv``) asserts the same three
 rules in the smoke test and the route-ACL build.
 
+FIFO and skid buffer unit test
+------------------------------
+
+``make test-prim`` builds the testbench of ``dv/unit/prim`` once and runs
+six cases side by side, each on one instance of ``gr_fifo`` or ``gr_skid``
+with its own reset. The depths are those of every FIFO instance in the RTL,
+and the widths follow the instances.
+
+=====================  ==========  =====  =====  ==========================================
+Case                   Module      Width  Depth  Instance it stands for
+=====================  ==========  =====  =====  ==========================================
+free queue             gr_fifo     25     4      Free queue of ``gr_alloc_buddy``
+beat queue             gr_fifo     129    4      Command beat queue of ``gr_cmd``
+drain queue            gr_fifo     145    8      Completion queues of ``gr_cmd_drain``
+completion queue       gr_fifo     128    16     Completion queue of ``gr_cmd``
+key skid               gr_skid     400    -      Key buffer of each ``gr_lkfe`` lane
+narrow skid            gr_skid     9      -      Command head of ``gr_cmd`` (a narrow word)
+=====================  ==========  =====  =====  ==========================================
+
+Each case keeps the accepted beats in a queue and drives both sides from
+the falling clock edge. It streams through the empty buffer with both sides
+always ready, fills it with the output stalled, streams through the full
+buffer, stays near full, drains it and resets it while full. Then 256
+phases of 64 cycles follow, each with its own input and output rates (10,
+50, 90 or 100%) and with the input beat either held until it is taken or
+replaced every cycle. Every fourth phase asserts the reset for one to three
+cycles at a random point, with the input quiet as in every instance, and the
+queue is emptied. A last drain ends the case. Every beat carries a serial
+number in its low bits, so a lost or repeated beat shows as a mismatch.
+
+The case checks these rules in every cycle out of reset:
+
+* Every beat offered with ``out_valid`` equals the oldest beat in the
+  queue, and ``out_valid`` is never asserted with the queue empty.
+* ``out_valid`` is asserted whenever the queue holds a beat.
+* A beat that was not taken stays on ``out_valid`` and ``out_data``
+  unchanged in the next cycle.
+* ``count`` of the FIFO equals the number of beats held, ``in_ready`` is
+  asserted while fewer than the depth are held, and the queue never holds
+  more than the depth.
+* ``in_ready`` of the skid buffer is asserted while it is empty, and it
+  does not change within a cycle when both sides change their inputs, so it
+  comes from a register.
+
+Each case also requires that the fill stops at exactly the depth (at two
+beats or more for the skid buffer), that both streams move a beat on both
+sides in every cycle after a start of two cycles from empty and three from
+full, that both drains leave the queue empty, that the accepted beats equal
+the delivered ones plus those dropped by resets, and that the random phases
+offered a beat on both sides at empty and at full and reset the buffer with
+beats in it more than once. A cycle watchdog of 200,000 cycles stops a
+hung run.
+
 Mutation table
 --------------
 
-The mutation table (``dv/mutants/table.tsv``) holds 53 one-line faults. Each
+The mutation table (``dv/mutants/table.tsv``) holds 59 one-line faults. Each
 row gives the file, the line, the old and the new text, the operator, the
 class (control or datapath), the catching test and a status of active,
 waived or gone. Ten rows are gone, because their line has gone or the fault
-does not build, so 43 rows are run. ``make mutants-<test>`` applies each
+does not build, so 49 rows are run. ``make mutants-<test>`` applies each
 active row of that catching test to a copy of the RTL under
 ``build/mutants`` and runs the test's own make target in the copy.
 
@@ -995,8 +1048,12 @@ table. It draws lines with a fixed random source and takes each fault from
 datapath rows, each ACL unit (classifier, rule engine and counters) has
 three rows, and the RAM wrappers (``rtl/prim/gr_ram_*.sv``) have six, half
 of them control. The wrapper lines are shuffled apart from those of the
-other units, so their draw left every earlier draw as it was. To draw for
-some units only, name them, for example ``python3 dv/mutants/draw.py prim``.
+other units, so their draw left every earlier draw as it was. The FIFO and
+the skid buffer (``gr_fifo.sv`` and ``gr_skid.sv`` in ``rtl/prim``) draw as
+the unit ``buffer`` with six rows of their own, shuffled apart in the same
+way. Their two files give 19 candidate lines, and only one of them is
+datapath, so five of the six rows are control. To draw for some units only,
+name them, for example ``python3 dv/mutants/draw.py buffer``.
 
 The wrapper rows are caught by the RAM test, and ``make mutants-ram`` runs
 each of them through ``make test-ram``, so every fault meets both the
