@@ -1092,6 +1092,31 @@ the exceptions (536 and 409 seconds). Both make a row number a constant
 zero, so Verilator drops logic and writes fewer C++ files. This changes the
 precompiled header, and every file then misses the cache.
 
+The FIFO and skid buffer rows are caught by ``make test-prim``, and
+``make mutants-prim`` runs each of them through it. The test runs a fixed
+number of cycles in every case and never waits on the buffer, so a fault
+cannot hang it. Each kill below failed every case of the faulty module and
+passed the cases of the other one. M57 and M59 were still waiting for a
+Verilator build slot when this table was written, so they have no result.
+
+=====  ==========================  ===================================  ===========================================
+Row    Line                        Fault                                Result
+=====  ==========================  ===================================  ===========================================
+M54    ``gr_skid.sv`` 33           The park flag is set instead of      Killed, 65,270 mismatches in the two skid
+                                   cleared when the output stage loads  cases
+M55    ``gr_skid.sv`` 43           The output stage loads the input     Killed, 23,787 mismatches in the two skid
+                                   while a beat is parked, and the      cases
+                                   park register otherwise
+M56    ``gr_fifo.sv`` 28           ``out_valid`` asserted when empty    Killed, 121,854 mismatches in the four
+                                                                        FIFO cases
+M57    ``gr_fifo.sv`` 48           The write pointer wraps on every     Not run to the end
+                                   entry but the last
+M58    ``gr_fifo.sv`` 30           A push on ``in_valid`` or            Killed, 160,831 mismatches in the four
+                                   ``in_ready`` alone                   FIFO cases
+M59    ``gr_skid.sv`` 32           The output stage fills only when     Not run to the end
+                                   a parked and an input beat meet
+=====  ==========================  ===================================  ===========================================
+
 Continuous integration
 ----------------------
 
