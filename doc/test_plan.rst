@@ -1096,8 +1096,7 @@ The FIFO and skid buffer rows are caught by ``make test-prim``, and
 ``make mutants-prim`` runs each of them through it. The test runs a fixed
 number of cycles in every case and never waits on the buffer, so a fault
 cannot hang it. Each kill below failed every case of the faulty module and
-passed the cases of the other one. M57 and M59 were still waiting for a
-Verilator build slot when this table was written, so they have no result.
+passed the cases of the other one.
 
 =====  ==========================  ===================================  ===========================================
 Row    Line                        Fault                                Result
@@ -1109,12 +1108,12 @@ M55    ``gr_skid.sv`` 43           The output stage loads the input     Killed, 
                                    park register otherwise
 M56    ``gr_fifo.sv`` 28           ``out_valid`` asserted when empty    Killed, 121,854 mismatches in the four
                                                                         FIFO cases
-M57    ``gr_fifo.sv`` 48           The write pointer wraps on every     Not run to the end
-                                   entry but the last
+M57    ``gr_fifo.sv`` 48           The write pointer wraps on every     Killed, 49,814 mismatches in the four FIFO
+                                   entry but the last                   cases
 M58    ``gr_fifo.sv`` 30           A push on ``in_valid`` or            Killed, 160,831 mismatches in the four
                                    ``in_ready`` alone                   FIFO cases
-M59    ``gr_skid.sv`` 32           The output stage fills only when     Not run to the end
-                                   a parked and an input beat meet
+M59    ``gr_skid.sv`` 32           The output stage fills only when     Killed, 32,683 mismatches in the two skid
+                                   a parked and an input beat meet      cases
 =====  ==========================  ===================================  ===========================================
 
 Continuous integration

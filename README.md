@@ -206,8 +206,7 @@ Each figure names the make target whose run printed it.
   that drops its first row, survived them, and the added case `five` kills
   it. gr_fifo.sv and gr_skid.sv in rtl/prim have six rows of their own
   (M54 to M59), which `make mutants-prim` runs through their unit test
-  (`make test-prim`). M54, M55, M56 and M58 were
-  killed, and M57 and M59 have not been run to the end.
+  (`make test-prim`), and all six were killed.
 - `make ci` misses its 30-minute aim. A clean-clone `bash .ci/run` with
   an empty HOME on this machine's 8 cores and 24 GB took 4,903 s, with no
   other job running apart from a synthesis that was started and stopped
