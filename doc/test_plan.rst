@@ -1101,19 +1101,19 @@ passed the cases of the other one.
 =====  ==========================  ===================================  ===========================================
 Row    Line                        Fault                                Result
 =====  ==========================  ===================================  ===========================================
-M54    ``gr_skid.sv`` 33           The park flag is set instead of      Killed, 65,270 mismatches in the two skid
-                                   cleared when the output stage loads  cases
-M55    ``gr_skid.sv`` 43           The output stage loads the input     Killed, 23,787 mismatches in the two skid
-                                   while a beat is parked, and the      cases
+M54    ``gr_skid.sv`` 33           The park flag is set instead of      Killed, 65,270 failed checks in the two
+                                   cleared when the output stage loads  skid cases
+M55    ``gr_skid.sv`` 43           The output stage loads the input     Killed, 23,787 failed checks in the two
+                                   while a beat is parked, and the      skid cases
                                    park register otherwise
-M56    ``gr_fifo.sv`` 28           ``out_valid`` asserted when empty    Killed, 121,854 mismatches in the four
+M56    ``gr_fifo.sv`` 28           ``out_valid`` asserted when empty    Killed, 121,854 failed checks in the four
                                                                         FIFO cases
-M57    ``gr_fifo.sv`` 48           The write pointer wraps on every     Killed, 49,814 mismatches in the four FIFO
+M57    ``gr_fifo.sv`` 48           The write pointer wraps on every     Killed, 49,814 failed checks in the four FIFO
                                    entry but the last                   cases
-M58    ``gr_fifo.sv`` 30           A push on ``in_valid`` or            Killed, 160,831 mismatches in the four
+M58    ``gr_fifo.sv`` 30           A push on ``in_valid`` or            Killed, 160,831 failed checks in the four
                                    ``in_ready`` alone                   FIFO cases
-M59    ``gr_skid.sv`` 32           The output stage fills only when     Killed, 32,683 mismatches in the two skid
-                                   a parked and an input beat meet      cases
+M59    ``gr_skid.sv`` 32           The output stage fills only when     Killed, 32,683 failed checks in the two
+                                   a parked and an input beat meet      skid cases
 =====  ==========================  ===================================  ===========================================
 
 Continuous integration
