@@ -222,7 +222,7 @@ Every unit above meets setup and hold, and their worst setup paths pass from an 
    * - gr_aclupd
      - Stopped at the deadline after 20 minutes in ABC technology mapping. In the block flow, with the hierarchy kept, it was stopped by its 45-minute limit after 37 minutes in ABC, on the rule stash module (``gr_aclupd_stash``)
    * - gr_alloc
-     - Stopped by its 45-minute limit in the optimization after the generic technology mapping of step 1_2 (pass 4.5), before ABC, at about 3 GB. The SHARE pass of coarse synthesis took about 25 of the 45 minutes
+     - Stopped by its 45-minute limit in the optimization after the generic technology mapping of step 1_2 (pass 4.5), before ABC, at about 3 GB. The SHARE pass of coarse synthesis took about 25 of the 45 minutes. In the block flow (112 groups in one shape) it was stopped by its 45-minute limit in the same place, the optimization after the generic synthesis (pass 8), before ABC
    * - gr_pool (LEVEL = 2)
      - Stopped by its 45-minute limit after 18 minutes in ABC technology mapping, at a sampled peak of 5.9 GB for Yosys and ABC together. The two check passes around the flattening took about 10 and 9 minutes, and coarse synthesis ended after 27 minutes. The level holds 17,920 fakeregfile_128x64 and 1,056 fakeram7_2048x39 tiles. ``gr_pool`` at levels 8 and 1 has flat-array figures (see "Node and run pools" below)
 
