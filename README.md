@@ -141,6 +141,13 @@ Each figure names the make target whose run printed it.
   the 14 tile-group shapes was stopped after 29 minutes of the block's own
   synthesis, still in the first coarse pass, to leave the machine to the
   test run. The route-ACL build was not started.
+- gr_alloc, gr_acl and gr_aclupd have no full-size figure after two runs
+  each, one on flat arrays and one in the block flow with the hierarchy
+  kept. In the block flow gr_alloc and gr_aclupd were stopped at the
+  45-minute limit, gr_alloc before ABC and gr_aclupd after 37 minutes of
+  ABC on the rule stash, and gr_acl was ended by the out-of-memory killer
+  at 10.5 GB after 38 minutes while other builds shared the machine. The
+  RTL has not been restructured for them.
 - Levels 2 and 3 at full size (`make synth UNIT=gr_levels`) miss setup by
   4,224.2 ps at level 3 and 1,540.5 ps at level 2. Both paths run from the
   rebuilder's run write enable (`ctl_run_we`) through one AND gate whose
