@@ -453,8 +453,8 @@ Loaded table
 (2,000 commands on seed ``loaded_churn_a``), loads the image and its
 allocation file by backdoor and runs the churn with keys at two per clock.
 The figures below are from a run on the sources with the RAM latencies
-of the tile-group wrappers, where the rebuilder waits for each control read
-by its level's latency.
+of the tile-group wrappers, the node free lists at their derived latency
+and the rebuilder waiting for each control read by its level's latency.
 
 ===========================================  ======================================
 Step                                         Result
@@ -465,12 +465,12 @@ Load                                         1,311,329 routes, 1,972,855 image
 Allocator use counts read back               Match the allocation file at every
                                              level
 Route command time over the churn            106 cycles on average (target 960)
-Key port bubbles over 213,690 churn cycles   0 on either lane
+Key port bubbles over 212,001 churn cycles   0 on either lane
 Sample lookups                               20,000 before and 20,000 after the
                                              churn
-Checks                                       941,854 passed, 0 failed
+Checks                                       935,098 passed, 0 failed
 Latency                                      86 cycles on both lanes and families
-Run time and memory                          56 minutes (32 minutes of CPU time
+Run time and memory                          40 minutes (35 minutes of CPU time
                                              on a shared machine), 0.3 GB resident
 ===========================================  ======================================
 

@@ -117,7 +117,7 @@ Each figure names the make target whose run printed it.
 | Lookup rate, route build | Two per clock with no bubble over 200,000 mixed keys while commands run | 0 bubbles on either lane over 200,000 IPv4 and IPv6 keys while 500 churn commands run | `make perf` |
 | Lookup rate, route-ACL build | The same | 0 bubbles on either lane over 200,000 IPv4 and IPv6 keys while 500 route commands and 5,327 rule commands run, with a rule hit in 131,093 results | `make perf` (perf_acl) |
 | Fixed latency | 88 cycles or less, both lanes, families and builds | 86 cycles on both lanes and both families, in the route build and in the route-ACL build, with the RAM latencies of the tile-group wrappers, and in the route-ACL build on the tile models with the `GR_TREE_POOLS` depths | `make test` (top_lookup, top_acl_actions, top_acl_priority, tiles_lookup) |
-| Route command time | 960 cycles on average over /16 to /24 and /32 to /48 churn on a loaded table | 102 cycles over 500 churn commands on a 2,568-route table; 138.2 cycles over the rebuilder's own churn with the shipped allocator; 106 cycles over 2,000 churn commands, with 0 key bubbles on either lane, on the generated full-size table of 1,311,329 routes in 1,024 VRFs, loaded by backdoor into the pools and the allocator, with 941,854 checks and 0 failed (on the sources before the node free lists took their RAM latency) | `make perf_loaded`, `make perf` (perf), `make test-build` |
+| Route command time | 960 cycles on average over /16 to /24 and /32 to /48 churn on a loaded table | 102 cycles over 500 churn commands on a 2,568-route table; 138.2 cycles over the rebuilder's own churn with the shipped allocator; 106 cycles over 2,000 churn commands, with 0 key bubbles on either lane, on the generated full-size table of 1,311,329 routes in 1,024 VRFs, loaded by backdoor into the pools and the allocator, with 935,098 checks and 0 failed | `make perf_loaded`, `make perf` (perf), `make test-build` |
 | Recompression | Eight entries per cycle | A dense node of 256 entries is streamed in 32 cycles plus a fill of 4, whatever its run count. A /24 change into a node of 256 runs completes in 208 cycles, a /48 in 229 | `make test` (top_dense) |
 | Short prefix over a loaded VRF | Succeeds | A /3 added, replaced and deleted over an IPv6 VRF of 2,000 routes in 3,291 nodes in 34,070 cycles each, with lookups running; a /8 added over 1,024 /32 routes in 12,956 cycles and deleted in 12,951 | `make test` (top_cover_v6), `make test-build` |
 | Run memory | Generated full-size table at 85% of 56 Mbit or less per lane copy | 77.3% with a head and a tail block per dense node (102.9% with one block per node), and the table fits the package's pool depths at every level | `make encoding` |
@@ -182,13 +182,12 @@ Each figure names the make target whose run printed it.
   copy per group, and they cost area: about 3,500 write-data registers for
   a lane copy of the level-8 node pool, and about 56,000 for one of the
   level-3 node pool.
-- The rebuilder now waits for each control read by its level's latency and
+- The rebuilder waits for each control read by its level's latency and
   holds every publish and completion until its earlier writes have reached
   their arrays, so its own churn test averaged 160.0 cycles per command
   (128.5 before, and the requirement is 960). The prefetched node free
   lists brought it to 138.2. On the loaded table the figure rose from 99
-  to 106 cycles per command, measured before the free list change, which
-  has not had a loaded-table run.
+  to 106 cycles per command.
 - `make pnr` has one routed result (gr_cmd_decode, met). The other runs
   that fit the 40,000-cell line are misses after two or more attempts,
   each stopped in detailed routing with the following best figures after
