@@ -305,7 +305,7 @@ The paths between tables that the tile trees made longer have the following figu
 
 Both pools fail setup on the same kind of path, and the cause is the fan-out of the control write enable. The rebuilder's write enable of one run bank (``ctl_run_we``) is ANDed with the bank's enable and mask into one net that reaches every tile row of that bank in both lane copies. At level 3 the lane copies are flat arrays (write latency 1), so the net drives 522 gate inputs that lead straight to the tile write enables and masks, and the AND gate alone takes 4,234 ps. At level 2 the same net feeds the write compare of every group of both lane copies, ahead of the group registers (2,191 ps for the gate). The driver repair of this flow resizes cells but builds no buffer tree before placement (0 buffers inserted), so neither net is split. A buffer tree of fan-out 24 over 522 pins is two levels deep. Whether that closes the level-3 path, which has 1,773 ps for its logic after the 781 ps port budget and the 50 ps tile setup, has not been shown, because no placement of these pools has been run. The read side and the paths between the levels meet, with the figures below.
 
-The whole route build (``make synth UNIT=gr_fib``) was tried twice on the tile-group wrappers. Read with one module per instance, it was stopped after 46 minutes in the first coarse pass. Read with the group shapes, it has 1,966 groups in 14 shapes, and the shapes took 17 minutes. The block's own synthesis was then stopped after 29 minutes, still in the first coarse pass (``wreduce``), to leave the machine to the test run. The route-ACL build was not started.
+The whole route build (``make synth UNIT=gr_fib``) was tried twice on the tile-group wrappers. Read with one module per instance, it was stopped after 46 minutes in the first coarse pass. Read with the group shapes, it has 1,966 groups in 14 shapes, and the shapes took 17 minutes. The block's own synthesis was then stopped after 29 minutes, still in the first coarse pass (``wreduce``), to leave the machine to the test run. A third run on the current sources read 2,078 groups in 14 shapes, and its block synthesis passed coarse synthesis and was stopped after 2 h 4 min, at 7.1 GB, in the optimization that follows the generic technology mapping (pass 7.5), before ABC. It shared the machine with unit syntheses, testbench builds and the test run. The route-ACL build was not started.
 
 RAM tile trees
 --------------

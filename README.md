@@ -133,14 +133,16 @@ Each figure names the make target whose run printed it.
 
 ## Known issues
 
-- The whole block has no timing figure at full size. Two full-size runs of
-  `make synth UNIT=gr_fib` on flat tile arrays did not end (out of memory
-  after 87 minutes, and stopped after 2 h 24 min). On the tile-group
-  wrappers, a run read with one module per instance (34,167 modules) was
-  stopped after 46 minutes in its first coarse pass, and a run read with
-  the 14 tile-group shapes was stopped after 29 minutes of the block's own
-  synthesis, still in the first coarse pass, to leave the machine to the
-  test run. The route-ACL build was not started.
+- The whole block has no timing figure at full size, after five runs of
+  `make synth UNIT=gr_fib`. Two on flat tile arrays did not end (out of
+  memory after 87 minutes, and stopped after 2 h 24 min). On the
+  tile-group wrappers, a run read with one module per instance (34,167
+  modules) was stopped after 46 minutes in its first coarse pass, a run
+  read with the group shapes was stopped after 29 minutes of the block's
+  own synthesis, and the latest (2,078 groups in 14 shapes) was stopped
+  after 2 h 4 min of it, at 7.1 GB, in the optimization after its generic
+  technology mapping, before ABC, on a machine shared with unit
+  syntheses and the test run. The route-ACL build was not started.
 - gr_alloc, gr_acl and gr_aclupd have no full-size figure after two runs
   each, one on flat arrays and one in the block flow with the hierarchy
   kept. In the block flow gr_alloc and gr_aclupd were stopped at the
