@@ -224,9 +224,9 @@ Each figure names the make target whose run printed it.
   tiles, counted from the wrapper geometry.
 - The RAM wrappers have six mutation rows (M48 to M53), which
   `make mutants-ram` runs through both builds of the RAM test. Five were
-  killed by the 38 cases that the test had when they were drawn. M52, a middle group of packed banks
-  that drops its first row, survived them, and the added case `five` kills
-  it. gr_fifo.sv and gr_skid.sv in rtl/prim have six rows of their own
+  killed by the 38 cases that the test had when they were drawn. M52, a
+  middle group of packed banks that drops its first row, survived them,
+  and the added case `five` kills it. gr_fifo.sv and gr_skid.sv in rtl/prim have six rows of their own
   (M54 to M59), which `make mutants-prim` runs through their unit test
   (`make test-prim`), and all six were killed.
 - `make ci` misses its 30-minute aim. A clean-clone `bash .ci/run` with
