@@ -904,29 +904,25 @@ function change alters no value. The old and new functions were compared on
 random inputs, 5,880,000 comparisons in the shipped parameter set and as
 many with ``GR_SMALL_POOLS``, with no difference, and ``make lint`` passed.
 
-The figures below come from ``dv/coverage.py`` on the data files of the last
-CI run of the four top-level builds, which predate the function change. In
-the After column the tile-model run of the RAM unit test (42 cases, 177,723
-checks passed, 0 failed) is merged as the ``ram`` build. Its flop-array run
-did not get a build slot in time and is not merged.
+The figures below come from ``dv/coverage.py``. The Before column is the
+data of a CI run before these changes, with the four top-level builds. The
+After column is ``make coverage`` inside a clean-clone ``bash .ci/run`` with
+both changes and both runs of the RAM unit test merged as the ``ram`` build.
 
 ============  ===================================  ===================================
 Folder        Before (four top-level builds)       After (RAM unit test merged)
 ============  ===================================  ===================================
-``rtl/prim``  47 of 58 lines (81.0%), 55 of 56     82 of 99 lines (82.8%), 76 of 76
+``rtl/prim``  47 of 58 lines (81.0%), 55 of 56     93 of 99 lines (93.9%), 76 of 76
               branches (98.2%)                     branches (100%)
-``rtl/pkg``   103 of 107 lines (96.3%), 6 of 8     103 of 107 lines (96.3%), 6 of 8
-              branches (75.0%)                     branches (75.0%), on the old data
+``rtl/pkg``   103 of 107 lines (96.3%), 6 of 8     111 of 111 lines (100%), 8 of 8
+              branches (75.0%)                     branches (100%)
 ============  ===================================  ===================================
 
 The RAM unit test adds 41 lines and 20 branches of ``rtl/prim`` that no
-top-level build instantiates. The 17 lines still unhit are the loops of
-``g_in_stage`` in ``gr_ram_sp.sv``, ``gr_ram_1r1w.sv`` and
-``gr_ram_1r1w_pack.sv``, which exist only in the flop-array run. The
-package figures after the function change were not measured, because that
-needs new runs of the route-ACL or tile-model tests, whose builds took 27
-and 40 minutes in the last CI run. Until a full ``make coverage`` has run, the
-gate is unconfirmed on both folders, and on the old data it fails on both.
+top-level build instantiates. The six lines still unhit are the input-stage
+loops of ``gr_ram_1r1w_pack.sv`` (lines 86 to 88 and 98 to 100), which run
+only in a packed wrapper with two input stages or more, and no case of the
+RAM unit test builds one.
 
 Route-ACL build
 ---------------

@@ -129,7 +129,7 @@ Each figure names the make target whose run printed it.
 | Clock | 384 MHz on ASAP7 | Met after synthesis, before placement, by gr_walk, gr_crc32, gr_lkfe, gr_nhop_lane, gr_cmd_decode, gr_cmd, gr_alloc_buddy, gr_cnt and gr_build (on the sources before the RAM latencies), and by one lane copy of the level-8 node pool as a tile-group tree (+1,334.3 ps setup, +7.5 ps hold). gr_nhop at full size, with its tile trees: 293,263 cells and 3,334 macros, setup +759.8 ps, hold -1.6 ps (a register straight into a result queue tile). Its two paths between tables meet: a bucket tile to the next-hop group registers +1,558.3 ps setup and +361.1 ps hold, a next-hop tile to the result queue +1,887.7 ps and +243.7 ps. Levels 2 and 3 of both lanes (gr_levels, 2,364,343 cells, 30,896 macros) miss setup by 4,224.2 ps on the unbuffered fan-out of a control write enable and meet hold (+45.1 ps), and the path from a level-2 run tile to the level-3 node group registers meets (+1,164.7 ps setup, +391.6 ps hold). The whole block has no figure. See doc/timing.rst | `make synth UNIT=...` |
 | Layout | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 384 MHz, minimum and maximum delays on every port; the whole block at a reduced size, the units below 40,000 cells at full size | gr_cmd_decode met: 4,641 of 4,641 nets routed, 0 DRC, setup +415.2 ps (WC), hold +25.2 ps (WC) and +26.5 ps (BC), 919 of 919 ports with both delays. The route build at the small parameter set reached detailed routing three times (after global route: setup +0.3 ps, hold +20.4 ps) and has no routed result. gr_nhop_lane (best after global route: setup +822.8 ps, hold +20.4 ps) and gr_lkfe (best after global route with the port clock latency: setup +205.0 ps, hold +37.0 ps) were stopped in detailed routing, gr_acl_table and gr_cmd have no routed result, and the route-ACL build at the small parameter set (96,458 cells) is not laid out. See doc/timing.rst | `make pnr` (its flow call, on a copy of the sources) |
 | Gate-level test | The synthesized netlist passes one top-level test and, from X in Icarus, leaves reset with every control output known | Both builds at the small parameter set pass: the route build 4,644 checks and the route-ACL build 5,146, with 0 errors. Every control output is known from the first cycle after reset, ID is read in that cycle, and lookups on both lanes are checked after next-hop and route commands, through an ECMP group after member adds, a member remove and new hash settings, after route deletes, across 300 cycles of refused results on one lane, and in the route-ACL build with one ACL rule staged, committed, hit and counted | `make gates` |
-| Code coverage | 90% of lines and branches | Merged over the route, route-ACL, small-pool and tile-model builds: 98.8% of lines and 99.0% of branches after the listed exclusions, every cover point of both builds hit, every test passed. Every unit folder is at 90% or more of lines and of branches, except the shared folders rtl/pkg (96.3% of lines, 75.0% of branches) and rtl/prim (81.0% of lines, 98.2% of branches). With the tile-model run of the RAM unit test merged, rtl/prim has 82.8% of its lines (82 of 99) and 100% of its branches (76 of 76). The flop-array run and the rtl/pkg figures after the package change were not measured, see Known issues | `make coverage` (in `make ci`) |
+| Code coverage | 90% of lines and branches | Merged over the route, route-ACL, small-pool and tile-model builds and the RAM unit test: 99.3% of lines and 99.3% of branches after the listed exclusions, every cover point of both builds hit, every test passed. The shared folders, which the gate also holds at 90%, have rtl/pkg 100% of lines and branches and rtl/prim 93.9% of lines and 100% of branches. Every unit folder is at 90% or more | `make coverage` (in `make ci`) |
 
 ## Known issues
 
@@ -230,29 +230,11 @@ Each figure names the make target whose run printed it.
   (M54 to M59), which `make mutants-prim` runs through their unit test
   (`make test-prim`), and all six were killed.
 - `make ci` misses its 30-minute aim. A clean-clone `bash .ci/run` with
-  an empty HOME on this machine's 8 cores and 24 GB took 4,903 s, with no
-  other job running apart from a synthesis that was started and stopped
-  within its first six minutes. 103 of its 104 steps passed. The coverage
-  step failed on a route-ACL exclusion whose code had gone, and that line
-  is removed in these sources, where the same merge of that run's data
-  passes. The longest chains are the route-ACL testbench build (1,641 s)
-  followed by perf_acl (1,768 s), the tile-model testbench build followed
-  by tiles_lookup (892 s), and the rebuilder's mutants (1,841 s). Unit
-  tests that wait for one of the five Verilator build slots hold jobs of
-  the make pool, so the long top-level tests start only about 50 minutes
-  in, while the machine's load stays near 5.
-- The shared folders rtl/pkg and rtl/prim must each reach 90% of lines and
-  of branches, and `make coverage` now fails below that. On the data of the
-  last CI run they do not: rtl/pkg has 75.0% of its branches (6 of 8) and
-  rtl/prim 81.0% of its lines (47 of 58). Two changes address this. The RAM
-  unit test is built with line coverage and merged, because only it takes
-  the wrappers through write latencies of 3 and reads that miss a
-  single-port tile group. Three package functions (`dense_run_addr()`,
-  `level_slice()` and `acl_slot_visible()`) now return once at their end,
-  because Verilator 5.052 never counts a branch that ends in a return. Only
-  the tile-model run of the RAM unit test has been merged so far, which
-  gives rtl/prim 82 of 99 lines and 76 of 76 branches. The 17 unhit lines
-  are input-stage loops that only the flop-array run reaches, and that run
-  did not get a build slot in time. The package figures need new runs of
-  the route-ACL or tile-model tests. Until a full `make coverage` has run,
-  the gate on both folders is unconfirmed.
+  an empty HOME on this machine's 8 cores and 24 GB took 5,551 s, and all
+  109 steps passed. During its first 20 minutes a unit synthesis, a
+  whole-block synthesis (at low priority) and the loaded-table run shared
+  the machine. The longest chains are the route-ACL testbench build
+  followed by perf_acl (1,710 s), the tile-model testbench build followed
+  by its five tests, and the rebuilder's mutants (1,646 s). Unit tests that
+  wait for one of the five Verilator build slots hold jobs of the make
+  pool, so the long top-level tests start late.
