@@ -496,13 +496,13 @@ Test            What it checks                                        Stimulus
                 barriers and malformed commands with lookups running  output
 ``acl_commit``  The ``acl_commit`` test: rule inserts, deletes and    As in the route-ACL build
                 commits with keys on both lanes
-``churn``       The ``perf_acl`` test: route churn and rule          A table of 320 routes in 16
-                inserts, deletes and commits while both lanes take   VRFs built by command, then
-                a key in every cycle. Every result is checked, and   route churn from a trace of 200
-                one key bubble on either lane fails the run          commands and rule commands
-                                                                     until 30,000 keys have been
-                                                                     taken
-``ecmp_race``   The ``ecmp_race`` test of the route build            As in the route build
+``churn``       The ``perf_acl`` test: route churn and rule           A table of 320 routes in 16
+                inserts, deletes and commits while both lanes take    VRFs built by command, then
+                a key in every cycle. Every result is checked, and    route churn from a trace of 200
+                one key bubble on either lane fails the run           commands and rule commands
+                                                                      until 30,000 keys have been
+                                                                      taken
+``ecmp_race``   The ``ecmp_race`` test of the route build             As in the route build
 ==============  ====================================================  ================================
 
 The churn runs through ``perf_acl``, because the route-ACL testbench leaves
