@@ -129,6 +129,7 @@ module gr_cmd_decode
   logic                          wire_ecmp;
   logic      [ WIRE_INDEX_W-1:0] wire_index;
   logic      [   WIRE_LEN_W-1:0] wire_cover;
+  logic                          target_used;
   logic      [ WIRE_GROUP_W-1:0] wire_group;
   logic      [WIRE_BUCKET_W-1:0] wire_bucket;
   logic      [ WIRE_INDEX_W-1:0] wire_bucket_nh;
@@ -180,6 +181,9 @@ module gr_cmd_decode
   assign wire_member_new = beat_data[MEMBER_NEW_LSB+:WIRE_INDEX_W];
   assign wire_max_len = (wire_family == FAMILY_V6) ? WIRE_LEN_W'(ADDR_W) : WIRE_LEN_W'(V4_ADDR_W);
 
+  // Ignore the target of a delete without a covering route
+  assign target_used = (opcode_raw != OP_ROUTE_DEL) || (wire_cover != '0);
+
   // Unpack the ACL fields of beat 0
   assign wire_table = beat_data[ACL_TABLE_LSB+:WIRE_TABLE_W];
   assign wire_rule_id = beat_data[ACL_ID_LSB+:WIRE_ID_W];
@@ -228,8 +232,9 @@ module gr_cmd_decode
         end
         field_error = (wire_len > wire_max_len)
             || ((opcode_raw == OP_ROUTE_DEL) && (wire_len != '0) && (wire_cover >= wire_len))
-            || (wire_ecmp && too_wide(32'(wire_index), GROUP_W)) ||
-            (!wire_ecmp && too_wide(32'(wire_index), NH_W)) || too_wide(32'(wire_vrf), VRF_W);
+            || (target_used && wire_ecmp && too_wide(32'(wire_index), GROUP_W)) ||
+            (target_used && !wire_ecmp && too_wide(32'(wire_index), NH_W)) ||
+            too_wide(32'(wire_vrf), VRF_W);
       end
       OP_NH_WRITE: begin
         beat0_cmd.nh_index = NH_W'(beat_data[NH_INDEX_LSB+:WIRE_INDEX_W]);

@@ -335,7 +335,7 @@ module gr_cmd_tb
         index = int'(head[67:52]);
         bad_field = (len > (head[42] ? 128 : 32)) ||
             ((head[7:0] == 8'h02) && (len > 0) && (cover_len >= len)) ||
-            (head[51] && (index >= GROUPS));
+            (head[51] && (index >= GROUPS) && !((head[7:0] == 8'h02) && (cover_len == 0)));
         record.cmd.vrf = head[41:32];
         record.cmd.family = head[42];
         record.cmd.len = head[50:43];
