@@ -13,9 +13,10 @@ RESULTS := $(BUILD)/results
 UNIT_TESTS := cmd nhop_upd lookup walk alloc build build_model build_lat ram prim cnt aclupd_smoke acl aclupd \
 	aclupd_lat1 aclupd_lat5
 TOP_TESTS := registers smoke lookup route errors ecmp barrier reset random1 random2 random3 fill fanout dense \
-	blocks_v4 blocks_v6 blocks_cover ecmp_race hash_change ipv4_upper ready_valid init_time unsupported
+	blocks_v4 blocks_v6 blocks_cover ecmp_race hash_change ipv4_upper ready_valid init_time unsupported \
+	field_limits reset_values held_beats group_limits
 ACL_TOP_TESTS := smoke lookup random1 reset registers actions priority ranges tuple stash commit \
-	discard generation stage counters reset_traffic fill edges
+	discard generation stage counters reset_traffic fill edges exact counter_ids limits order
 ALL_TESTS := $(UNIT_TESTS) $(addprefix top_,$(TOP_TESTS)) perf
 ACL_TOP_ALL := $(addprefix top_acl_,$(ACL_TOP_TESTS)) perf_acl
 ALL_TESTS += $(ACL_TOP_ALL)
@@ -23,7 +24,7 @@ COVER_TOP_TESTS := cover_v6 cover_v4 cover_stall cover_reset
 ALL_TESTS += $(addprefix top_,$(COVER_TOP_TESTS))
 POOL_TOP_TESTS := exhaust limbo churn refill drain v6_path split32 drain_level2
 ALL_TESTS += $(addprefix top_pool_,$(POOL_TOP_TESTS))
-TILE_TOP_TESTS := lookup random acl_commit churn ecmp_race
+TILE_TOP_TESTS := lookup random acl_commit churn ecmp_race node_group
 ALL_TESTS += $(addprefix tiles_,$(TILE_TOP_TESTS))
 MUTANT_UNITS := alloc cmd lkfe nhop pool walk build acl cnt prim
 
@@ -219,6 +220,8 @@ TB_DEPENDS := $(wildcard rtl/*.f rtl/*/*.sv rtl/*.vlt dv/tb/*.sv dv/tests/*.svh 
 	dv/cover/*.sv dv/cover/*.vlt formal/*_sva.sv)
 GEN_DEPENDS := $(wildcard dv/gen/*.py)
 
+# Date each testbench binary at the start of its build, so that a source
+# edited while the build runs makes the next make build it again.
 $(TOP_TB): $(TB_DEPENDS)
 	@mkdir -p $(TOP_DIR)
 	@echo "top: building the testbench with coverage"
@@ -227,6 +230,7 @@ $(TOP_TB): $(TB_DEPENDS)
 	  $(COVERAGE_FLAGS) -j $(TOP_JOBS) -Wno-fatal rtl/lint.vlt +incdir+dv/tests --top-module gr_fib_tb \
 	  --Mdir $(TOP_DIR)/obj $(TOP_SOURCES) $(ROUTE_COVERS) > $(TOP_DIR)/build.log 2>&1 || \
 	  { tail -n 40 $(TOP_DIR)/build.log; exit 1; }; \
+	  touch -d @$$start $(TOP_TB); \
 	  echo "top: testbench built in $$(( $$(date +%s) - start )) s"
 
 $(TABLES)/done: $(GEN_DEPENDS)
@@ -263,6 +267,10 @@ TOP_ARGS_ipv4_upper := +test=ipv4_upper +seed=1
 TOP_ARGS_ready_valid := +test=ready_valid +seed=1
 TOP_ARGS_init_time := +test=init_time +seed=1
 TOP_ARGS_unsupported := +test=unsupported +seed=1
+TOP_ARGS_field_limits := +test=field_limits +seed=1
+TOP_ARGS_reset_values := +test=reset_values +seed=1
+TOP_ARGS_held_beats := +test=held_beats +seed=1
+TOP_ARGS_group_limits := +test=group_limits +seed=1
 $(foreach name,$(COVER_TOP_TESTS),$(eval TOP_ARGS_$(name) := +test=$(name) +seed=1))
 
 # Route-ACL top-level tests and their summary
@@ -329,6 +337,7 @@ $(ACL_TOP_TB): $(TB_DEPENDS)
 	  -MAKEFLAGS "OPT_SLOW=-O0" -Wno-fatal -DGR_TB_ACL rtl/lint.vlt +incdir+dv/tests \
 	  --top-module gr_fib_tb --Mdir $(ACL_TOP_DIR)/obj $(ACL_TOP_SOURCES) $(ROUTE_COVERS) $(ACL_COVERS) \
 	  > $(ACL_TOP_DIR)/build.log 2>&1 || { tail -n 40 $(ACL_TOP_DIR)/build.log; exit 1; }; \
+	  touch -d @$$start $(ACL_TOP_TB); \
 	  echo "top: route-ACL testbench built in $$(( $$(date +%s) - start )) s"
 
 test-top_acl_%: $(ACL_TOP_TB) $(TABLES)/done
@@ -352,6 +361,10 @@ ACL_TOP_ARGS_counters := +test=acl_counters +seed=1
 ACL_TOP_ARGS_reset_traffic := +test=acl_reset +seed=1
 ACL_TOP_ARGS_fill := +test=acl_fill +seed=1
 ACL_TOP_ARGS_edges := +test=acl_edges +seed=1
+ACL_TOP_ARGS_exact := +test=acl_exact +seed=1
+ACL_TOP_ARGS_counter_ids := +test=acl_counter_ids +seed=1
+ACL_TOP_ARGS_limits := +test=acl_limits +seed=1
+ACL_TOP_ARGS_order := +test=acl_order +seed=1
 
 test-perf_acl: $(ACL_TOP_TB) $(TABLES)/done
 	$(call run_test,perf_acl,top_acl,$(call cover_run,$(RUN_ACL_TOP),$(ACL_TOP_DIR)/cov/perf_acl.dat) +test=perf_acl +seed=1 +table=$(TABLES)/small.routes +churn_file=$(TABLES)/small_churn.cmds)
@@ -372,10 +385,12 @@ POOL_TOP_TB := $(POOL_TOP_DIR)/obj/Vgr_fib_tb
 $(POOL_TOP_TB): $(TB_DEPENDS)
 	@mkdir -p $(POOL_TOP_DIR)
 	@echo "top: building the small-pool testbench with coverage"
-	$(VERILATOR) --binary --timing --timescale 1ns/1ps --assert --x-assign unique --x-initial unique \
+	@start=$$(date +%s); \
+	  $(VERILATOR) --binary --timing --timescale 1ns/1ps --assert --x-assign unique --x-initial unique \
 	  $(COVERAGE_FLAGS) -j $(TOP_JOBS) -Wno-fatal -DGR_SMALL_POOLS rtl/lint.vlt +incdir+dv/tests \
 	  --top-module gr_fib_tb --Mdir $(POOL_TOP_DIR)/obj $(TOP_SOURCES) > $(POOL_TOP_DIR)/build.log 2>&1 || \
-	  { tail -n 40 $(POOL_TOP_DIR)/build.log; exit 1; }
+	  { tail -n 40 $(POOL_TOP_DIR)/build.log; exit 1; }; \
+	  touch -d @$$start $(POOL_TOP_TB)
 
 test-top_pool_%: $(POOL_TOP_TB)
 	$(call run_test,top_pool_$*,top_pool,$(call cover_run,$(POOL_TOP_TB) +verilator+rand+reset+2,$(POOL_TOP_DIR)/cov/top_pool_$*.dat) +test=pool_$* +seed=1)
@@ -401,6 +416,7 @@ $(TILE_TOP_TB): $(TB_DEPENDS) $(TILE_MODELS)
 	  rtl/lint.vlt +incdir+dv/tests --top-module gr_fib_tb --Mdir $(TILE_TOP_DIR)/obj \
 	  $(TILE_MODELS) $(ACL_TOP_SOURCES) $(ROUTE_COVERS) $(ACL_COVERS) \
 	  > $(TILE_TOP_DIR)/build.log 2>&1 || { tail -n 40 $(TILE_TOP_DIR)/build.log; exit 1; }; \
+	  touch -d @$$start $(TILE_TOP_TB); \
 	  echo "top: tile-model testbench built in $$(( $$(date +%s) - start )) s"
 
 test-tiles_%: $(TILE_TOP_TB) $(TABLES)/done
@@ -412,13 +428,18 @@ TILE_ARGS_acl_commit := +test=acl_commit +seed=1
 
 TILE_ARGS_ecmp_race := +test=ecmp_race +seed=1
 
+# Route churn under level-1 nodes of the second control copy group
+# The backdoor moves only the allocator's level-1 node mark, a register, so
+# the table is still loaded by command.
+TILE_ARGS_node_group := +test=node_group +seed=1 +commands=120 +both_families
+
 # Route churn and rule commands at two keys per clock, as in perf_acl
 # This build simulates about 150 cycles a second, and 320 routes take about
 # 36,000 cycles to load by command. The small table of perf_acl would need
 # about half an hour, so the churn runs on a table of 320 routes in 16 VRFs.
 TILE_TABLES := $(TILE_TOP_DIR)/tables
 TILE_ARGS_churn := +test=perf_acl +seed=1 +keys=30000 +table=$(TILE_TABLES)/churn.routes \
-	+churn_file=$(TILE_TABLES)/churn.cmds
+	+churn_file=$(TILE_TABLES)/churn.cmds +route_time
 
 test-tiles_churn: $(TILE_TABLES)/done
 
@@ -499,6 +520,11 @@ FORMAL_JOBS := gr_order:lane0 gr_order:lane1 gr_order:cover gr_credit:lane0 \
 	gr_walk_addr:level0 gr_walk_addr:level1 gr_walk_addr:cover
 
 FORMAL_TIMEOUT ?= 1500
+
+# Give the allocator proofs more time
+# Their deepest steps took 761 and 917 s in a shared CI run and passed
+# their 1500 s limit when more jobs shared the machine.
+formal-gr_alloc.prove formal-gr_alloc.cover: FORMAL_TIMEOUT := 2700
 FORMAL_STEPS = $(foreach job,$(FORMAL_JOBS),formal-$(subst :,.,$(patsubst %:,%,$(job))))
 
 formal:

@@ -5,6 +5,47 @@
 module gr_backdoor;
   import gr_pkg::*;
 
+  // Node high-water marks of levels 1 and up, with empty free lists
+  for (genvar level = 1; level < LEVELS; level++) begin : g_mark
+    localparam int unsigned COUNT_W = $clog2(NODE_DEPTH[level]) + 1;
+
+    function automatic void store(input int unsigned count);
+      dut.u_alloc.g_level[level].g_node.u_node.mark_q   = COUNT_W'(count);
+      dut.u_alloc.g_level[level].g_node.u_node.stored_q = '0;
+      dut.u_alloc.g_level[level].g_node.u_node.held_q   = '0;
+    endfunction
+
+    if (level == LEVELS - 1) begin : g_step
+      function automatic void visit(input int unsigned target, input int unsigned count);
+        if (target == level) begin
+          store(count);
+        end
+      endfunction
+    end else begin : g_step
+      function automatic void visit(input int unsigned target, input int unsigned count);
+        if (target == level) begin
+          store(count);
+        end else begin
+          g_mark[level+1].g_step.visit(target, count);
+        end
+      endfunction
+    end
+  end
+
+  // Move the node high-water mark of one level
+  // Call it while no command runs. Nodes below the mark count as taken and
+  // are never handed out, so the next nodes of that level come from the mark
+  // up. The mark is a register of the allocator, which the tile models leave
+  // alone, so the macro build has this call too.
+  function automatic bit set_node_mark(input int unsigned level, input int unsigned count);
+    if (level == 0 || level >= LEVELS || count > NODE_DEPTH[level]) begin
+      $error("gr_backdoor: node mark %0d at level %0d is out of range", count, level);
+      return 1'b0;
+    end
+    g_mark[1].g_step.visit(level, count);
+    return 1'b1;
+  endfunction
+
 `ifdef GR_ASAP7_MACROS
   // Stop any test that loads a table image
   // The tile models hold the tables behind group registers and tile rows,
@@ -245,33 +286,6 @@ module gr_backdoor;
     end
     return orders;
   endfunction
-
-  // Node high-water marks of levels 1 and up, with empty free lists
-  for (genvar level = 1; level < LEVELS; level++) begin : g_mark
-    localparam int unsigned COUNT_W = $clog2(NODE_DEPTH[level]) + 1;
-
-    function automatic void store(input int unsigned count);
-      dut.u_alloc.g_level[level].g_node.u_node.mark_q   = COUNT_W'(count);
-      dut.u_alloc.g_level[level].g_node.u_node.stored_q = '0;
-      dut.u_alloc.g_level[level].g_node.u_node.held_q   = '0;
-    endfunction
-
-    if (level == LEVELS - 1) begin : g_step
-      function automatic void visit(input int unsigned target, input int unsigned count);
-        if (target == level) begin
-          store(count);
-        end
-      endfunction
-    end else begin : g_step
-      function automatic void visit(input int unsigned target, input int unsigned count);
-        if (target == level) begin
-          store(count);
-        end else begin
-          g_mark[level+1].g_step.visit(target, count);
-        end
-      endfunction
-    end
-  end
 
   // Allocator registers of one level, one step per level
   for (genvar level = 0; level < LEVELS; level++) begin : g_alloc

@@ -983,17 +983,14 @@ package gr_fib_model_pkg;
           hashed_key_t key;
           record.rule = acl_rule_of(record.beats);
           if (!rule_fits(record.rule)) record.code = CODE_BAD_FIELD;
-          else if (acl_rules.exists(id)) begin
-            record.code = CODE_RULE_EXISTS;
-            if (staged_count >= ACL_STAGE_LIMIT) set_alternative(record, CODE_STAGE_FULL);
-          end else begin
+          else if (acl_rules.exists(id)) record.code = CODE_RULE_EXISTS;
+          else if (staged_count >= ACL_STAGE_LIMIT) record.code = CODE_STAGE_FULL;
+          else begin
             key = hashed_key(record.rule);
 
             // Only a full key is certain to refuse, and only 24 occupied slots can
-            if (key_rules.exists(key) && key_rules[key] >= ACL_BUCKET_SLOTS + ACL_STASH) begin
+            if (key_rules.exists(key) && key_rules[key] >= ACL_BUCKET_SLOTS + ACL_STASH)
               record.code = CODE_TABLE_FULL;
-              if (staged_count >= ACL_STAGE_LIMIT) set_alternative(record, CODE_STAGE_FULL);
-            end else if (staged_count >= ACL_STAGE_LIMIT) record.code = CODE_STAGE_FULL;
             else begin
               record.maybe_table_full = table_rules[record.rule.table_index] +
                   table_dead_slots[record.rule.table_index] >= ACL_BUCKET_SLOTS + ACL_STASH;
@@ -1006,10 +1003,9 @@ package gr_fib_model_pkg;
           if (id >= ACL_RULE_IDS) begin
             record.code = CODE_BAD_FIELD;
             set_alternative(record, CODE_NOT_FOUND);
-          end else if (!acl_rules.exists(id) || acl_state[id] == RULE_STAGED_DELETE) begin
+          end else if (!acl_rules.exists(id) || acl_state[id] == RULE_STAGED_DELETE)
             record.code = CODE_NOT_FOUND;
-            if (staged_count >= ACL_STAGE_LIMIT) set_alternative(record, CODE_STAGE_FULL);
-          end else if (staged_count >= ACL_STAGE_LIMIT) record.code = CODE_STAGE_FULL;
+          else if (staged_count >= ACL_STAGE_LIMIT) record.code = CODE_STAGE_FULL;
           else if (acl_state[id] == RULE_STAGED_INSERT) begin
             table_dead_slots[acl_rules[id].table_index]++;
             rule_leave(id);

@@ -305,6 +305,11 @@ module gr_fib_tb;
   `include "gr_fib_acl_tests.svh"
   `include "gr_fib_aclcov_tests.svh"
   `include "gr_fib_race_tests.svh"
+`ifdef GR_ASAP7_MACROS
+`ifdef GR_TREE_POOLS
+  `include "gr_fib_tile_tests.svh"
+`endif
+`endif
 `elsif GR_SMALL_POOLS
   `include "gr_fib_pool_tests.svh"
 `else

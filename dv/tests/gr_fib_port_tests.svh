@@ -579,8 +579,715 @@ task automatic test_unsupported();
   feeder_focus.delete();
 endtask
 
+// Routes and deletes of the field-limit test
+typedef struct {
+  logic [9:0]   vrf;
+  logic         family;
+  int unsigned  length;
+  logic [127:0] prefix;
+  target_t      target;
+} limit_route_t;
+
+typedef struct {
+  logic [9:0]   vrf;
+  logic         family;
+  int unsigned  length;
+  logic [127:0] prefix;
+  target_t      covering;
+  int unsigned  covering_length;
+} limit_delete_t;
+
+// Send one command from its own beats, with the tag placed in beat 0
+function automatic logic [15:0] beats_command(beat_t beats[$]);
+  int unsigned first_beat;
+  logic [15:0] tag;
+  first_beat = commands.beats.size();
+  tag = commands.tag();
+  beats[0][23:8] = tag;
+  foreach (beats[i]) commands.push(beats[i], i == beats.size() - 1);
+  feed_plan(first_beat);
+  return tag;
+endfunction
+
+// Check the completion code of one tag
+function automatic void expect_completion(logic [15:0] tag, logic [7:0] code, bit no_change,
+                                          string what);
+  model.check(model.code_of_tag.exists(tag) && model.code_of_tag[tag] == code &&
+                  model.no_change_of_tag[tag] == no_change, $sformatf(
+              "%s: tag %0h expected code %0d no-change %0d, seen %s",
+              what,
+              tag,
+              code,
+              no_change,
+              model.code_of_tag.exists(
+                  tag
+              ) ? $sformatf(
+                  "code %0d no-change %0d", model.code_of_tag[tag], model.no_change_of_tag[tag]
+              ) : "no completion"
+              ));
+endfunction
+
+// Look up one key on lane 0 and compare every result field
+task automatic expect_lookup(key_data_t key, result_fields_t expected, string what);
+  result_fields_t seen;
+  keys[0].queue.push_back(key);
+  wait_keys();
+  seen = model.last_result[0];
+  model.check(seen == expected, $sformatf(
+              "%s: expected %s, seen %s", what, result_text(expected), result_text(seen)));
+endtask
+
+function automatic result_fields_t miss_result(key_data_t key);
+  return route_result(key, 0, 0, 0, 0, 0, 0);
+endfunction
+
+// Bucket contents of one group, as lookups at two per clock return them
+task automatic observe_buckets(key_data_t bucket_key[BUCKET_COUNT],
+                               output logic [15:0] hop[BUCKET_COUNT],
+                               output bit hit[BUCKET_COUNT]);
+  watch_start();
+  for (int b = 0; b < BUCKET_COUNT; b++) keys[b%2].queue.push_back(bucket_key[b]);
+  watch_stop();
+  for (int b = 0; b < BUCKET_COUNT; b++) begin
+    hop[b] = '0;
+    hit[b] = 0;
+  end
+  for (int lane = 0; lane < 2; lane++)
+  for (int i = 0; i < watched_results[lane].size(); i++) begin
+    result_fields_t seen;
+    logic [6:0] bucket;
+    seen = watched_results[lane][i].data;
+    bucket = flow_bucket(watched_keys[lane][i].key, model.hash_seed, model.hash_rotate);
+    hop[bucket] = seen.next_hop;
+    hit[bucket] = seen.status == STATUS_HIT;
+  end
+endtask
+
+// Commands at the ends of their fields, in the VRF and family corners
+task automatic test_field_limits();
+  localparam logic [63:0] LOW_DATA = 64'h0123_4567_89AB_CDEF;
+  localparam logic [63:0] HIGH_DATA = 64'hFEDC_BA98_7654_3210;
+  localparam logic [127:0] ONES = '1;
+  beat_t beats[$];
+  beat_t head;
+  logic [15:0] tags[$];
+  logic [15:0] tag;
+  key_data_t bucket_key[BUCKET_COUNT];
+  logic [15:0] seen_hop[BUCKET_COUNT];
+  bit seen_hit[BUCKET_COUNT];
+  key_data_t key;
+  port_hops(1, 4);
+
+  // Write the first and last next hops with every reserved bit set
+  step("next hops 0 and 65535 with reserved bits set");
+  head = beat_head(OP_NEXT_HOP_WRITE, 0);
+  head[31:24] = 8'hFF;
+  head[127:48] = '1;
+  head[47:32] = 16'd0;
+  beats = '{head, {64'hFFFF_FFFF_FFFF_FFFF, LOW_DATA}};
+  tags.push_back(beats_command(beats));
+  head[47:32] = 16'hFFFF;
+  beats = '{head, {64'hFFFF_FFFF_FFFF_FFFF, HIGH_DATA}};
+  tags.push_back(beats_command(beats));
+
+  // Fill group 4095 from hop 65535 and group 0 by bucket writes
+  step("groups 0 and 4095 at the index limits");
+  head = beat_head(OP_MEMBER_ADD, 0);
+  head[31:24] = 8'hFF;
+  head[127:60] = '1;
+  head[43:32] = 12'hFFF;
+  head[59:44] = 16'hFFFF;
+  beats = '{head};
+  tags.push_back(beats_command(beats));
+  head[59:44] = 16'h0000;
+  beats = '{head};
+  tags.push_back(beats_command(beats));
+  tags.push_back(write_bucket(0, 127, 16'hFFFF));
+  tags.push_back(write_bucket(0, 127, 16'h0000));
+  void'(barrier());
+  wait_commands();
+  foreach (tags[i]) expect_completion(tags[i], CODE_NONE, 0, "setup at the limits");
+  tags.delete();
+
+  // Add routes whose beat 0 has every reserved bit set and whose prefix has
+  // every bit beyond its length set
+  step("route adds in VRFs 0, 1022 and 1023");
+  begin
+    limit_route_t adds[$];
+    adds = '{
+        '{10'd1023, FAMILY_IPV4, 32, {96'd0, 32'hFFFF_FFFF}, hop_target(16'hFFFF)},
+        '{10'd0, FAMILY_IPV4, 32, 128'd0, hop_target(0)},
+        '{10'd1023, FAMILY_IPV6, 128, ONES, hop_target(0)},
+        '{10'd1023, FAMILY_IPV6, 1, ONES, hop_target(1)},
+        '{10'd1023, FAMILY_IPV4, 1, {96'd0, 32'h7FFF_FFFF}, hop_target(2)},
+        '{10'd1022, FAMILY_IPV4, 8, {96'd0, 32'h0AFF_FFFF}, hop_target(3)},
+        '{10'd1023, FAMILY_IPV6, 8, {8'h0A, 120'd0}, hop_target(4)},
+        '{10'd1022, FAMILY_IPV6, 0, ONES, hop_target(16'hFFFF)},
+        '{10'd1023, FAMILY_IPV4, 0, ONES, group_target(4095)},
+        '{10'd0, FAMILY_IPV4, 16, {96'd0, 32'hC0A8_FFFF}, group_target(0)}
+    };
+    foreach (adds[i]) begin
+      head = beat_route(OP_ROUTE_ADD, 0, adds[i].vrf, adds[i].family, 8'(adds[i].length),
+                        adds[i].target, 0);
+      head[31:24] = 8'hFF;
+      head[127:68] = '1;
+      beats = '{head, adds[i].prefix};
+      tags.push_back(beats_command(beats));
+      installed.push_back('{adds[i].vrf, adds[i].family, adds[i].length,
+                            mask_prefix(adds[i].prefix, adds[i].family, adds[i].length)});
+    end
+  end
+  wait_commands();
+  foreach (tags[i]) expect_completion(tags[i], CODE_NONE, 0, "route add at the limits");
+  tags.delete();
+
+  // Check each answer against the routes as the test placed them
+  step("lookups at the ends of each route");
+  key = random_key(1023, FAMILY_IPV4, {96'd0, 32'hFFFF_FFFF});
+  expect_lookup(key, route_result(key, 1, 32, 0, 0, 16'hFFFF, HIGH_DATA), "VRF 1023 /32 at all ones");
+  key = random_key(0, FAMILY_IPV4, 128'd0);
+  expect_lookup(key, route_result(key, 1, 32, 0, 0, 0, LOW_DATA), "VRF 0 /32 at zero");
+  key = random_key(0, FAMILY_IPV4, 128'd1);
+  expect_lookup(key, miss_result(key), "VRF 0 next to its /32");
+  key = random_key(1023, FAMILY_IPV6, ONES);
+  expect_lookup(key, route_result(key, 1, 128, 0, 0, 0, LOW_DATA), "VRF 1023 IPv6 /128");
+  key = random_key(1023, FAMILY_IPV6, ONES - 1);
+  expect_lookup(key, route_result(key, 1, 1, 0, 0, 1, port_hop_data(1)), "VRF 1023 IPv6 /1");
+  key = random_key(1023, FAMILY_IPV6, {1'b0, {127{1'b1}}});
+  expect_lookup(key, miss_result(key), "VRF 1023 IPv6 below its /1");
+  key = random_key(1023, FAMILY_IPV6, {8'h0A, 120'd77});
+  expect_lookup(key, route_result(key, 1, 8, 0, 0, 4, port_hop_data(4)), "VRF 1023 IPv6 /8");
+  key = random_key(1023, FAMILY_IPV4, {96'd0, 32'h0A00_0001});
+  expect_lookup(key, route_result(key, 1, 1, 0, 0, 2, port_hop_data(2)), "VRF 1023 IPv4 /1");
+  key = random_key(1022, FAMILY_IPV4, {96'd0, 32'h0A00_0001});
+  expect_lookup(key, route_result(key, 1, 8, 0, 0, 3, port_hop_data(3)), "VRF 1022 IPv4 /8");
+  key = random_key(1022, FAMILY_IPV4, {96'd0, 32'h0B00_0001});
+  expect_lookup(key, miss_result(key), "VRF 1022 IPv4 without a default");
+  key = random_key(1022, FAMILY_IPV6, {8'h0A, 120'd1});
+  expect_lookup(key, route_result(key, 1, 0, 0, 0, 16'hFFFF, HIGH_DATA), "VRF 1022 IPv6 default");
+  key = random_key(1021, FAMILY_IPV6, {8'h0A, 120'd1});
+  expect_lookup(key, miss_result(key), "VRF 1021 empty");
+
+  // Group 4095 splits its buckets at 64, with hop 0 in the low half
+  step("VRF 1023 default through group 4095");
+  bucket_keys(1023, {96'd0, 32'h8000_0000}, 1, bucket_key);
+  observe_buckets(bucket_key, seen_hop, seen_hit);
+  for (int b = 0; b < BUCKET_COUNT; b++)
+    model.check(seen_hit[b] && seen_hop[b] == (b < 64 ? 16'h0000 : 16'hFFFF), $sformatf(
+                "group 4095 bucket %0d: expected hop %0d, seen hit %0d hop %0d",
+                b,
+                b < 64 ? 0 : 65535,
+                seen_hit[b],
+                seen_hop[b]
+                ));
+  key = bucket_key[127];
+  expect_lookup(key, route_result(key, 1, 0, 1, 4095, 16'hFFFF, HIGH_DATA),
+                "VRF 1023 default in bucket 127 of group 4095");
+
+  step("group 0 with one bucket rewritten");
+  bucket_keys(0, {96'd0, 32'hC0A8_0000}, 16, bucket_key);
+  observe_buckets(bucket_key, seen_hop, seen_hit);
+  for (int b = 0; b < BUCKET_COUNT; b++)
+    model.check(seen_hit[b] && seen_hop[b] == (b == 127 ? 16'h0000 : 16'hFFFF), $sformatf(
+                "group 0 bucket %0d: expected hop %0d, seen hit %0d hop %0d",
+                b,
+                b == 127 ? 0 : 65535,
+                seen_hit[b],
+                seen_hop[b]
+                ));
+  probe_installed();
+
+  // Delete with reserved bits set, bits beyond the length set, and covering
+  // fields that a covering length of 0 must leave unread
+  step("route deletes at the limits");
+  begin
+    limit_delete_t deletes[$];
+    deletes = '{
+        '{10'd1023, FAMILY_IPV4, 32, {96'd0, 32'hFFFF_FFFF}, '{1'b1, 16'hFFFF}, 0},
+        '{10'd0, FAMILY_IPV4, 32, 128'd0, '{1'b1, 16'hFFFF}, 0},
+        '{10'd1023, FAMILY_IPV6, 128, ONES, hop_target(1), 1},
+        '{10'd1023, FAMILY_IPV4, 1, {96'd0, 32'h7FFF_FFFF}, '{1'b1, 16'hF000}, 0},
+        '{10'd1022, FAMILY_IPV6, 0, ONES, '{1'b1, 16'hFFFF}, 0}
+    };
+    foreach (deletes[i]) begin
+      head = beat_route(OP_ROUTE_DELETE, 0, deletes[i].vrf, deletes[i].family,
+                        8'(deletes[i].length), deletes[i].covering,
+                        8'(deletes[i].covering_length));
+      head[31:24] = 8'hFF;
+      head[127:76] = '1;
+      beats = '{head, deletes[i].prefix};
+      tags.push_back(beats_command(beats));
+      foreach (installed[j])
+      if (installed[j].vrf == deletes[i].vrf && installed[j].family == deletes[i].family &&
+          installed[j].length == deletes[i].length) begin
+        installed.delete(j);
+        break;
+      end
+    end
+  end
+  wait_commands();
+  foreach (tags[i]) expect_completion(tags[i], CODE_NONE, 0, "route delete at the limits");
+  tags.delete();
+
+  step("lookups after the deletes");
+  key = random_key(1023, FAMILY_IPV4, {96'd0, 32'hFFFF_FFFF});
+  bucket_keys(1023, {96'd0, 32'hFFFF_FFFF}, 32, bucket_key);
+  key = bucket_key[0];
+  expect_lookup(key, route_result(key, 1, 0, 1, 4095, 16'h0000, LOW_DATA),
+                "VRF 1023 all ones falls to the default, bucket 0");
+  key = random_key(0, FAMILY_IPV4, 128'd0);
+  expect_lookup(key, miss_result(key), "VRF 0 /32 deleted");
+  key = random_key(1023, FAMILY_IPV6, ONES);
+  expect_lookup(key, route_result(key, 1, 1, 0, 0, 1, port_hop_data(1)), "VRF 1023 /128 deleted");
+  bucket_keys(1023, {96'd0, 32'h0A00_0001}, 32, bucket_key);
+  key = bucket_key[64];
+  expect_lookup(key, route_result(key, 1, 0, 1, 4095, 16'hFFFF, HIGH_DATA),
+                "VRF 1023 IPv4 /1 deleted, default bucket 64");
+  key = random_key(1022, FAMILY_IPV6, {8'h0A, 120'd1});
+  expect_lookup(key, miss_result(key), "VRF 1022 IPv6 default deleted");
+  key = random_key(1022, FAMILY_IPV4, {96'd0, 32'h0A12_3456});
+  expect_lookup(key, route_result(key, 1, 8, 0, 0, 3, port_hop_data(3)), "VRF 1022 /8 kept");
+  probe_installed();
+endtask
+
+// Reset values, and the tables and groups that a reset in traffic leaves
+task automatic check_initial_registers(string what, logic [31:0] start_epoch,
+                                       logic [31:0] start_used[32]);
+  logic [11:0] address[$];
+  logic [31:0] expected[$];
+  logic [31:0] value;
+  logic [1:0] resp;
+  address = '{
+      REG_ID,
+      REG_VERSION,
+      REG_BUILD,
+      REG_SIZES,
+      REG_STATUS,
+      REG_ERR_LOG,
+      REG_ERR_COUNT,
+      REG_IRQ_STATUS,
+      REG_IRQ_ENABLE,
+      REG_HASH_SEED,
+      REG_HASH_ROTATE,
+      REG_EPOCH_INFLIGHT0,
+      REG_EPOCH_INFLIGHT1,
+      REG_LOOKUPS0,
+      REG_LOOKUPS1,
+      REG_COMMANDS,
+      REG_ACL_STATE
+  };
+  expected = '{
+      32'h4752_4642,
+      32'h0001_0000,
+      32'h0408_1000,
+      32'h070A_0C10,
+      32'h0000_006F,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0
+  };
+  for (int level = 0; level < 16; level++) begin
+    address.push_back(12'h180 + 12'(4 * level));
+    expected.push_back({16'd511, level == 0 ? 16'd0 : 16'd1});
+  end
+  for (int t = 0; t < ACL_TABLES; t++) begin
+    address.push_back(REG_ACL_TUPLE + 12'(4 * t));
+    expected.push_back(0);
+  end
+  foreach (address[i]) begin
+    registers.read(address[i], value, resp);
+    model.check(value == expected[i] && resp == RESP_OKAY, $sformatf(
+                "%s: register %03h expected %08h OKAY, seen %08h resp %0d",
+                what,
+                address[i],
+                expected[i],
+                value,
+                resp
+                ));
+  end
+  registers.read(REG_EPOCH, value, resp);
+  model.check(value == start_epoch && value[31:16] == 0 && resp == RESP_OKAY, $sformatf(
+              "%s: EPOCH expected %08h with limbo empty, seen %08h", what, start_epoch, value));
+  for (int level = 0; level < 16; level++)
+  for (int kind = 0; kind < 2; kind++) begin
+    registers.read(REG_NODE_USED + 12'(8 * level + 4 * kind), value, resp);
+    model.check(value == start_used[2*level+kind] && resp == RESP_OKAY, $sformatf(
+                "%s: %s[%0d] expected %0d as after the first initialization, seen %0d",
+                what,
+                kind == 0 ? "NODE_USED" : "RUN_USED",
+                level,
+                start_used[2*level+kind],
+                value
+                ));
+  end
+  model.check(!irq, $sformatf("%s: irq low", what));
+endtask
+
+task automatic test_reset_values();
+  logic [31:0] start_epoch;
+  logic [31:0] start_used[32];
+  logic [1:0] resp;
+  logic [15:0] tag;
+  key_data_t bucket_key[BUCKET_COUNT];
+  logic [15:0] seen_hop[BUCKET_COUNT];
+  bit seen_hit[BUCKET_COUNT];
+  key_data_t key;
+  route_t used[$];
+
+  // Take the occupancy of the empty tables as the reference
+  registers.read(REG_EPOCH, start_epoch, resp);
+  for (int i = 0; i < 32; i++) registers.read(REG_NODE_USED + 12'(4 * i), start_used[i], resp);
+  check_initial_registers("after the first initialization", start_epoch, start_used);
+
+  // Set every writable register and leave state in each table
+  for (int round = 0; round < 2; round++) begin
+    step($sformatf("round %0d: registers, errors, routes and groups", round));
+    port_hops(1, 8);
+    write_register(REG_IRQ_ENABLE, 32'h3);
+    write_register(REG_HASH_SEED, 32'h8BAD_F00D);
+    write_register(REG_HASH_ROTATE, 32'd13);
+    void'(raw_command(8'h7E, 2));
+    void'(member_command(OP_MEMBER_ADD, 4095, 5));
+    void'(member_command(OP_MEMBER_ADD, 4095, 6));
+    void'(member_command(OP_MEMBER_ADD, 0, 7));
+    void'(add_route(1023, FAMILY_IPV4, 0, 0, group_target(4095)));
+    void'(add_route(1023, FAMILY_IPV6, 0, 0, hop_target(1)));
+    void'(add_route(0, FAMILY_IPV4, 0, 0, group_target(0)));
+    void'(add_route(0, FAMILY_IPV6, 0, 0, hop_target(2)));
+    void'(add_route(1023, FAMILY_IPV4, 24, ipv4(10, 1, 2, 0), hop_target(3)));
+    void'(add_route(1023, FAMILY_IPV6, 48, {48'h2001_0db8_0001, 80'd0}, hop_target(4)));
+    void'(add_route(0, FAMILY_IPV4, 32, ipv4(192, 0, 2, 1), hop_target(8)));
+    wait_commands();
+    used = installed;
+    probe_installed();
+    check_register(REG_ERR_LOG);
+    check_register(REG_ERR_COUNT);
+    check_register(REG_IRQ_STATUS);
+    check_register(REG_COMMANDS);
+    check_register(REG_LOOKUPS0);
+    model.check(irq, "irq high before the reset");
+
+    // Reset while keys and a route command are in flight
+    step("reset in traffic");
+    feeder_focus = used;
+    start_feeder();
+    void'(add_route(1023, FAMILY_IPV4, 16, ipv4(10, 9, 0, 0), hop_target(5)));
+    repeat (40 + random.below(200)) @(negedge clk);
+    stop_feeder();
+    apply_reset(4 + random.below(4));
+    installed.delete();
+    feeder_focus.delete();
+    wait_ready();
+    check_initial_registers($sformatf("round %0d after the reset", round), start_epoch,
+                            start_used);
+
+    // Every VRF is empty again
+    step("tables after the reset");
+    foreach (used[i]) begin
+      key = key_near(used[i]);
+      expect_lookup(key, miss_result(key), $sformatf(
+                    "VRF %0d %s /%0d after the reset",
+                    used[i].vrf,
+                    used[i].family ? "IPv6" : "IPv4",
+                    used[i].length
+                    ));
+    end
+
+    // Groups have no members, so remove and replace find nothing and the
+    // first add or bucket write fills every bucket
+    step("groups after the reset");
+    tag = member_command(OP_MEMBER_REMOVE, 4095, 5);
+    wait_commands();
+    expect_completion(tag, CODE_NOT_MEMBER, 0, "remove from group 4095 after the reset");
+    tag = member_command(OP_MEMBER_REPLACE, 0, 7, 9);
+    wait_commands();
+    expect_completion(tag, CODE_NOT_MEMBER, 0, "replace in group 0 after the reset");
+    port_hops(1, 8);
+    void'(add_route(1023, FAMILY_IPV4, 8, ipv4(10, 0, 0, 0), group_target(4095)));
+    wait_commands();
+    bucket_keys(1023, ipv4(10, 0, 0, 0), 8, bucket_key);
+    observe_buckets(bucket_key, seen_hop, seen_hit);
+    for (int b = 0; b < BUCKET_COUNT; b++)
+      model.check(!seen_hit[b], $sformatf("group 4095 bucket %0d: expected a miss after the reset", b));
+    tag = write_bucket(4095, 9, 6);
+    wait_commands();
+    expect_completion(tag, CODE_NONE, 0, "first bucket write after the reset");
+    observe_buckets(bucket_key, seen_hop, seen_hit);
+    for (int b = 0; b < BUCKET_COUNT; b++)
+      model.check(seen_hit[b] && seen_hop[b] == 6, $sformatf(
+                  "group 4095 bucket %0d: expected hop 6 in every bucket, seen hit %0d hop %0d",
+                  b,
+                  seen_hit[b],
+                  seen_hop[b]
+                  ));
+    tag = member_command(OP_MEMBER_ADD, 0, 7);
+    wait_commands();
+    expect_completion(tag, CODE_NONE, 0, "first member add to group 0 after the reset");
+    void'(delete_route(1023, FAMILY_IPV4, 8, ipv4(10, 0, 0, 0)));
+    void'(member_command(OP_MEMBER_REMOVE, 4095, 6));
+    void'(member_command(OP_MEMBER_REMOVE, 0, 7));
+    wait_commands();
+    limbo_empty();
+  end
+endtask
+
+// A completion waits for the last beat, also when beat 0 already fails
+task automatic send_held(beat_t beats[$], int unsigned gap, logic [7:0] code, string what);
+  logic [15:0] tag;
+  longint last_taken;
+  tag = commands.tag();
+  beats[0][23:8] = tag;
+  foreach (beats[i]) void'(plan.command_beat(beats[i], i == beats.size() - 1, 0));
+  plan.outstanding.delete();
+  plan.history.delete();
+  for (int i = 0; i < beats.size(); i++) begin
+    commands.push(beats[i], i == beats.size() - 1);
+    while (commands.busy()) @(negedge clk);
+    if (i == beats.size() - 1) last_taken = cycle;
+    else begin
+      repeat (gap) @(negedge clk);
+      model.check(!model.code_of_tag.exists(tag) && !completion_if.tvalid, $sformatf(
+                  "%s: completion before beat %0d of %0d was offered", what, i + 1, beats.size()));
+    end
+  end
+  wait_commands();
+  expect_completion(tag, code, 0, what);
+  model.check(watched_done.exists(tag) && watched_done[tag] >= last_taken - 1, $sformatf(
+              "%s: completion in cycle %0d, last beat taken by cycle %0d",
+              what,
+              watched_done.exists(tag) ? watched_done[tag] : -1,
+              last_taken
+              ));
+endtask
+
+task automatic test_held_beats();
+  beat_t head;
+  beat_t beats[$];
+  logic [31:0] count_before;
+  port_hops(1, 8);
+  void'(add_route(6, FAMILY_IPV4, 16, ipv4(10, 6, 0, 0), hop_target(1)));
+  void'(add_route(6, FAMILY_IPV6, 32, {32'h2001_0db8, 96'd0}, hop_target(2)));
+  wait_commands();
+  feeder_focus = '{'{6, FAMILY_IPV4, 16, ipv4(10, 6, 0, 0)}, '{6, FAMILY_IPV6, 32, {32'h2001_0db8, 96'd0}}};
+  start_feeder();
+  port_watch_on = 1;
+  count_before = model.completions_sent;
+
+  step("bad opcode of four beats, 300 cycles apart");
+  beats = '{beat_head(8'h7E, 0), 128'd1, 128'd2, 128'd3};
+  send_held(beats, 300, CODE_BAD_OPCODE, "bad opcode");
+
+  step("route adds that fail their fields at beat 0");
+  head = beat_route(OP_ROUTE_ADD, 0, 6, FAMILY_IPV4, 40, hop_target(1), 0);
+  beats = '{head, ipv4(10, 6, 1, 0)};
+  send_held(beats, 500, CODE_BAD_FIELD, "IPv4 length 40");
+  head = beat_route(OP_ROUTE_ADD, 0, 6, FAMILY_IPV4, 24, group_target(4096), 0);
+  beats = '{head, ipv4(10, 6, 1, 0)};
+  send_held(beats, 500, CODE_BAD_FIELD, "group 4096");
+  head = beat_route(OP_ROUTE_DELETE, 0, 6, FAMILY_IPV4, 16, hop_target(1), 16);
+  beats = '{head, ipv4(10, 6, 0, 0)};
+  send_held(beats, 500, CODE_BAD_FIELD, "covering length equal to the length");
+
+  step("frames one beat too long and an unsupported command");
+  head = beat_route(OP_ROUTE_ADD, 0, 6, FAMILY_IPV4, 24, hop_target(1), 0);
+  beats = '{head, ipv4(10, 6, 1, 0), 128'd0};
+  send_held(beats, 400, CODE_BAD_FRAME, "route add of three beats");
+  beats = '{beat_head(OP_BARRIER, 0), 128'd0};
+  send_held(beats, 400, CODE_BAD_FRAME, "barrier of two beats");
+  beats = '{beat_head(OP_ACL_INSERT, 0), 128'd0, 128'd0, 128'd0};
+  send_held(beats, 200, CODE_UNSUPPORTED, "ACL insert");
+
+  // Valid commands whose effect must wait for their last beat
+  step("valid commands with the last beat held");
+  head = beat_head(OP_NEXT_HOP_WRITE, 0);
+  head[47:32] = 16'd1;
+  beats = '{head, 128'h0000_0000_0000_0000_5555_AAAA_0000_0001};
+  send_held(beats, 600, CODE_NONE, "next-hop write");
+  head = beat_route(OP_ROUTE_ADD, 0, 6, FAMILY_IPV4, 24, hop_target(3), 0);
+  beats = '{head, ipv4(10, 6, 1, 0)};
+  send_held(beats, 600, CODE_NONE, "route add");
+  installed.push_back('{6, FAMILY_IPV4, 24, ipv4(10, 6, 1, 0)});
+  feeder_focus.push_back('{6, FAMILY_IPV4, 24, ipv4(10, 6, 1, 0)});
+  head = beat_route(OP_ROUTE_DELETE, 0, 6, FAMILY_IPV4, 24, hop_target(1), 16);
+  beats = '{head, ipv4(10, 6, 1, 0)};
+  send_held(beats, 600, CODE_NONE, "route delete");
+  installed.pop_back();
+
+  stop_feeder();
+  port_watch_on = 0;
+  model.check(model.completions_sent == count_before + 10, $sformatf(
+              "%0d completions for 10 commands", model.completions_sent - count_before));
+  check_register(REG_COMMANDS);
+  check_register(REG_ERR_COUNT);
+  probe_installed();
+  feeder_focus.delete();
+endtask
+
+// Member add, remove, replace and bucket write up to 128 members
+task automatic check_member_add(logic [15:0] previous[BUCKET_COUNT], logic [15:0] current[BUCKET_COUNT],
+                                bit hit[BUCKET_COUNT], logic [15:0] added, int unsigned members,
+                                string what);
+  int unsigned held[logic [15:0]];
+  int unsigned quota;
+  bit ok;
+  ok = 1;
+  quota = BUCKET_COUNT / (members + 1);
+  for (int b = 0; b < BUCKET_COUNT; b++) begin
+    held[current[b]]++;
+    if (!hit[b] || (members != 0 && current[b] != previous[b] && current[b] != added)) ok = 0;
+  end
+  if (!held.exists(added) || held[added] != quota || held.num() != members + 1) ok = 0;
+  foreach (held[hop]) if (hop != added && held[hop] != quota && held[hop] != quota + 1) ok = 0;
+  model.check(ok, $sformatf(
+              "%s: hop %0d should take exactly %0d buckets from the others, each left with %0d or %0d, and %0d members (seen %0d members, %0d buckets of the new one)",
+              what,
+              added,
+              quota,
+              quota,
+              quota + 1,
+              members + 1,
+              held.num(),
+              held.exists(
+                  added
+              ) ? held[added] : 0
+              ));
+endtask
+
+task automatic check_only_moved(logic [15:0] previous[BUCKET_COUNT], logic [15:0] current[BUCKET_COUNT],
+                                bit hit[BUCKET_COUNT], logic [15:0] moved, logic [15:0] into,
+                                int unsigned members, string what);
+  int unsigned held[logic [15:0]];
+  bit ok;
+  ok = 1;
+  for (int b = 0; b < BUCKET_COUNT; b++) begin
+    held[current[b]]++;
+    if (!hit[b] || current[b] == moved) ok = 0;
+    if (previous[b] != moved && current[b] != previous[b]) ok = 0;
+    if (into != moved && previous[b] == moved && current[b] != into) ok = 0;
+  end
+  model.check(ok && held.num() == members, $sformatf(
+              "%s: only the buckets of hop %0d may change, %0d members expected, %0d seen",
+              what,
+              moved,
+              members,
+              held.num()
+              ));
+endtask
+
+task automatic test_group_limits();
+  localparam logic [11:0] GROUP = 4095;
+  localparam int unsigned FIRST = 2000;
+  key_data_t bucket_key[BUCKET_COUNT];
+  logic [15:0] previous[BUCKET_COUNT];
+  logic [15:0] current[BUCKET_COUNT];
+  bit hit[BUCKET_COUNT];
+  logic [15:0] tag;
+  logic [15:0] order[$];
+  void'(add_route(1023, FAMILY_IPV4, 8, ipv4(10, 0, 0, 0), group_target(GROUP)));
+  void'(add_route(1023, FAMILY_IPV4, 8, ipv4(11, 0, 0, 0), group_target(GROUP - 1)));
+  wait_commands();
+  bucket_keys(1023, ipv4(10, 0, 0, 0), 8, bucket_key);
+  for (int b = 0; b < BUCKET_COUNT; b++) previous[b] = '0;
+
+  // Grow the group one member at a time and check every bucket
+  step("member adds up to 128 members");
+  for (int members = 0; members < BUCKET_COUNT; members++) begin
+    tag = member_command(OP_MEMBER_ADD, GROUP, 16'(FIRST + 3 * members));
+    wait_commands();
+    expect_completion(tag, CODE_NONE, 0, $sformatf("add of member %0d", members + 1));
+    observe_buckets(bucket_key, current, hit);
+    check_member_add(previous, current, hit, 16'(FIRST + 3 * members), members,
+                     $sformatf("add to %0d members", members));
+    previous = current;
+    if (members % 32 == 31) step($sformatf("%0d members", members + 1));
+  end
+
+  step("full group and repeated member");
+  tag = member_command(OP_MEMBER_ADD, GROUP, 16'hFFFF);
+  wait_commands();
+  expect_completion(tag, CODE_GROUP_FULL, 0, "add to 128 members");
+  tag = member_command(OP_MEMBER_ADD, GROUP, 16'(FIRST + 30));
+  wait_commands();
+  expect_completion(tag, CODE_NONE, 1, "add of a member already present");
+  tag = member_command(OP_MEMBER_REPLACE, GROUP, 16'(FIRST + 30), 16'(FIRST + 33));
+  wait_commands();
+  expect_completion(tag, CODE_MEMBER_EXISTS, 0, "replace by a member already present");
+  tag = member_command(OP_MEMBER_REPLACE, GROUP, 16'(FIRST + 31), 16'hFFFF);
+  wait_commands();
+  expect_completion(tag, CODE_NOT_MEMBER, 0, "replace of a hop that is not a member");
+  tag = member_command(OP_MEMBER_REPLACE, GROUP, 16'(FIRST + 30), 16'hFFFF);
+  wait_commands();
+  expect_completion(tag, CODE_NONE, 0, "replace by hop 65535");
+  observe_buckets(bucket_key, current, hit);
+  check_only_moved(previous, current, hit, 16'(FIRST + 30), 16'hFFFF, 128, "replace in a full group");
+  previous = current;
+
+  // Shrink it in a scattered order
+  step("member removes down to one member");
+  for (int i = 0; i < BUCKET_COUNT; i++) order.push_back(16'(FIRST + 3 * ((i * 37) % 128)));
+  foreach (order[i]) if (order[i] == 16'(FIRST + 30)) order[i] = 16'hFFFF;
+  for (int i = 0; i < BUCKET_COUNT - 1; i++) begin
+    tag = member_command(OP_MEMBER_REMOVE, GROUP, order[i]);
+    wait_commands();
+    expect_completion(tag, CODE_NONE, 0, $sformatf("remove at %0d members", 128 - i));
+    observe_buckets(bucket_key, current, hit);
+    check_only_moved(previous, current, hit, order[i], order[i], 127 - i,
+                     $sformatf("remove at %0d members", 128 - i));
+    previous = current;
+    if (i % 32 == 31) step($sformatf("%0d members left", 127 - i));
+  end
+  tag = member_command(OP_MEMBER_REMOVE, GROUP, order[0]);
+  wait_commands();
+  expect_completion(tag, CODE_NOT_MEMBER, 0, "remove of a member removed before");
+  tag = member_command(OP_MEMBER_REMOVE, GROUP, order[127]);
+  wait_commands();
+  expect_completion(tag, CODE_NONE, 0, "remove of the last member");
+  observe_buckets(bucket_key, current, hit);
+  foreach (hit[b]) model.check(!hit[b], $sformatf("bucket %0d: expected a miss in the emptied group", b));
+
+  // Bucket writes that take every bucket from one member
+  step("bucket writes that retire a member");
+  bucket_keys(1023, ipv4(11, 0, 0, 0), 8, bucket_key);
+  for (int member = 0; member < 5; member++)
+    void'(member_command(OP_MEMBER_ADD, GROUP - 1, 16'(100 + member)));
+  wait_commands();
+  observe_buckets(bucket_key, previous, hit);
+  for (int b = 0; b < BUCKET_COUNT; b++)
+    if (previous[b] == 16'd102) void'(write_bucket(GROUP - 1, 7'(b), 16'd104));
+  void'(write_bucket(GROUP - 1, 0, 16'd103));
+  wait_commands();
+  tag = member_command(OP_MEMBER_REMOVE, GROUP - 1, 102);
+  wait_commands();
+  expect_completion(tag, CODE_NOT_MEMBER, 0, "remove of a hop that bucket writes retired");
+  observe_buckets(bucket_key, previous, hit);
+  tag = member_command(OP_MEMBER_REMOVE, GROUP - 1, 103);
+  wait_commands();
+  expect_completion(tag, CODE_NONE, 0, "remove after the member order changed");
+  observe_buckets(bucket_key, current, hit);
+  check_only_moved(previous, current, hit, 103, 103, 3, "remove after the member order changed");
+  tag = member_command(OP_MEMBER_ADD, GROUP - 1, 16'hFFFF);
+  wait_commands();
+  expect_completion(tag, CODE_NONE, 0, "add of hop 65535 to uneven buckets");
+  previous = current;
+  observe_buckets(bucket_key, current, hit);
+  check_member_add(previous, current, hit, 16'hFFFF, 3, "add of hop 65535 to three members");
+endtask
+
 `GR_TEST("hash_change", test_hash_change())
 `GR_TEST("ipv4_upper", test_ipv4_upper())
 `GR_TEST("ready_valid", test_ready_valid())
 `GR_TEST("init_time", test_init_time())
 `GR_TEST("unsupported", test_unsupported())
+`GR_TEST("field_limits", test_field_limits())
+`GR_TEST("reset_values", test_reset_values())
+`GR_TEST("held_beats", test_held_beats())
+`GR_TEST("group_limits", test_group_limits())
