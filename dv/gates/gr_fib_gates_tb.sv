@@ -49,6 +49,51 @@ module gr_fib_gates_tb;
   localparam int RULE_PROTOCOL = 6;
   localparam int RULE_NEXT_HOP = 2;
 
+  // ACL rule model
+  localparam int RULE_IDS = 8;
+  localparam int ABSENT_RULE = 7;
+  localparam int STAGE_DEPTH = 4;
+  localparam int CROWDED_TABLE = 1;
+  localparam logic [1:0] PERMIT = 2'd0;
+  localparam logic [1:0] DENY = 2'd1;
+  localparam logic [1:0] REDIRECT = 2'd2;
+  localparam logic [1:0] REMARK = 2'd3;
+
+  // Completion codes
+  localparam logic [7:0] BAD_OPCODE = 8'd1;
+  localparam logic [7:0] BAD_FRAME = 8'd2;
+  localparam logic [7:0] BAD_FIELD = 8'd3;
+  localparam logic [7:0] UNSUPPORTED = 8'd6;
+  localparam logic [7:0] NOT_FOUND = 8'd7;
+  localparam logic [7:0] TABLE_FULL = 8'd8;
+  localparam logic [7:0] STAGE_FULL = 8'd9;
+  localparam logic [7:0] NOT_MEMBER = 8'd10;
+  localparam logic [7:0] MEMBER_EXISTS = 8'd12;
+  localparam logic [7:0] RULE_EXISTS = 8'd13;
+  localparam logic [7:0] TABLE_BUSY = 8'd14;
+
+  // Register addresses
+  localparam logic [11:0] STATUS = 12'h010;
+  localparam logic [11:0] ERR_LOG = 12'h014;
+  localparam logic [11:0] ERR_COUNT = 12'h018;
+  localparam logic [11:0] UNMAPPED = 12'h01C;
+  localparam logic [11:0] IRQ_STATUS = 12'h020;
+  localparam logic [11:0] IRQ_ENABLE = 12'h024;
+  localparam logic [11:0] HASH_SEED = 12'h030;
+  localparam logic [11:0] HASH_ROTATE = 12'h034;
+  localparam logic [11:0] LOOKUPS0 = 12'h050;
+  localparam logic [11:0] LOOKUPS1 = 12'h054;
+  localparam logic [11:0] COMMANDS = 12'h058;
+  localparam logic [11:0] ACL_STATE = 12'h060;
+  localparam logic [11:0] ACL_TUPLE = 12'h200;
+
+  // Reset during traffic
+  localparam int TRAFFIC_CYCLES = 40;
+  localparam int RESET_CYCLES = 4;
+  localparam int IDLE_CYCLES = 8;
+  localparam logic [31:0] STALE_SEED = 32'h1234_5678;
+  localparam logic [31:0] FRESH_SEED = 32'h0000_0015;
+
   logic clk = 1'b0;
   logic rst = 1'b1;
 
@@ -159,9 +204,46 @@ module gr_fib_gates_tb;
   logic [4:0] hash_rotate = '0;
 
   // ACL state as the testbench expects it
-  logic acl_visible = 1'b0;
+  typedef struct packed {
+    logic [15:0] rank;
+    logic [1:0]  action;
+    logic        target_ecmp;
+    logic [15:0] target;
+    logic [2:0]  traffic;
+    logic        vrf;
+    logic        family;
+    logic [3:0]  src_prefix;
+    logic [7:0]  src_len;
+    logic [3:0]  dst_prefix;
+    logic [7:0]  dst_len;
+    logic [15:0] sport_low;
+    logic [15:0] sport_high;
+    logic [15:0] dport_low;
+    logic [15:0] dport_high;
+    logic [7:0]  protocol;
+    logic        protocol_any;
+    logic [5:0]  dscp;
+    logic        dscp_any;
+    logic [2:0]  key_priority;
+    logic        priority_any;
+  } acl_rule_t;
+
   int unsigned acl_packets = 0;
   int unsigned acl_lookups = 0;
+  acl_rule_t rule_store[RULE_IDS];
+  logic rule_live[RULE_IDS];
+  logic rule_inserting[RULE_IDS];
+  logic rule_deleting[RULE_IDS];
+  int unsigned rule_packets[RULE_IDS];
+  int unsigned action_hits[4];
+  int unsigned staged_changes = 0;
+  logic acl_generation = 1'b0;
+
+  // Error and interrupt registers as the testbench expects them
+  int unsigned error_count = 0;
+  logic [31:0] error_log = '0;
+  logic [1:0] irq_status = '0;
+  logic [1:0] irq_enable = '0;
 
   // Sampled state of the current cycle
   int unsigned cycle_count = 0;
@@ -186,6 +268,8 @@ module gr_fib_gates_tb;
   logic [31:0] rdata_seen;
   logic [1:0] rresp_seen;
   logic checking_x = 1'b0;
+  logic irq_seen;
+  logic completion_wanted = 1'b0;
   logic acl_build = 1'b0;
   int unsigned keys_accepted[2] = '{0, 0};
   int unsigned completions = 0;
@@ -285,11 +369,15 @@ module gr_fib_gates_tb;
     r_fire = rready && (rvalid === 1'b1);
     rdata_seen = rdata;
     rresp_seen = rresp;
+    irq_seen = irq;
     @(posedge clk);
     #1;
     cycle_count++;
     if (cpl_fire) begin
       completions++;
+      if (!completion_wanted) begin
+        fail($sformatf("unexpected completion %h", cpl_seen));
+      end
     end
     for (int lane = 0; lane < 2; lane++) begin
       if (key_fire[lane]) begin
@@ -360,17 +448,52 @@ module gr_fib_gates_tb;
     return best;
   endfunction
 
-  // Match of the one ACL rule
-  function automatic logic acl_matches(input logic [KEY_W-1:0] key);
-    int unsigned source;
-    source = key[4+:V4_ADDR_W];
-    return acl_build && acl_visible && key[8] == RULE_VRF[0] && key[9] == 1'b0 &&
-        (source >> (V4_ADDR_W - RULE_SRC_LEN)) == (RULE_SRC_PREFIX >> (V4_ADDR_W - RULE_SRC_LEN)) &&
-        key[13:12] >= RULE_DPORT_LOW && key[13:12] <= RULE_DPORT_HIGH &&
-        key[21:14] == RULE_PROTOCOL;
+  // Prefix match on the address width of a family
+  function automatic logic prefix_matches(input int unsigned family, input int unsigned address,
+                                          input int unsigned prefix, input int unsigned length);
+    int unsigned width;
+    width   = family ? ADDR_W : V4_ADDR_W;
+    address = address & ((1 << width) - 1);
+    prefix  = prefix & ((1 << width) - 1);
+    return length == 0 || (address >> (width - length)) == (prefix >> (width - length));
   endfunction
 
-  // Reference lookup: longest match, the ACL redirect, then the ECMP bucket
+  function automatic logic rule_matches(input acl_rule_t rule, input logic [KEY_W-1:0] key);
+    logic matched;
+    matched = key[8] == rule.vrf && key[9] == rule.family;
+    matched &= prefix_matches(rule.family, key[7:4], rule.src_prefix, rule.src_len);
+    matched &= prefix_matches(rule.family, key[3:0], rule.dst_prefix, rule.dst_len);
+    matched &= key[11:10] >= rule.sport_low && key[11:10] <= rule.sport_high;
+    matched &= key[13:12] >= rule.dport_low && key[13:12] <= rule.dport_high;
+    matched &= rule.protocol_any || key[21:14] == rule.protocol;
+    matched &= rule.dscp_any || key[27:22] == rule.dscp;
+    matched &= rule.priority_any || key[30:28] == rule.key_priority;
+    return matched;
+  endfunction
+
+  // Visible rule that wins a key, or -1
+  // The highest rank wins, and the lower identifier between equal ranks.
+  function automatic int acl_winner(input logic [KEY_W-1:0] key);
+    int winner;
+    acl_rule_t candidate;
+    logic [15:0] best_rank;
+    logic matched;
+    winner = -1;
+    best_rank = '0;
+    if (acl_build) begin
+      for (int id = 0; id < RULE_IDS; id++) begin
+        candidate = rule_store[id];
+        matched   = rule_live[id] && rule_matches(candidate, key);
+        if (matched && (winner < 0 || candidate.rank > best_rank)) begin
+          winner = id;
+          best_rank = candidate.rank;
+        end
+      end
+    end
+    return winner;
+  endfunction
+
+  // Reference lookup: longest match, the ACL action, then the ECMP bucket
   function automatic logic [RESULT_W-1:0] reference(input logic [KEY_W-1:0] key);
     int best;
     int unsigned family;
@@ -378,6 +501,9 @@ module gr_fib_gates_tb;
     int unsigned target;
     logic hit;
     logic ecmp;
+    logic deny;
+    int winner;
+    acl_rule_t rule;
     logic [RESULT_W-1:0] result;
     family = key[9];
     address = key[3:0] & ((1 << (family ? ADDR_W : V4_ADDR_W)) - 1);
@@ -388,12 +514,28 @@ module gr_fib_gates_tb;
     ecmp = hit ? route_ecmp[best] : 1'b0;
     target = hit ? route_target[best] : 0;
 
-    if (acl_matches(key)) begin
+    deny = 1'b0;
+    winner = acl_winner(key);
+    if (winner >= 0) begin
       result[3] = 1'b1;
-      result[28:13] = 16'(RULE_ID);
-      hit = 1'b1;
-      ecmp = 1'b0;
-      target = RULE_NEXT_HOP;
+      result[28:13] = 16'(winner);
+      rule = rule_store[winner];
+      case (rule.action)
+        DENY: deny = 1'b1;
+        REDIRECT: begin
+          hit = 1'b1;
+          ecmp = rule.target_ecmp;
+          target = rule.target;
+        end
+        REMARK: result[6:4] = rule.traffic;
+        default: ;
+      endcase
+    end
+
+    // Deny clears every route field
+    if (deny) begin
+      result[1:0] = 2'd2;
+      return result;
     end
 
     if (hit && ecmp) begin
@@ -421,6 +563,7 @@ module gr_fib_gates_tb;
   // Queue the expected result of a key and count what it reaches
   task automatic queue_expected(input int lane, input logic [KEY_W-1:0] key);
     logic [RESULT_W-1:0] result;
+    acl_rule_t rule;
     if (expect_tail[lane] == EXPECT_DEPTH) begin
       fail("expected result store full");
       $finish;
@@ -431,7 +574,12 @@ module gr_fib_gates_tb;
     if (result[2] && result[29] == GROUP[0]) begin
       bucket_hits[flow_bucket(key)]++;
     end
-    if (acl_matches(key)) begin
+    if (acl_winner(key) >= 0) begin
+      rule = rule_store[acl_winner(key)];
+      rule_packets[acl_winner(key)]++;
+      action_hits[rule.action]++;
+    end
+    if (acl_winner(key) == RULE_ID) begin
       acl_packets++;
     end
     if (acl_build && key[8] == RULE_VRF[0] && key[9] == 1'b0) begin
@@ -583,6 +731,11 @@ module gr_fib_gates_tb;
 
   // Register write with all byte strobes
   task automatic write_register(input logic [11:0] address, input logic [31:0] value);
+    write_expect(address, value, 2'b00);
+  endtask
+
+  task automatic write_expect(input logic [11:0] address, input logic [31:0] value,
+                              input logic [1:0] expected);
     int unsigned wait_cycles;
     logic address_done;
     logic data_done;
@@ -614,7 +767,7 @@ module gr_fib_gates_tb;
     awvalid = 1'b0;
     wvalid  = 1'b0;
     checks++;
-    if (!response_done || !address_done || !data_done || bresp_seen !== 2'b00) begin
+    if (!response_done || !address_done || !data_done || bresp_seen !== expected) begin
       fail($sformatf("write of 0x%03h: response %0b resp %0d", address, response_done, bresp_seen));
     end
   endtask
@@ -628,6 +781,7 @@ module gr_fib_gates_tb;
     opcode = beats[7:0];
     beats[23:8] = tag;
     wait_cycles = 0;
+    completion_wanted = 1'b1;
     for (int beat = 0; beat < count; beat++) begin
       cmd_tdata  = beats[128*beat+:128];
       cmd_tlast  = (beat == count - 1);
@@ -642,6 +796,15 @@ module gr_fib_gates_tb;
     while (!cpl_fire && wait_cycles < INIT_LIMIT) begin
       step();
       wait_cycles++;
+    end
+    completion_wanted = 1'b0;
+    irq_status[1] = 1'b1;
+    if (code != 0) begin
+      irq_status[0] = 1'b1;
+      error_log = {tag, opcode, code};
+      if (error_count != 32'hFFFF_FFFF) begin
+        error_count++;
+      end
     end
     checks++;
     if (!cpl_fire) begin
@@ -672,6 +835,25 @@ module gr_fib_gates_tb;
     beats[159:128] = route_prefix[route];
     send_command(beats, 2, tag, 8'd0, '0);
     route_live[route] = 1'b1;
+  endtask
+
+  // Write the next hops, then the first routes behind a barrier
+  task automatic install_table(input logic [15:0] hop_tag, input logic [15:0] barrier_tag,
+                               input logic [15:0] route_tag);
+    logic [511:0] beats;
+    for (int index = 0; index < NEXT_HOPS; index++) begin
+      beats = '0;
+      beats[7:0] = 8'h10;
+      beats[47:32] = 16'(index);
+      beats[191:128] = 64'(nh_data[index]);
+      send_command(beats, 2, hop_tag + 16'(index), 8'd0, '0);
+    end
+    beats = '0;
+    beats[7:0] = 8'h20;
+    send_command(beats, 1, barrier_tag, 8'd0, '0);
+    for (int route = 0; route < FIRST_ROUTES; route++) begin
+      add_route(route, route_tag + 16'(route));
+    end
   endtask
 
   task automatic delete_route(input int route, input logic [15:0] tag);
@@ -727,6 +909,378 @@ module gr_fib_gates_tb;
     end
     $display("gates: group %0d buckets %0d %0d %0d %0d", group, group_bucket[group][0],
              group_bucket[group][1], group_bucket[group][2], group_bucket[group][3]);
+  endtask
+
+  // Register read with its expected response
+  task automatic expect_read(input logic [11:0] address, input logic [31:0] expected,
+                             input logic [1:0] expected_response);
+    logic [31:0] value;
+    logic [ 1:0] response;
+    read_register(address, value, response);
+    checks++;
+    if (value !== expected || response !== expected_response) begin
+      fail($sformatf(
+           "register 0x%03h read %h resp %0d, expected %h resp %0d",
+           address,
+           value,
+           response,
+           expected,
+           expected_response
+           ));
+    end else begin
+      $display("gates: register 0x%03h reads %h resp %0d", address, value, response);
+    end
+  endtask
+
+  // Check irq against the register copies two cycles after a change
+  task automatic expect_irq();
+    logic expected;
+    repeat (2) step();
+    expected = |(irq_status & irq_enable);
+    checks++;
+    if (irq_seen !== expected) begin
+      fail($sformatf(
+           "irq %b, expected %b with status %b and enable %b",
+           irq_seen,
+           expected,
+           irq_status,
+           irq_enable
+           ));
+    end
+  endtask
+
+  task automatic expect_error_registers();
+    expect_register(ERR_COUNT, error_count);
+    expect_register(ERR_LOG, error_log);
+    expect_register(IRQ_STATUS, {30'd0, irq_status});
+    expect_register(IRQ_ENABLE, {30'd0, irq_enable});
+    expect_irq();
+  endtask
+
+  task automatic expect_error_log();
+    expect_register(ERR_COUNT, error_count);
+    expect_register(ERR_LOG, error_log);
+  endtask
+
+  // Write IRQ_STATUS or IRQ_ENABLE and follow it in the copies
+  task automatic write_irq(input logic [11:0] address, input logic [1:0] value);
+    write_register(address, {30'd0, value});
+    if (address == IRQ_STATUS) begin
+      irq_status = irq_status & ~value;
+      expect_register(IRQ_STATUS, {30'd0, irq_status});
+    end else begin
+      irq_enable = value;
+      expect_register(IRQ_ENABLE, {30'd0, irq_enable});
+    end
+    expect_irq();
+  endtask
+
+  // Command of one beat with only an opcode and a group or rule field
+  task automatic short_command(input logic [7:0] opcode, input logic [63:0] fields, input int count,
+                               input logic [15:0] tag, input logic [7:0] code,
+                               input logic no_change);
+    logic [511:0] beats;
+    beats = '0;
+    beats[7:0] = opcode;
+    beats[95:32] = fields;
+    send_command(beats, count, tag, code, {95'd0, no_change});
+  endtask
+
+  // Route add with a length and beat count of its own
+  task automatic raw_route_add(input int unsigned family, input int unsigned length,
+                               input int count, input logic [15:0] tag, input logic [7:0] code);
+    logic [511:0] beats;
+    beats = '0;
+    beats[7:0] = 8'h01;
+    beats[42] = family[0];
+    beats[50:43] = 8'(length);
+    beats[67:52] = 16'd1;
+    send_command(beats, count, tag, code, '0);
+  endtask
+
+  // ECMP replace and bucket write, as the buckets must change
+  task automatic replace_member(input int unsigned group, input int unsigned old_member,
+                                input int unsigned new_member, input logic [15:0] tag,
+                                input logic [7:0] code);
+    short_command(8'h14, {20'd0, 16'(new_member), 16'(old_member), 12'(group)}, 1, tag, code, 1'b0);
+    if (code == 0) begin
+      for (int bucket = 0; bucket < BUCKETS; bucket++) begin
+        if (group_bucket[group][bucket] == old_member) begin
+          group_bucket[group][bucket] = new_member;
+        end
+      end
+    end
+    $display("gates: group %0d buckets %0d %0d %0d %0d", group, group_bucket[group][0],
+             group_bucket[group][1], group_bucket[group][2], group_bucket[group][3]);
+  endtask
+
+  task automatic write_bucket(input int unsigned group, input int unsigned bucket,
+                              input int unsigned member, input logic [15:0] tag);
+    logic seen[NEXT_HOPS];
+    short_command(8'h11, {29'd0, 16'(member), 7'(bucket), 12'(group)}, 1, tag, 8'd0, 1'b0);
+
+    // Fill an empty group, else set one bucket and count the members
+    if (group_members[group] == 0) begin
+      for (int index = 0; index < BUCKETS; index++) begin
+        group_bucket[group][index] = member;
+      end
+      group_members[group] = 1;
+    end else begin
+      group_bucket[group][bucket] = member;
+      for (int index = 0; index < NEXT_HOPS; index++) begin
+        seen[index] = 1'b0;
+      end
+      group_members[group] = 0;
+      for (int index = 0; index < BUCKETS; index++) begin
+        if (!seen[group_bucket[group][index]]) begin
+          seen[group_bucket[group][index]] = 1'b1;
+          group_members[group]++;
+        end
+      end
+    end
+    $display("gates: group %0d buckets %0d %0d %0d %0d, %0d members", group,
+             group_bucket[group][0], group_bucket[group][1], group_bucket[group][2],
+             group_bucket[group][3], group_members[group]);
+  endtask
+
+  // ACL rule of the first ACL phase
+  function automatic acl_rule_t first_rule();
+    acl_rule_t rule;
+    rule = '0;
+    rule.rank = 16'(RULE_RANK);
+    rule.action = REDIRECT;
+    rule.target = 16'(RULE_NEXT_HOP);
+    rule.vrf = RULE_VRF[0];
+    rule.src_prefix = 4'(RULE_SRC_PREFIX);
+    rule.src_len = 8'(RULE_SRC_LEN);
+    rule.sport_high = 16'd3;
+    rule.dport_low = 16'(RULE_DPORT_LOW);
+    rule.dport_high = 16'(RULE_DPORT_HIGH);
+    rule.protocol = 8'(RULE_PROTOCOL);
+    rule.dscp_any = 1'b1;
+    rule.priority_any = 1'b1;
+    return rule;
+  endfunction
+
+  // Rule with every field open, in a VRF and family
+  function automatic acl_rule_t open_rule(input int unsigned vrf, input int unsigned family,
+                                          input int unsigned rank, input logic [1:0] action);
+    acl_rule_t rule;
+    rule = '0;
+    rule.rank = 16'(rank);
+    rule.action = action;
+    rule.vrf = vrf[0];
+    rule.family = family[0];
+    rule.sport_high = 16'd3;
+    rule.dport_high = 16'd3;
+    rule.protocol_any = 1'b1;
+    rule.dscp_any = 1'b1;
+    rule.priority_any = 1'b1;
+    return rule;
+  endfunction
+
+  // Rule of the IPv6 table whose hashed fields are all alike
+  // Source 1/1, destination 01/2 and protocol 6 are what the tuple of
+  // table 1 hashes, so every one of these rules shares one bucket pair.
+  function automatic acl_rule_t crowded_rule(input int unsigned id);
+    acl_rule_t rule;
+    rule = open_rule(0, 1, 1, PERMIT);
+    rule.src_prefix = 4'b1000;
+    rule.src_len = 8'd1;
+    rule.dst_prefix = 4'b0100;
+    rule.dst_len = 8'd2;
+    rule.protocol_any = 1'b0;
+    rule.protocol = 8'd6;
+    case (id)
+      1: begin
+        rule.rank = 16'd2;
+        rule.action = DENY;
+        rule.dst_prefix = 4'b0110;
+        rule.dst_len = 8'd3;
+      end
+      2: begin
+        rule.rank = 16'd3;
+        rule.action = REMARK;
+        rule.traffic = 3'd2;
+        rule.dst_prefix = 4'b0101;
+        rule.dst_len = 8'd4;
+      end
+      3: begin
+        rule.rank = 16'd2;
+        rule.action = REDIRECT;
+        rule.target = 16'd3;
+        rule.dst_len = 8'd3;
+        rule.sport_high = 16'd1;
+      end
+      4: begin
+        rule.rank = 16'd3;
+        rule.action = DENY;
+        rule.dst_prefix = 4'b0111;
+        rule.dst_len = 8'd4;
+        rule.sport_low = 16'd1;
+        rule.sport_high = 16'd2;
+      end
+      6: begin
+        rule.rank = 16'd3;
+        rule.action = REDIRECT;
+        rule.target_ecmp = 1'b1;
+        rule.target = 16'(GROUP);
+        rule.dport_low = 16'd3;
+      end
+      ABSENT_RULE: begin
+        rule.rank   = 16'd3;
+        rule.action = DENY;
+      end
+      default: ;
+    endcase
+    return rule;
+  endfunction
+
+  // ACL staging as the tables must change
+  task automatic stage_insert(input int unsigned id, input acl_rule_t rule);
+    rule_store[id] = rule;
+    rule_inserting[id] = 1'b1;
+    staged_changes++;
+  endtask
+
+  task automatic apply_commit();
+    for (int id = 0; id < RULE_IDS; id++) begin
+      rule_live[id] = (rule_live[id] && !rule_deleting[id]) || rule_inserting[id];
+      rule_inserting[id] = 1'b0;
+      rule_deleting[id] = 1'b0;
+    end
+    if (staged_changes != 0) begin
+      acl_generation = !acl_generation;
+    end
+    staged_changes = 0;
+  endtask
+
+  task automatic apply_discard();
+    for (int id = 0; id < RULE_IDS; id++) begin
+      rule_inserting[id] = 1'b0;
+      rule_deleting[id]  = 1'b0;
+    end
+    staged_changes = 0;
+  endtask
+
+  function automatic logic [31:0] acl_state();
+    int unsigned present;
+    present = 0;
+    for (int id = 0; id < RULE_IDS; id++) begin
+      if (rule_live[id] || rule_inserting[id]) begin
+        present++;
+      end
+    end
+    return {16'(present), 8'(staged_changes), 7'd0, acl_generation};
+  endfunction
+
+  // ACL commands
+  task automatic insert_rule(input int unsigned id, input acl_rule_t rule,
+                             input int unsigned acl_table, input logic [15:0] tag,
+                             input logic [7:0] code);
+    logic [511:0] beats;
+    beats = '0;
+    beats[7:0] = 8'h30;
+    beats[36:32] = 5'(acl_table);
+    beats[55:40] = 16'(id);
+    beats[71:56] = rule.rank;
+    beats[73:72] = rule.action;
+    beats[74] = rule.target_ecmp;
+    beats[90:75] = rule.target;
+    beats[93:91] = rule.traffic;
+    beats[105:96] = 10'(rule.vrf);
+    beats[106] = rule.family;
+    beats[128+:128] = 128'(rule.src_prefix);
+    beats[256+:128] = 128'(rule.dst_prefix);
+    beats[391:384] = rule.src_len;
+    beats[399:392] = rule.dst_len;
+    beats[415:400] = rule.sport_low;
+    beats[431:416] = rule.sport_high;
+    beats[447:432] = rule.dport_low;
+    beats[463:448] = rule.dport_high;
+    beats[471:464] = rule.protocol;
+    beats[472] = rule.protocol_any;
+    beats[478:473] = rule.dscp;
+    beats[479] = rule.dscp_any;
+    beats[482:480] = rule.key_priority;
+    beats[483] = rule.priority_any;
+    $display("gates: insert rule %0d into table %0d, code %0d expected", id, acl_table, code);
+    send_command(beats, 4, tag, code, '0);
+    if (code == 0) begin
+      stage_insert(id, rule);
+    end
+  endtask
+
+  task automatic delete_rule(input int unsigned id, input logic [15:0] tag, input logic [7:0] code);
+    $display("gates: delete rule %0d, code %0d expected", id, code);
+    short_command(8'h31, {40'd0, 16'(id), 8'd0}, 1, tag, code, 1'b0);
+    if (code == 0) begin
+      if (rule_inserting[id]) begin
+        rule_inserting[id] = 1'b0;
+      end else begin
+        rule_deleting[id] = 1'b1;
+      end
+      staged_changes++;
+    end
+  endtask
+
+  task automatic commit_rules(input logic [15:0] tag);
+    $display("gates: ACL commit of %0d changes", staged_changes);
+    short_command(8'h32, '0, 1, tag, 8'd0, staged_changes == 0);
+    apply_commit();
+    expect_register(ACL_STATE, acl_state());
+  endtask
+
+  task automatic discard_rules(input logic [15:0] tag);
+    $display("gates: ACL discard of %0d changes", staged_changes);
+    short_command(8'h33, '0, 1, tag, 8'd0, staged_changes == 0);
+    apply_discard();
+    expect_register(ACL_STATE, acl_state());
+  endtask
+
+  // Tuple of a acl_table, in the ACL_TUPLE layout
+  task automatic set_tuple(input int unsigned acl_table, input logic [19:0] tuple,
+                           input logic [15:0] tag, input logic [7:0] code);
+    $display("gates: tuple %05h for table %0d, code %0d expected", tuple, acl_table, code);
+    short_command(8'h34, {36'd0, tuple, 3'd0, 5'(acl_table)}, 1, tag, code, 1'b0);
+  endtask
+
+  // Counter read of a rule, which restarts its counts
+  task automatic read_counter(input int unsigned id, input logic [15:0] tag);
+    logic [511:0] beats;
+    beats = '0;
+    beats[7:0] = 8'h40;
+    beats[55:40] = 16'(id);
+    $display("gates: counter of rule %0d, %0d packets expected", id, rule_packets[id]);
+    send_command(beats, 1, tag, 8'd0, {
+                 48'(rule_packets[id] * PACKET_LENGTH), 32'(rule_packets[id]), 16'd0});
+    rule_packets[id] = 0;
+  endtask
+
+  // Return the expected state to what reset and initialization leave
+  task automatic reset_model();
+    for (int route = 0; route < ROUTES; route++) begin
+      route_live[route] = 1'b0;
+    end
+    for (int id = 0; id < RULE_IDS; id++) begin
+      rule_live[id] = 1'b0;
+      rule_inserting[id] = 1'b0;
+      rule_deleting[id] = 1'b0;
+      rule_packets[id] = 0;
+    end
+    group_members = '{0, 0};
+    hash_seed = '0;
+    hash_rotate = '0;
+    staged_changes = 0;
+    acl_generation = 1'b0;
+    error_count = 0;
+    error_log = '0;
+    irq_status = '0;
+    irq_enable = '0;
+    keys_accepted = '{0, 0};
+    completions = 0;
+    expect_head[0] = expect_tail[0];
+    expect_head[1] = expect_tail[1];
   endtask
 
   // Offer keys on both lanes until each is taken, and queue their expected results
@@ -799,6 +1353,18 @@ module gr_fib_gates_tb;
     drain_results();
   endtask
 
+  // Check that some lookup was decided by each action
+  task automatic check_action_reach();
+    checks++;
+    for (int action = 0; action < 4; action++) begin
+      if (action_hits[action] == 0) begin
+        fail($sformatf("no lookup was decided by action %0d", action));
+      end
+    end
+    $display("gates: lookups decided by permit %0d, deny %0d, redirect %0d, remark %0d",
+             action_hits[PERMIT], action_hits[DENY], action_hits[REDIRECT], action_hits[REMARK]);
+  endtask
+
   // Check that the lookups reached every bucket of the group
   task automatic check_bucket_reach();
     checks++;
@@ -864,6 +1430,10 @@ module gr_fib_gates_tb;
     logic [511:0] beats;
     int unsigned init_cycles;
     int unsigned key_wait;
+    int unsigned wait_cycles;
+    acl_rule_t rule;
+    logic [511:0] traffic_beats;
+    int unsigned beat;
 
     key_tvalid = '{1'b0, 1'b0};
     key_tdata = '{'0, '0};
@@ -871,6 +1441,7 @@ module gr_fib_gates_tb;
     group_members = '{0, 0};
     bucket_hits = '{0, 0, 0, 0};
     acl_build = $test$plusargs("acl");
+    reset_model();
 
     // Hold reset for eight cycles from unknown state
     $display("gates: reset");
@@ -942,19 +1513,7 @@ module gr_fib_gates_tb;
 
     // Write the next hops, then the routes behind a barrier
     $display("gates: next-hop writes, barrier and route adds");
-    for (int index = 0; index < NEXT_HOPS; index++) begin
-      beats = '0;
-      beats[7:0] = 8'h10;
-      beats[47:32] = 16'(index);
-      beats[191:128] = 64'(nh_data[index]);
-      send_command(beats, 2, 16'(100 + index), 8'd0, '0);
-    end
-    beats = '0;
-    beats[7:0] = 8'h20;
-    send_command(beats, 1, 16'd200, 8'd0, '0);
-    for (int route = 0; route < FIRST_ROUTES; route++) begin
-      add_route(route, 16'(300 + route));
-    end
+    install_table(16'd100, 16'd200, 16'd300);
 
     $display("gates: %0d lookups per lane", LOOKUPS);
     sweep_table(0);
@@ -1041,11 +1600,12 @@ module gr_fib_gates_tb;
       beats[479] = 1'b1;
       beats[483] = 1'b1;
       send_command(beats, 4, 16'd600, 8'd0, '0);
+      stage_insert(RULE_ID, first_rule());
       sweep_table(13);
       beats = '0;
       beats[7:0] = 8'h32;
       send_command(beats, 1, 16'd601, 8'd0, '0);
-      acl_visible = 1'b1;
+      apply_commit();
       acl_lookups = 0;
       sweep_table(17);
       checks++;
@@ -1067,6 +1627,7 @@ module gr_fib_gates_tb;
       send_command(beats, 1, 16'd602, 8'd0, {
                    48'(acl_packets * PACKET_LENGTH), 32'(acl_packets), 16'd0});
       send_command(beats, 1, 16'd603, 8'd0, '0);
+      rule_packets[RULE_ID] = 0;
       end_phase("ACL rule");
     end else begin
       $display("gates: ACL commit in the route build");
@@ -1076,10 +1637,483 @@ module gr_fib_gates_tb;
       end_phase("ACL commit unsupported");
     end
 
+    // Replace a member, then write one bucket of each group
+    $display("gates: ECMP member replace and bucket writes");
+    add_route(8, 16'd700);
+    replace_member(GROUP, 3, 0, 16'd701, 8'd0);
+    sweep_groups();
+    check_bucket_reach();
+    replace_member(GROUP, 3, 1, 16'd702, NOT_MEMBER);
+    replace_member(GROUP, 2, 0, 16'd703, MEMBER_EXISTS);
+    short_command(8'h13, {36'd0, 16'd3, 12'(GROUP)}, 1, 16'd704, NOT_MEMBER, 1'b0);
+    write_bucket(GROUP, 2, 1, 16'd705);
+    sweep_groups();
+    check_bucket_reach();
+    write_bucket(EMPTY_GROUP, 3, 3, 16'd706);
+    sweep_table(31);
+    end_phase("ECMP replace and bucket writes");
+
+    if (acl_build) begin
+
+      // Set the tuple of table 1, which is empty, and not of table 0
+      $display("gates: ACL tuples");
+      expect_register(ACL_STATE, acl_state());
+      set_tuple(0, 20'h3_0201, 16'd710, TABLE_BUSY);
+      set_tuple(1, 20'h3_C801, 16'd711, BAD_FIELD);
+      set_tuple(1, 20'h3_0201, 16'd712, 8'd0);
+      expect_register(ACL_TUPLE, 32'd0);
+      expect_register(ACL_TUPLE + 12'd4, 32'h0003_0201);
+      end_phase("ACL tuples");
+
+      // Stage one rule of each action, then commit them
+      $display("gates: ACL rules of every action");
+      rule = open_rule(0, 1, 2, DENY);
+      rule.src_prefix = 4'b1000;
+      rule.src_len = 8'd1;
+      rule.dst_prefix = 4'b0100;
+      rule.dst_len = 8'd2;
+      rule.protocol_any = 1'b0;
+      rule.protocol = 8'd6;
+      insert_rule(3, rule, 1, 16'd720, 8'd0);
+      rule = open_rule(1, 0, 3, REMARK);
+      rule.traffic = 3'd7;
+      rule.dst_prefix = 4'b0010;
+      rule.dst_len = 8'd1;
+      insert_rule(6, rule, 0, 16'd721, 8'd0);
+      rule = open_rule(1, 0, RULE_RANK, PERMIT);
+      rule.src_prefix = 4'b0010;
+      rule.src_len = 8'd1;
+      rule.dst_len = 8'd1;
+      rule.dport_low = 16'd1;
+      rule.dport_high = 16'd1;
+      insert_rule(2, rule, 0, 16'd722, 8'd0);
+      rule = open_rule(0, 0, 1, REDIRECT);
+      rule.target_ecmp = 1'b1;
+      rule.target = 16'(GROUP);
+      rule.priority_any = 1'b0;
+      rule.key_priority = 3'd5;
+      insert_rule(4, rule, 0, 16'd723, 8'd0);
+
+      // Refuse a present identifier, an empty port range and a rule off its tuple
+      insert_rule(RULE_ID, open_rule(0, 0, 1, DENY), 0, 16'd724, RULE_EXISTS);
+      rule = open_rule(1, 0, 1, DENY);
+      rule.sport_low = 16'd3;
+      rule.sport_high = 16'd1;
+      insert_rule(ABSENT_RULE, rule, 0, 16'd725, BAD_FIELD);
+      insert_rule(ABSENT_RULE, open_rule(0, 0, 1, DENY), 1, 16'd726, BAD_FIELD);
+      expect_register(ACL_STATE, acl_state());
+      sweep_table(37);
+      commit_rules(16'd727);
+      action_hits = '{0, 0, 0, 0};
+      sweep_table(41);
+      check_action_reach();
+      end_phase("ACL rules of every action");
+
+      // Stage an insert and a delete, look up, then discard them
+      $display("gates: ACL discard");
+      insert_rule(ABSENT_RULE, open_rule(1, 0, 3, DENY), 0, 16'd730, 8'd0);
+      delete_rule(6, 16'd731, 8'd0);
+      expect_register(ACL_STATE, acl_state());
+      sweep_table(43);
+      discard_rules(16'd732);
+      sweep_table(47);
+      discard_rules(16'd733);
+      commit_rules(16'd734);
+      end_phase("ACL discard");
+
+      // Delete two rules, and an insert while it is staged
+      $display("gates: ACL rule deletes");
+      delete_rule(2, 16'd740, 8'd0);
+      delete_rule(2, 16'd741, NOT_FOUND);
+      delete_rule(ABSENT_RULE, 16'd742, NOT_FOUND);
+      delete_rule(3, 16'd743, 8'd0);
+      insert_rule(1, open_rule(0, 0, 3, DENY), 0, 16'd744, 8'd0);
+      delete_rule(1, 16'd745, 8'd0);
+      expect_register(ACL_STATE, acl_state());
+      sweep_table(51);
+      commit_rules(16'd746);
+      sweep_table(53);
+      end_phase("ACL rule deletes");
+
+      // Read the counters of every identifier used
+      $display("gates: ACL counters");
+      for (int id = 1; id < RULE_IDS; id++) begin
+        read_counter(id, 16'(750 + id));
+      end
+      short_command(8'h40, {40'd0, 16'hFFFF, 8'd0}, 1, 16'd758, BAD_FIELD, 1'b0);
+      end_phase("ACL counters");
+
+      // Free every identifier but rule 5
+      $display("gates: ACL stage full and table full");
+      delete_rule(4, 16'd760, 8'd0);
+      delete_rule(6, 16'd761, 8'd0);
+      commit_rules(16'd762);
+
+      // Fill the stage with rules of one bucket pair
+      for (int id = 0; id < STAGE_DEPTH; id++) begin
+        insert_rule(id, crowded_rule(id), CROWDED_TABLE, 16'(763 + id), 8'd0);
+      end
+      expect_register(ACL_STATE, acl_state());
+      insert_rule(ABSENT_RULE, crowded_rule(ABSENT_RULE), CROWDED_TABLE, 16'd767, STAGE_FULL);
+      expect_error_log();
+      delete_rule(RULE_ID, 16'd768, STAGE_FULL);
+      expect_error_log();
+      expect_register(ACL_STATE, acl_state());
+      sweep_table(65);
+      commit_rules(16'd769);
+
+      // Fill the stash, then refuse one rule more
+      insert_rule(4, crowded_rule(4), CROWDED_TABLE, 16'd770, 8'd0);
+      insert_rule(6, crowded_rule(6), CROWDED_TABLE, 16'd771, 8'd0);
+      insert_rule(ABSENT_RULE, crowded_rule(ABSENT_RULE), CROWDED_TABLE, 16'd772, TABLE_FULL);
+      expect_error_log();
+      expect_register(ACL_STATE, acl_state());
+      sweep_table(67);
+      commit_rules(16'd773);
+      sweep_table(69);
+
+      // Place the refused identifier in the other table
+      insert_rule(ABSENT_RULE, open_rule(0, 0, 2, PERMIT), 0, 16'd774, 8'd0);
+      commit_rules(16'd775);
+      sweep_table(71);
+
+      // Check that every rule decided a lookup, then read the counters
+      checks++;
+      for (int id = 0; id < RULE_IDS; id++) begin
+        if (rule_packets[id] == 0) begin
+          fail($sformatf("rule %0d decided no lookup", id));
+        end
+      end
+      for (int id = 0; id < RULE_IDS; id++) begin
+        read_counter(id, 16'(780 + id));
+      end
+      end_phase("ACL stage full and table full");
+    end else begin
+      $display("gates: ACL commands in the route build");
+      short_command(8'h30, '0, 4, 16'd710, UNSUPPORTED, 1'b0);
+      short_command(8'h30, '0, 1, 16'd711, UNSUPPORTED, 1'b0);
+      short_command(8'h31, {40'd0, 16'(RULE_ID), 8'd0}, 1, 16'd712, UNSUPPORTED, 1'b0);
+      short_command(8'h33, '0, 1, 16'd713, UNSUPPORTED, 1'b0);
+      short_command(8'h34, '0, 1, 16'd714, UNSUPPORTED, 1'b0);
+      short_command(8'h40, {40'd0, 16'(RULE_ID), 8'd0}, 1, 16'd715, UNSUPPORTED, 1'b0);
+      expect_register(ACL_STATE, 32'd0);
+      expect_register(ACL_TUPLE, 32'd0);
+      end_phase("ACL commands unsupported");
+    end
+
+    // Error completions against ERR_LOG, ERR_COUNT and the interrupt
+    $display("gates: errors and interrupts");
+    expect_error_registers();
+    write_irq(IRQ_STATUS, 2'b11);
+    write_irq(IRQ_ENABLE, 2'b01);
+    expect_error_registers();
+    short_command(8'h20, '0, 1, 16'd800, 8'd0, 1'b0);
+    expect_irq();
+    short_command(8'h7F, '0, 1, 16'd801, BAD_OPCODE, 1'b0);
+    expect_error_registers();
+    write_irq(IRQ_STATUS, 2'b10);
+    write_irq(IRQ_STATUS, 2'b01);
+    short_command(8'h20, '0, 2, 16'd802, BAD_FRAME, 1'b0);
+    raw_route_add(0, 1, 1, 16'd803, BAD_FRAME);
+    raw_route_add(1, 1, 3, 16'd804, BAD_FRAME);
+    short_command(8'h20, '0, 1, 16'd805, 8'd0, 1'b0);
+    raw_route_add(0, 200, 2, 16'd806, BAD_FIELD);
+    raw_route_add(1, 200, 2, 16'd807, BAD_FIELD);
+    beats = '0;
+    beats[7:0] = 8'h02;
+    beats[42] = 1'b1;
+    beats[50:43] = 8'd2;
+    beats[75:68] = 8'd2;
+    send_command(beats, 2, 16'd808, BAD_FIELD, '0);
+    expect_error_registers();
+    write_irq(IRQ_ENABLE, 2'b10);
+    write_irq(IRQ_STATUS, 2'b11);
+    write_irq(IRQ_ENABLE, 2'b00);
+    expect_error_registers();
+
+    // Unmapped and read-only addresses
+    expect_read(UNMAPPED, 32'd0, 2'b10);
+    write_expect(UNMAPPED, 32'hFFFF_FFFF, 2'b10);
+    write_expect(12'h000, 32'd0, 2'b00);
+    expect_register(12'h000, 32'h4752_4642);
+    sweep_table(57);
+    end_phase("errors and interrupts");
+
     // Key and completion counters
     expect_register(12'h050, keys_accepted[0]);
     expect_register(12'h054, keys_accepted[1]);
     expect_register(12'h058, completions);
+
+    // Offer keys and commands for a while, then reset in the middle
+    // The route add and the next-hop write repeat what is installed, so
+    // that every result returned before the reset is known.
+    $display("gates: reset with keys and commands in flight");
+    cpl_tready = 1'b0;
+    traffic_beats = '0;
+    traffic_beats[7:0] = 8'h01;
+    traffic_beats[23:8] = 16'd900;
+    traffic_beats[41:32] = 10'(route_vrf[0]);
+    traffic_beats[42] = route_family[0][0];
+    traffic_beats[50:43] = 8'(route_len[0]);
+    traffic_beats[67:52] = 16'(route_target[0]);
+    traffic_beats[159:128] = route_prefix[0];
+    traffic_beats[263:256] = 8'h10;
+    traffic_beats[279:264] = 16'd901;
+    traffic_beats[447:384] = 64'(nh_data[0]);
+    beat = 0;
+    for (int cycle = 0; cycle < TRAFFIC_CYCLES; cycle++) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (!key_tvalid[lane]) begin
+          key_tdata[lane] = make_key(cycle % 2, lane, cycle * 3 + lane, cycle, cycle % 8);
+          queue_expected(lane, key_tdata[lane]);
+          key_tvalid[lane] = 1'b1;
+        end
+      end
+      cmd_tvalid = (beat < 4);
+      cmd_tdata  = traffic_beats[128*(beat%4)+:128];
+      cmd_tlast  = (beat % 2 == 1);
+      step();
+      if (cmd_fire) begin
+        beat++;
+      end
+    end
+    $display("gates: %0d results owed and %0d command beats taken at reset",
+             expect_tail[0] - expect_head[0] + expect_tail[1] - expect_head[1], beat);
+
+    // Hold reset with a key, a barrier and an ID read offered
+    for (int lane = 0; lane < 2; lane++) begin
+      if (!key_tvalid[lane]) begin
+        key_tdata[lane] = make_key(lane, 0, lane + 2, 1, 6);
+        queue_expected(lane, key_tdata[lane]);
+        key_tvalid[lane] = 1'b1;
+      end
+    end
+    rst = 1'b1;
+    cmd_tvalid = 1'b1;
+    cmd_tdata = {104'd0, 16'd910, 8'h20};
+    cmd_tlast = 1'b1;
+    araddr = 12'h000;
+    arvalid = 1'b1;
+    for (int cycle = 0; cycle < RESET_CYCLES; cycle++) begin
+      step();
+      checks++;
+      if (key_fire[0] || key_fire[1] || cmd_fire || ar_fire) begin
+        fail($sformatf(
+             "transfer taken during reset: keys %b %b, command %b, read %b",
+             key_fire[0],
+             key_fire[1],
+             cmd_fire,
+             ar_fire
+             ));
+      end
+    end
+    reset_model();
+    for (int lane = 0; lane < 2; lane++) begin
+      key_tvalid[lane] = 1'b1;
+      queue_expected(lane, key_tdata[lane]);
+    end
+
+    // First cycle after reset
+    rst = 1'b0;
+    cpl_tready = 1'b1;
+    step();
+    checks++;
+    if (key_fire[0] || key_fire[1] || cmd_fire || !ar_fire) begin
+      fail($sformatf(
+           "first cycle after reset: keys %b %b, command %b taken, read %b taken",
+           key_fire[0],
+           key_fire[1],
+           cmd_fire,
+           ar_fire
+           ));
+    end
+    arvalid  = 1'b0;
+    key_wait = 0;
+    while (!r_fire && key_wait < RESULT_LIMIT) begin
+      step();
+      key_wait++;
+    end
+    checks++;
+    if (!r_fire || rdata_seen !== 32'h4752_4642 || rresp_seen !== 2'b00) begin
+      fail($sformatf("ID read %h resp %0d after reset", rdata_seen, rresp_seen));
+    end else begin
+      $display("gates: ID reads %h at cycle %0d", rdata_seen, cycle_count);
+    end
+
+    // The barrier goes in once initialization is done, then the keys
+    beats = '0;
+    beats[7:0] = 8'h20;
+    send_command(beats, 1, 16'd910, 8'd0, '0);
+    $display("gates: barrier after reset completed by cycle %0d", cycle_count);
+    expect_register(STATUS, 32'h0000_006F);
+    key_wait = 0;
+    while ((key_tvalid[0] || key_tvalid[1]) && key_wait < RESULT_LIMIT) begin
+      step();
+      key_wait++;
+    end
+    checks++;
+    if (key_tvalid[0] || key_tvalid[1]) begin
+      fail("keys offered across reset not taken");
+    end
+    drain_results();
+
+    // Every register back at reset, every lookup a miss
+    expect_error_registers();
+    expect_register(HASH_SEED, 32'd0);
+    expect_register(HASH_ROTATE, 32'd0);
+    expect_register(ACL_STATE, 32'd0);
+    expect_register(ACL_TUPLE + 12'd4, 32'd0);
+    sweep_table(61);
+    if (acl_build) begin
+      read_counter(RULE_ID, 16'd911);
+      read_counter(6, 16'd912);
+    end
+
+    // Install the first routes again and look them up
+    install_table(16'd920, 16'd924, 16'd930);
+    sweep_table(63);
+    expect_register(LOOKUPS0, keys_accepted[0]);
+    expect_register(LOOKUPS1, keys_accepted[1]);
+    expect_register(COMMANDS, completions);
+    end_phase("reset during traffic");
+
+    // Leave a write and a read waiting for their responses
+    $display("gates: reset with register transfers in flight");
+    bready = 1'b0;
+    rready = 1'b0;
+    awaddr = HASH_SEED;
+    wdata = STALE_SEED;
+    wstrb = 4'hF;
+    awvalid = 1'b1;
+    wvalid = 1'b1;
+    araddr = 12'h000;
+    arvalid = 1'b1;
+    wait_cycles = 0;
+    while ((awvalid || wvalid || arvalid || bvalid !== 1'b1 || rvalid !== 1'b1) &&
+           wait_cycles < RESULT_LIMIT) begin
+      step();
+      wait_cycles++;
+      if (aw_fire) begin
+        awvalid = 1'b0;
+      end
+      if (w_fire) begin
+        wvalid = 1'b0;
+      end
+      if (ar_fire) begin
+        arvalid = 1'b0;
+      end
+    end
+    checks++;
+    if (awvalid || wvalid || arvalid || bvalid !== 1'b1 || rvalid !== 1'b1) begin
+      fail($sformatf(
+           "register responses not waiting: aw %b w %b ar %b taken, bvalid %b rvalid %b",
+           !awvalid,
+           !wvalid,
+           !arvalid,
+           bvalid,
+           rvalid
+           ));
+    end
+
+    // Offer a write address without data and a second read
+    awaddr  = HASH_ROTATE;
+    awvalid = 1'b1;
+    araddr  = STATUS;
+    arvalid = 1'b1;
+    repeat (2) begin
+      step();
+      if (aw_fire) begin
+        awvalid = 1'b0;
+        $display("gates: write address of 0x%03h taken without data", HASH_ROTATE);
+      end
+      if (ar_fire) begin
+        arvalid = 1'b0;
+        $display("gates: second read taken while the first response waits");
+      end
+    end
+
+    // Assert reset with the responses waiting, and drop every request
+    // A master drives its valid signals low in reset, so nothing is offered.
+    rst = 1'b1;
+    awvalid = 1'b0;
+    arvalid = 1'b0;
+    for (int cycle = 0; cycle < RESET_CYCLES; cycle++) begin
+      step();
+      checks++;
+      if (bvalid !== 1'b0 || rvalid !== 1'b0) begin
+        fail($sformatf("register response valid in reset: bvalid %b rvalid %b", bvalid, rvalid));
+      end
+    end
+    reset_model();
+
+    // Offer write data alone in the first cycle after reset
+    rst = 1'b0;
+    bready = 1'b1;
+    rready = 1'b1;
+    wdata = FRESH_SEED;
+    wstrb = 4'hF;
+    wvalid = 1'b1;
+    step();
+    checks++;
+    if (!w_fire || b_fire || r_fire) begin
+      fail($sformatf(
+           "first cycle after reset: write data taken %b, responses %b %b", w_fire, b_fire, r_fire
+           ));
+    end
+    wvalid = 1'b0;
+
+    // Expect no response until a write address comes
+    for (int cycle = 0; cycle < IDLE_CYCLES; cycle++) begin
+      step();
+      checks++;
+      if (b_fire || r_fire) begin
+        fail($sformatf(
+             "response %b %b after reset with no request, bresp %0d rdata %h",
+             b_fire,
+             r_fire,
+             bresp_seen,
+             rdata_seen
+             ));
+      end
+    end
+
+    // Complete the write with its address
+    awaddr = HASH_SEED;
+    awvalid = 1'b1;
+    wait_cycles = 0;
+    while (!b_fire && wait_cycles < RESULT_LIMIT) begin
+      step();
+      wait_cycles++;
+      if (aw_fire) begin
+        awvalid = 1'b0;
+      end
+    end
+    awvalid = 1'b0;
+    checks++;
+    if (!b_fire || bresp_seen !== 2'b00) begin
+      fail($sformatf("write after reset: response %b resp %0d", b_fire, bresp_seen));
+    end
+    hash_seed = FRESH_SEED;
+
+    // Read back the registers, then wait for initialization
+    expect_register(12'h000, 32'h4752_4642);
+    expect_register(HASH_SEED, FRESH_SEED);
+    expect_register(HASH_ROTATE, 32'd0);
+    wait_cycles = 0;
+    do begin
+      read_register(STATUS, value, response);
+      wait_cycles++;
+    end while (value[0] !== 1'b1 && wait_cycles < RESULT_LIMIT);
+    checks++;
+    if (value[0] !== 1'b1) begin
+      fail("initialization not done after the second reset");
+    end
+    expect_error_registers();
+    sweep_table(73);
+    expect_register(LOOKUPS0, keys_accepted[0]);
+    expect_register(LOOKUPS1, keys_accepted[1]);
+    expect_register(COMMANDS, completions);
+    end_phase("reset with register transfers in flight");
 
     $display("gates: %0d checks, %0d errors, %0d cycles", checks, errors, cycle_count);
     if (errors == 0) begin
