@@ -50,6 +50,7 @@ def main():
     parser.add_argument("design", help="RTLIL of the elaborated block")
     parser.add_argument("out", help="RTLIL with one black box per shape")
     parser.add_argument("shapes", help="list of shapes and their instance counts")
+    parser.add_argument("kept", nargs="*", help="modules kept as shapes of their own")
     args = parser.parse_args()
 
     lines = open(args.design).read().split("\n")
@@ -58,11 +59,12 @@ def main():
     kind = None
     values = {}
     held = []
+    kept_params = {}
 
     # Rename every group cell to its shape and drop its parameters
     for line in lines:
-        cell = re.match(r"^(\s*)cell \\(gr_ram_rf_group|gr_ram_sp_group) (\S+)$", line)
-        if cell:
+        cell = re.match(r"^(\s*)cell \\(\S+) (\S+)$", line)
+        if cell and (cell.group(2) in SHAPE_PARAMS or cell.group(2) in args.kept):
             indent, kind, name = cell.groups()
             values = {}
             held = [indent, name]
@@ -70,13 +72,24 @@ def main():
         if kind is not None:
             param = re.match(r"^\s*parameter \\(\S+) (\S+)$", line)
             if param:
-                if param.group(1) in SHAPE_PARAMS[kind]:
-                    values[param.group(1)] = value_of(param.group(2))
+                if kind in args.kept or param.group(1) in SHAPE_PARAMS[kind]:
+                    values[param.group(1)] = param.group(2)
                 continue
-            missing = [name for name in SHAPE_PARAMS[kind] if name not in values]
-            if missing:
-                sys.exit(f"block_shapes: cell {held[1]} has no parameter {missing[0]}")
-            shape = shape_name(kind, values)
+
+            # Check that every instance of a kept module elaborated alike
+            # Its local parameters stay on the cell, so a module whose
+            # instances differ would need a shape per parameter set.
+            if kind in args.kept:
+                if kept_params.setdefault(kind, values) != values:
+                    sys.exit(f"block_shapes: instances of {kind} differ in their parameters")
+                values = {}
+                shape = kind
+            else:
+                missing = [name for name in SHAPE_PARAMS[kind] if name not in values]
+                if missing:
+                    sys.exit(f"block_shapes: cell {held[1]} has no parameter {missing[0]}")
+                values = {name: value_of(text) for name, text in values.items()}
+                shape = shape_name(kind, values)
             if shape not in shapes:
                 shapes[shape] = [kind, dict(values), 0]
             shapes[shape][2] += 1
@@ -84,8 +97,11 @@ def main():
             kind = None
         out.append(line)
 
-    # Declare each shape as a black box with its own port widths
+    # Declare each group shape as a black box with its own port widths
+    # A kept module has its black box from the read already.
     for shape, (kind, values, _) in sorted(shapes.items()):
+        if kind in args.kept:
+            continue
         tile_area = RF_TILE_AREA if kind == "gr_ram_rf_group" else SP_TILE_AREA
         out.append("attribute \\blackbox 1")
         area = tile_area * values["ROWS"] * values["COLS"]
@@ -99,9 +115,11 @@ def main():
     open(args.out, "w").write("\n".join(out) + "\n")
     with open(args.shapes, "w") as listing:
         for shape, (kind, values, count) in sorted(shapes.items()):
-            params = " ".join(f"{name} {values[name]}" for name in SHAPE_PARAMS[kind])
-            listing.write(f"{shape} {kind} {count} {params}\n")
-    print(f"block_shapes: {sum(entry[2] for entry in shapes.values())} groups in {len(shapes)} shapes")
+            params = " ".join(f"{name} {values[name]}" for name in SHAPE_PARAMS.get(kind, []))
+            listing.write(f"{shape} {kind} {count} {params}".rstrip() + "\n")
+    groups = sum(entry[2] for entry in shapes.values() if entry[0] in SHAPE_PARAMS)
+    kept = sum(entry[2] for entry in shapes.values() if entry[0] in args.kept)
+    print(f"block_shapes: {groups} groups and {kept} kept instances in {len(shapes)} shapes")
 
 
 if __name__ == "__main__":

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Block synthesis with one netlist per tile-group shape
+# Block synthesis with one netlist per shape
 set -euo pipefail
 
 unit=$1
@@ -16,7 +16,7 @@ orfs() {
 # but a missing line stops the script.
 export SYN_DIR=$repo/syn
 names=(LIB_FILES RESULTS_DIR LOG_DIR REPORTS_DIR DESIGN_NAME VERILOG_FILES VERILOG_DEFINES
-  VERILOG_TOP_PARAMS WC_LIB_FILES BC_LIB_FILES SDC_FILE TECH_LEF SC_LEF ADDITIONAL_LEFS PLATFORM_DIR)
+  VERILOG_TOP_PARAMS SHAPE_MODULES WC_LIB_FILES BC_LIB_FILES SDC_FILE TECH_LEF SC_LEF ADDITIONAL_LEFS PLATFORM_DIR)
 settings=$(orfs WORK_HOME="$work" UNIT="$unit" "${names[@]/#/print-}")
 for name in "${names[@]}"; do
   line=$(grep -m 1 -E "^$name:( |$)" <<< "$settings") || {
@@ -28,12 +28,12 @@ for name in "${names[@]}"; do
 done
 mkdir -p "$RESULTS_DIR" "$LOG_DIR" "$REPORTS_DIR"
 
-# Elaborate the block and list its group shapes, unless no input changed
+# Elaborate the block and list its shapes, unless no input changed
 # The flow would otherwise read the block again with its own front end.
 read=$RESULTS_DIR/1_1_yosys_canonicalize.rtlil
 orfs WORK_HOME="$work" UNIT="$unit" "$RESULTS_DIR/clock_period.txt" > /dev/null
 if [ ! -f "$read" ] || [ -n "$(find $VERILOG_FILES $LIB_FILES "$RESULTS_DIR/clock_period.txt" \
-  "$repo/syn/block_read.tcl" "$repo/syn/block_shapes.py" -newer "$read")" ]; then
+  "$repo/syn/block_read.tcl" "$repo/syn/block_shapes.py" "$repo/syn/config.mk" -newer "$read")" ]; then
   echo "block: reading $unit, log in $LOG_DIR/1_1_block_read.log"
   yosys -q -l "$LOG_DIR/1_1_block_read.log" -c "$repo/syn/block_read.tcl"
   touch "$read"

@@ -1,4 +1,4 @@
-# Block timing of the synthesized netlist and its group shapes
+# Block timing of the synthesized netlist and its shapes
 
 source [file join [file dirname [info script]] report_paths.tcl]
 
@@ -10,7 +10,7 @@ foreach lib $::env(WC_LIB_FILES) {
 foreach lib $::env(BC_LIB_FILES) {
   read_liberty -corner BC $lib
 }
-# Read the timing model and abstract of every group shape
+# Read the timing model and abstract of every shape
 # A group is timed through its model, which holds the paths to and from its
 # ports. The paths inside a group are reported by its own model run. Read
 # with their netlists, the groups of two adjacent levels took more than 15 GB.
@@ -44,14 +44,16 @@ source $::env(PLATFORM_DIR)/setRC.tcl
 # net would hide every other path.
 set_false_path -from [get_ports rst]
 
-# Buffer the ports and size the drivers before timing
-# This is the repair of the unit runs. With no placement it builds no
-# buffer tree, so a net that reaches thousands of pins keeps its full load.
+# Buffer the ports and build the buffer trees before timing
+# The nets that cross the kept hierarchy (a write enable of one bank reaches
+# every group of both lane copies) are left unbuffered by synthesis, which
+# maps each module on its own. The pre-placement repair builds a buffer
+# tree on each of them. Wires are not modeled until placement.
 set_wire_rc -signal -resistance 0 -capacitance 0
 set_wire_rc -clock -resistance 0 -capacitance 0
 buffer_ports -inputs -outputs
 set_max_fanout 24 [current_design]
-repair_design
+repair_design -pre_placement
 
 set report [open $::env(BLOCK_REPORT) w]
 # Count the cells and macros
@@ -79,7 +81,7 @@ foreach inst [get_cells -hierarchical *] {
 }
 note $report "unit $::env(DESIGN_NAME) cells $cells macros $macros"
 
-# Report the worst path inside any group shape
+# Report the worst path inside any shape
 foreach {check corner} {max WC min BC} {
   set worst ""
   foreach shape $::env(BLOCK_SHAPES) {
@@ -93,10 +95,11 @@ foreach {check corner} {max WC min BC} {
     }
     close $lines
   }
-  if { $worst eq "" } {
+  if { $worst ne "" } {
+    note $report [lindex $worst 1]
+  } elseif { [llength $::env(BLOCK_SHAPES)] > 0 } {
     error "block: no internal $check path of any shape"
   }
-  note $report [lindex $worst 1]
 }
 
 proc report_worst { report label check corner args } {

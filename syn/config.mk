@@ -124,6 +124,8 @@ endif
 
 # Units
 # RAM_INPUTS and RAM_OUTPUTS name the ports that face a RAM outside the unit.
+# SHAPE_MODULES names the modules that a block run synthesizes once and times
+# through their models, like its tile-group shapes.
 ifeq ($(UNIT),gr_walk)
   export DESIGN_NAME = gr_walk_syn
   export VERILOG_TOP_PARAMS = LEVEL 1
@@ -157,6 +159,14 @@ else ifeq ($(UNIT),gr_node_lane)
   # One lane copy of the level-8 node pool, 64 tile rows of five columns in 11 groups
   export DESIGN_NAME = gr_ram_1r1w
   export VERILOG_TOP_PARAMS = WIDTH 303 DEPTH 8192
+  # Place the 320 tiles in rows instead of with the macro placer
+  # The macro placer was stopped after 42 minutes on them.
+  export MACRO_PLACEMENT_TCL = $(SYN_DIR)/tile_macros.tcl
+  # Give the cells about two thirds of the core
+  # At 40% the tiles filled the top 338 um of the die edge to edge and
+  # detailed placement failed. At 35% they take about a third of the core,
+  # with a channel of free rows below each tile row.
+  export CORE_UTILIZATION = 35
 else ifeq ($(UNIT),gr_run_pool)
   # One lane copy of the deepest run pool, eight banks packed in pairs
   export DESIGN_NAME = gr_run_pool_syn
@@ -175,6 +185,7 @@ else ifeq ($(UNIT),gr_pool)
   export VERILOG_TOP_PARAMS = LEVEL $(or $(POOL_LEVEL),2)
 else ifeq ($(UNIT),gr_acl)
   export DESIGN_NAME = gr_acl
+  export SHAPE_MODULES = gr_acl_table
 else ifeq ($(UNIT),gr_aclupd)
   export DESIGN_NAME = gr_aclupd
 else ifeq ($(UNIT),gr_cnt)
@@ -195,6 +206,7 @@ else ifeq ($(UNIT),gr_fib_acl)
   export DESIGN_NAME = gr_fib
   export VERILOG_TOP_PARAMS = ACL_EN 1
   export SYNTH_MEMORY_MAX_BITS = 8192
+  export SHAPE_MODULES = gr_acl_table
 else ifeq ($(UNIT),gr_levels)
   # Two adjacent level stages with their pools, 2 and 3 by default, which
   # hold the deepest run pool and the deepest node pool

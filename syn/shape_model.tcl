@@ -1,4 +1,4 @@
-# Timing model of one tile-group shape at one corner
+# Timing model of one shape at one corner
 
 source [file join [file dirname [info script]] report_paths.tcl]
 
@@ -10,9 +10,13 @@ link_design $::env(SHAPE)
 create_clock -name clk -period $::env(CLOCK_PERIOD) [get_ports clk]
 
 # Count the cells and tiles
+# A kept module can hold hierarchy of its own, so only leaf cells count.
 set cells 0
 set macros 0
-foreach inst [get_cells *] {
+foreach inst [get_cells -hierarchical *] {
+  if { [get_property $inst is_hierarchical] } {
+    continue
+  }
   incr cells
   if { [string match "fake*" [get_property $inst ref_name]] } {
     incr macros
