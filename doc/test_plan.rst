@@ -258,6 +258,43 @@ Test              What it checks                                       Stimulus
                   COMMANDS follow the errors, every other register
                   reads as before, lookups are unchanged, and route
                   and member commands sent after them complete
+``field_limits``  Commands at the ends of their fields: next hops 0    Directed, one key at a time,
+                  and 65535, groups 0 and 4095, bucket 127, VRFs 0,    then one key for every bucket of
+                  1022 and 1023, IPv4 /32, /1 and /0, IPv6 /128, /1    groups 0 and 4095
+                  and /0. Beat 0 and the next-hop data beat carry
+                  ones in every reserved bit, prefixes carry ones
+                  beyond their length, and deletes with a covering
+                  length of 0 carry a group of 4,096 or more as
+                  covering target. All of them succeed. Each answer
+                  is compared field by field with the result that the
+                  test derives from its own routes, which also checks
+                  that VRFs and families are kept apart
+``reset_values``  Every register value that the specification gives    Two rounds of register writes,
+                  after initialization (ID, VERSION, BUILD, SIZES,     an error, routes and groups in
+                  STATUS 0x6F, zero counters and logs, ACL_STATE and   VRFs 0 and 1023, then a reset at
+                  ACL_TUPLE 0, RESERVE full), with NODE_USED,          a random point with keys and a
+                  RUN_USED and EPOCH as after the first                route command in flight
+                  initialization and ``irq`` low, at the start and
+                  after each reset. After a reset every route misses,
+                  member remove and replace fail with Not member, and
+                  the first bucket write fills all 128 buckets
+``held_beats``    A completion leaves only after the last beat of its  Directed, keys streaming on both
+                  command, also when beat 0 already fails. Bad         lanes at the routes under change
+                  opcode, bad field, bad frame, unsupported and valid
+                  commands are each sent with 200 to 600 cycles
+                  between beats. Every command gets one completion,
+                  and lookups during a held next-hop write and route
+                  change are checked by the model
+``group_limits``  Group 4095 grown to 128 members one add at a time    Directed, one key for every
+                  and emptied by removes in a scattered order. After   bucket after each command
+                  each command every bucket is read through lookups.
+                  An add to n members gives the new member exactly
+                  floor(128 / (n + 1)) buckets and leaves every old
+                  member with that number or one more, and a remove
+                  or replace changes only the buckets of its member.
+                  Group full, Member exists, Not member, an add of a
+                  member already present, bucket writes that retire a
+                  member and a remove after the member order changed
 ================  ===================================================  ================================
 
 Measured targets
@@ -475,10 +512,27 @@ the first group. The second group of the level-1 node control copy
 therefore sees only reads that miss it, which clear its row select and
 leave zero on its share of the read tree.
 
+The ``node_group`` test places its level-1 nodes in the second group.
+Before any command, the backdoor moves the allocator's level-1 node mark
+to node 8,192 (``set_node_mark``) and the allocator checker's record of
+taken nodes with it. The mark is a register of the allocator, not a tile,
+so this backdoor call also works in the tile-model build. Every level-1
+node that the rebuilder then takes comes from nodes 8,192 to 8,319, and
+the nodes below the mark stay taken and are never read, as in a table
+that already holds 8,192 level-1 nodes. The 128 nodes of the second group
+are enough for the 12 level-1 nodes of the test and their shadow copies.
+
 The bound checker ``gr_fib_tile_chk`` prints the groups of every control
 copy tree when a run starts. It takes each count from the read data array
 of the built tree, and it asserts that the level-1 node control copy has
-at least two groups.
+at least two groups. It places the second group at the first index past
+the tile rows that fit in one group of 32 tiles (node 8,192), and asserts
+that this split gives the group count of the built tree. After the pool's
+initialization sweep, it counts the reads and writes of the level-1 node
+control copy in two places: at the wrapper port for indexes of 8,192 and
+up, and at the chip enable of the first tile of the second group, which a
+read of the first group leaves low. ``node_group`` fails unless its churn
+adds to all four counts.
 
 The backdoor cannot reach the tiles, so in this build it stops any test
 that loads a table image, and every test here builds its tables by command.
@@ -499,14 +553,28 @@ Test            What it checks                                        Stimulus
 ``churn``       The ``perf_acl`` test: route churn and rule           A table of 320 routes in 16
                 inserts, deletes and commits while both lanes take    VRFs built by command, then
                 a key in every cycle. Every result is checked, and    route churn from a trace of 200
-                one key bubble on either lane fails the run           commands and rule commands
-                                                                      until 30,000 keys have been
-                                                                      taken
+                one key bubble on either lane fails the run. The      commands and rule commands
+                average route command time must be 960 cycles or      until 30,000 keys have been
+                less (``+route_time``)                                taken
 ``ecmp_race``   The ``ecmp_race`` test of the route build             As in the route build
+``node_group``  Route adds and deletes under level-1 nodes of the     Level-1 node mark at 8,192, 64
+                second group of their control copy. Every route is    routes under 12 level-1 nodes
+                probed on both lanes before and after the churn, and  in 4 VRFs and both families,
+                keys run on both lanes during it. The checker's       then 120 route commands with
+                counts of second-group reads and writes must grow     keys on both lanes and
+                during the churn                                      backpressure on both result
+                                                                      ports
 ==============  ====================================================  ================================
 
 The churn runs through ``perf_acl``, because the route-ACL testbench leaves
-out ``perf``. It loads its own table (``$(BUILD)/top_tiles/tables``),
+out ``perf``. Its rule commands arrive between the route commands, so the
+route command time cannot be the length of the churn divided by the route
+commands, as in ``perf``. With ``+route_time``, each route command of the
+churn is timed from its admission at the command port, or from the
+completion of the route command before it if that is later, to its own
+completion. The average of these times over every route command of the
+churn is checked against 960 cycles. It still includes any time a route
+command waits behind rule commands inside the block. It loads its own table (``$(BUILD)/top_tiles/tables``),
 because the small table of ``make perf`` would take about half an hour to
 load by command at the simulation speed of this build. ``ecmp_race`` is
 compiled into both the route and the route-ACL testbenches.
@@ -528,10 +596,17 @@ Simulation speed            About 140 to 170 cycles per second of wall time
 ``churn``                   62,451 checks passed, 0 failed, 364 s. 0 key
                             bubbles on either lane over 30,000 keys, while 177
                             route and 188 rule commands ran in 15,191 cycles.
-                            14,884 results had a rule hit
+                            14,884 results had a rule hit. With
+                            ``+route_time``, 62,453 checks passed, 0 failed,
+                            348 s, and the route commands took 91 cycles each
+                            on average
 ``ecmp_race``               21,448 checks passed, 0 failed, 78 s. 4,253
                             results checked on each lane, 562 old and 676 new
                             answers inside a change
+``node_group``              24,204 checks passed, 0 failed, 130 s. The churn
+                            of 120 route commands made 172 reads and 182
+                            writes in the second group of the level-1 node
+                            control copy, the same at the port and at the tile
 Fixed latency               86 cycles on each lane and family that returned
                             results (in ``lookup``, 4,091 to 4,933 IPv4 and
                             2,111 to 2,523 IPv6 results per lane)
@@ -540,6 +615,14 @@ Coverage of this build      ``rtl/prim`` 35 of 35 lines and 47 of 48 branches,
                             all RTL 1,698 of 1,831 lines and 914 of 993
                             branches, over the five tests
 ==========================  ====================================================
+
+The ``node_group`` run and the second ``churn`` run were made later, on a
+testbench built again in 1,847 s with ``TOP_JOBS=2`` while other builds
+shared the machine. On that build ``lookup``, ``random``, ``acl_commit``
+and ``ecmp_race`` passed again with the check counts above, and its
+coverage was not measured. A run of ``node_group`` with ``+commands=0``
+failed both churn checks (0 reads and 0 writes in the second group), so the
+checks cannot pass without a churn that reaches that group.
 
 The coverage figures come from ``dv/coverage.py`` on the data of this build
 alone. The merge with the route, route-ACL and small-pool builds was not
@@ -725,19 +808,21 @@ The reset inside a half-sent multi-beat command was hit once, by the
 ``reset`` test, at a random reset point. The earlier run missed it, because
 that test does not aim at it, so a directed test is still needed.
 
+The small-pool tests (``make test-top_pool_exhaust`` and the other
+``top_pool`` tests) reach pool full, the limbo retry and the abort that
+follows it. In the coverage data of a ``make ci`` run on the current
+sources the pool-full completion was taken 27 times and the limbo retry 4
+times.
+
 The following code can be reached by a test, but no test reaches it yet.
 
 =================================================  ==============================================
 Code                                               Test that would reach it
 =================================================  ==============================================
-``gr_build_ctrl.sv`` 248 to 263 and 369 to 375,    Pool full, the limbo retry and the abort that
-``gr_alloc.sv`` 293 and 344 to 358,                follows it. The small-pool tests aim at this
-``gr_alloc_buddy.sv`` 462 to 465 and 482 to 492,   code but fail today
-``gr_alloc_node.sv`` 64,
-``gr_alloc_pending.sv`` 65 to 71
-``gr_cmd_decode.sv`` 363 to 364                    An ECMP command with a next-hop index of 4,096
-                                                   or more, which must complete with Bad field
-``gr_cmd_decode.sv`` 263 to 265                    An ACL rule insert with the redirect action,
+``gr_cmd_decode.sv`` 368 to 369                    An ECMP command with a group or next hop beyond
+                                                   the tables, which the wire fields of the
+                                                   full-size build are too narrow to carry
+``gr_cmd_decode.sv`` 268 to 270                    An ACL rule insert with the redirect action,
                                                    which the route build completes as unsupported
 ``gr_csr.sv`` 271                                  A read of ACL_STATE in the route build, which
                                                    must return 0
@@ -960,10 +1045,12 @@ and it succeeds for certain while its table has fewer than 24 occupied
 slots (present rules and deleted staged inserts). In between, the model
 accepts success or Table full, and after Table full it withdraws the staged
 insert. Tests that can meet Table full wait for each batch to complete
-before they queue rule commands that depend on it. Where the specification
-leaves the order of two errors open (Rule exists or Table full against
-Stage full, Not found against Stage full, and Bad field against Not found
-for a delete of an identifier of 32,768 or more), both codes are accepted.
+before they queue rule commands that depend on it. The model gives an
+insert the first failing code in the order of the specification (Bad
+field, Rule exists, Stage full, Table full), and a delete Not found ahead
+of Stage full. The specification leaves Bad field against Not found open
+for a delete of an identifier of 32,768 or more, so both codes are
+accepted there.
 
 Counter reads are checked against bounds. A read must hold at least the
 increments of the results that left the port before the read was accepted,
@@ -975,51 +1062,70 @@ its reads equal to what the model counted.
 ACL tests
 ~~~~~~~~~
 
-==================  ====================================================  ==============================
-Test                What it checks                                        Stimulus
-==================  ====================================================  ==============================
-``acl_registers``   BUILD bit 0, STATUS bits 5 and 6, ACL_STATE after     Directed
-                    inserts, commits, deletes and empty commits and
-                    discards, ACL_TUPLE read-back and read-only writes
-``acl_actions``     Permit, deny, redirect to a next hop, to a group      Directed, IPv4 and IPv6, keys on
-                    and to an empty group, and remark, with and without   both lanes, counters read at the
-                    a matching route                                      end
-``acl_priority``    Rank, then the lower identifier, across five tables,  Directed, then 3,000 random keys
-                    ranks 65,535 and 0, and the runner-up after the
-                    winner is deleted
-``acl_ranges``      Port ranges at low, high, low - 1, high + 1, 0 and    Directed edge keys, then 2,000
-                    65,535, exact protocol, DSCP and priority, /32,       random keys
-                    /25, /128, /65 and /1 prefixes, IPv4 rules and keys
-                    with upper address bits set
-``acl_tuple``       Tuple command on empty tables, Bad field for          Directed
-                    lengths, Table busy with only a staged insert, with
-                    a live rule and with a staged delete, rules that do
-                    not fit the tuple, insert fields out of range,
-                    framing of the ACL commands
-``acl_stash``       Nine rules of one hashed key (a displacement path     Directed, keys streaming during
-                    that ends in the stash), 24 rules of one key, the     the inserts and commits
-                    25th refused with Table full and nothing changed,
-                    the slot freed by a committed delete
-``acl_commit``      Eight commits of 32 changes each, with lookups on     Keys on both lanes at the
-                    both lanes across every commit. Each key matches a    changed prefixes, result
-                    rule that only a partial view returns                 backpressure
-``acl_discard``     Staged inserts gone and staged deletes live again,    Directed, keys streaming
-                    identifiers after the discard, empty discard
-``acl_generation``  40 commits, each followed by a staged change to the   Directed
-                    committed rules and a discard, every committed rule
-                    probed after each cycle
-``acl_stage``       Stage full at 64 for an insert and a delete, Rule     Directed
-                    exists, Not found, delete of a staged insert, and a
-                    deny rule whose replacement is refused until a
-                    discard
-``acl_counters``    Counter read-and-clear with two hits per clock on     50,000 keys at full rate, reads
-                    one rule and on 64 rules, reads during traffic. The   every 20 to 450 cycles
-                    reads must add up to the keys and bytes sent
-``acl_reset``       Reset with rule commands, keys and counts in flight,  Two rounds at random points
-                    then a key, a rule insert and an ACL_STATE read in
-                    the first cycle after reset. Rules, tuples and
-                    counters are cleared
-==================  ====================================================  ==============================
+===================  ====================================================  ==============================
+Test                 What it checks                                        Stimulus
+===================  ====================================================  ==============================
+``acl_registers``    BUILD bit 0, STATUS bits 5 and 6, ACL_STATE after     Directed
+                     inserts, commits, deletes and empty commits and
+                     discards, ACL_TUPLE read-back and read-only writes
+``acl_actions``      Permit, deny, redirect to a next hop, to a group      Directed, IPv4 and IPv6, keys on
+                     and to an empty group, and remark, with and without   both lanes, counters read at the
+                     a matching route                                      end
+``acl_priority``     Rank, then the lower identifier, across five tables,  Directed, then 3,000 random keys
+                     ranks 65,535 and 0, and the runner-up after the
+                     winner is deleted
+``acl_ranges``       Port ranges at low, high, low - 1, high + 1, 0 and    Directed edge keys, then 2,000
+                     65,535, exact protocol, DSCP and priority, /32,       random keys
+                     /25, /128, /65 and /1 prefixes, IPv4 rules and keys
+                     with upper address bits set
+``acl_tuple``        Tuple command on empty tables, Bad field for          Directed
+                     lengths, Table busy with only a staged insert, with
+                     a live rule and with a staged delete, rules that do
+                     not fit the tuple, insert fields out of range,
+                     framing of the ACL commands
+``acl_stash``        Nine rules of one hashed key (a displacement path     Directed, keys streaming during
+                     that ends in the stash), 24 rules of one key, the     the inserts and commits
+                     25th refused with Table full and nothing changed,
+                     the slot freed by a committed delete
+``acl_commit``       Eight commits of 32 changes each, with lookups on     Keys on both lanes at the
+                     both lanes across every commit. Each key matches a    changed prefixes, result
+                     rule that only a partial view returns                 backpressure
+``acl_discard``      Staged inserts gone and staged deletes live again,    Directed, keys streaming
+                     identifiers after the discard, empty discard
+``acl_generation``   40 commits, each followed by a staged change to the   Directed
+                     committed rules and a discard, every committed rule
+                     probed after each cycle
+``acl_stage``        Stage full at 64 for an insert and a delete, Rule     Directed
+                     exists, Not found, delete of a staged insert, and a
+                     deny rule whose replacement is refused until a
+                     discard
+``acl_counters``     Counter read-and-clear with two hits per clock on     50,000 keys at full rate, reads
+                     one rule and on 64 rules, reads during traffic. The   every 20 to 450 cycles
+                     reads must add up to the keys and bytes sent
+``acl_reset``        Reset with rule commands, keys and counts in flight,  Two rounds at random points
+                     then a key, a rule insert and an ACL_STATE read in
+                     the first cycle after reset. Rules, tuples and
+                     counters are cleared
+``acl_exact``        Tuples that hash the protocol and both ports, IPv4    Directed edge keys, then 3,000
+                     and IPv6 tuples with both lengths set, rules longer   random keys with one field
+                     than their tuple in one hashed key, and prefix bits   moved by one
+                     beyond the lengths and above bit 31. Each hashed
+                     field is sent at its value and one off
+``acl_counter_ids``  Counts kept by an identifier across a staged delete,  Keys on both lanes between the
+                     its commit and a new rule of the same identifier.     commands, reads once nothing
+                     A staged or discarded insert counts nothing. Reads    is in flight
+                     are compared with the keys and bytes the test sent
+``acl_limits``       Identifiers 0, 32,765 to 32,767, ranks 0 and 65,535,  Directed, IPv4 and IPv6, keys
+                     VRFs 0 and 1,023, table 31, redirect to group 4,095   on both lanes, every counter
+                     and next hop 65,535, class 7 and 0. Target and class  read at the end
+                     fields that the action ignores, and VRF and family
+                     mismatches
+``acl_order``        Codes at the stage limit in the order of the insert   Directed
+                     and delete clauses, a full key with a staged delete,
+                     32 inserts withdrawn by their deletes filling the
+                     stage, a tuple change and a commit and a discard of
+                     withdrawn entries only
+===================  ====================================================  ==============================
 
 Measured targets of the route-ACL build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1150,6 +1256,24 @@ the delivered ones plus those dropped by resets, and that the random phases
 offered a beat on both sides at empty and at full and reset the buffer with
 beats in it more than once. A cycle watchdog of 200,000 cycles stops a
 hung run.
+
+Gate-level test
+---------------
+
+The top-level testbench cannot run on a netlist, so ``make gates`` runs a
+small testbench with its own reference model,
+``dv/gates/gr_fib_gates_tb.sv``, on the synthesized netlist of each build at
+the small parameter set, in Icarus Verilog and outside CI. It checks lookups
+on both lanes after route and next-hop commands, through ECMP groups changed
+by member adds, removes and replaces and by bucket writes, under result
+back-pressure, after a reset in the middle of traffic, and after a reset
+with a register write and a read waiting for their responses. In the
+route-ACL build it also checks ACL tuples and rules of every action through
+inserts, commits, discards, deletes and counter reads, and fills the staged
+list and one table until inserts fail with Stage full and Table full. In
+both builds it sends commands that fail and checks their codes against
+ERR_LOG, ERR_COUNT, IRQ_STATUS, IRQ_ENABLE and ``irq``. You will find each
+check and the latest results in Timing on ASAP7, section "Gate-level check".
 
 Mutation table
 --------------
@@ -1308,9 +1432,10 @@ Variable             Default  Meaning
 ``TOP_JOBS``         2        C++ compile jobs of the route and route-ACL
                               testbench builds, ``JOBS`` unless set
 ``CI_TOP_JOBS``      4        ``TOP_JOBS`` in ``make ci``
-``TEST_TIMEOUT``     3600     Seconds before a test is stopped and fails
-``FORMAL_TIMEOUT``   1500     Seconds before a proof is stopped and fails
-``MUTANTS_TIMEOUT``  2400     Seconds per mutant run (environment variable)
+``TEST_TIMEOUT``     5400     Seconds before a test is stopped and fails
+``FORMAL_TIMEOUT``   1500     Seconds before a proof is stopped and fails,
+                              2700 for the two allocator proofs
+``MUTANTS_TIMEOUT``  3600     Seconds per mutant run (environment variable)
 ``MUTANT_JOBS``      3        Mutants run at a time by one mutant step
 ===================  =======  ==============================================
 

@@ -218,9 +218,9 @@ Every unit above meets setup and hold, and their worst setup paths pass from an 
    * - gr_nhop
      - Stopped by its 45-minute limit after 31 minutes in ABC technology mapping, at about 1.3 GB, with the buckets packed. Coarse synthesis, with its check passes, took 14 minutes. It now has a figure from the block flow (see "Whole block and sub-blocks" below)
    * - gr_acl
-     - Stopped by its 45-minute limit in the SHARE pass of coarse synthesis, at 4.4 GB. An earlier run was ended by signal 9 after 20 minutes in the same pass, while the machine's memory was exhausted. In the block flow (256 groups in one shape) the out-of-memory killer ended it at 10.5 GB after 38 minutes, in the optimization that follows technology mapping, while a whole-block synthesis and testbench builds shared the machine
+     - The latest run (``make synth UNIT=gr_acl`` under ``timeout 60m``, 256 groups and 64 kept ``gr_acl_table`` instances in 2 shapes) was stopped by its 60-minute limit after 20 minutes of block timing, in ``repair_design -pre_placement``. Before the repair, ``buffer_ports`` had placed 219,366 input and 140 output buffers, because the unit takes the whole rule stash of ``gr_aclupd`` (216,576 bits) as ports. OpenROAD held 4.8 GB when it was sampled 11 minutes into the timing. Every step before it ended. The block synthesis took 34 min 34 s at a peak of 1.88 GB, and ABC took 24 minutes of it on 266 kept modules: about 5 minutes on the 64 copies of ``gr_acl_hash``, 5 minutes on the two lanes and their six reduce trees, 12 minutes on the 64 copies of ``gr_crc32`` and 2 minutes on the 129 RAM wrappers. The table shape has 35,404 cells, +1,667.2 ps on its worst internal path at WC (``stash_half_q`` to ``cand``, 18 cells) and +50.5 ps at BC. The bucket tile group (1 row of 27 tiles) has 8,059 cells, +1,310.9 ps at WC and -2.0 ps at BC, from a write data register straight into a tile data pin. The earlier runs were stopped in the SHARE pass of coarse synthesis on flat arrays (45-minute limit, 4.4 GB), ended by the out-of-memory killer at 10.5 GB in the block flow with 256 groups in one shape, and stopped after 18 min 43 s of ABC with the tables kept as one shape. The block has not been timed
    * - gr_aclupd
-     - Stopped at the deadline after 20 minutes in ABC technology mapping. In the block flow, with the hierarchy kept, it was stopped by its 45-minute limit after 37 minutes in ABC, on the rule stash module (``gr_aclupd_stash``)
+     - Stopped at the deadline after 20 minutes in ABC technology mapping. In the block flow, with the hierarchy kept, it was stopped by its 45-minute limit after 37 minutes in ABC, on the rule stash module (``gr_aclupd_stash``). A version that read the stash and the control copy through one-hot AND-OR trees instead of indexed selects was taken back, because the tile-model testbench could not be compiled in the time of ``make ci`` with it. Its block-flow run (64 groups in one shape) was also stopped by its 45-minute limit, at most 6 minutes after ABC had started on ``gr_aclupd_stash``. ABC had already mapped the top module and the control copy, hash, insert, normalization, path and staged-list modules. Reading the block took 3 minutes and coarse synthesis most of the rest. The machine ran at a load average of 14 to 17 on 8 cores, and the Yosys process got a fifth to a third of a core when sampled. The peak resident memory was 617 MB (``/usr/bin/time -v``)
    * - gr_alloc
      - Stopped by its 45-minute limit in the optimization after the generic technology mapping of step 1_2 (pass 4.5), before ABC, at about 3 GB. The SHARE pass of coarse synthesis took about 25 of the 45 minutes. In the block flow (112 groups in one shape) it was stopped by its 45-minute limit in the same place, the optimization after the generic synthesis (pass 8), before ABC
    * - gr_pool (LEVEL = 2)
@@ -234,12 +234,15 @@ Whole block and sub-blocks
 The synthesis front end makes a module of every instance, so a full-size block becomes tens of thousands of modules, and each of them is mapped on its own. The route build elaborates to 34,167 modules, of which 31,460 are pieces of read trees and 1,842 are register-file tile groups. The whole block (``gr_fib`` and ``gr_fib_acl``) and the units that hold deep tables (``gr_nhop``, ``gr_pool``, ``gr_acl``, ``gr_aclupd``, ``gr_alloc`` and the two adjacent level stages of ``gr_levels``) are therefore synthesized around their tile groups. They form ``BLOCK_UNITS`` in the Makefile, and ``make synth UNIT=<unit>`` runs ``syn/block_synth.sh`` for them, which works as follows.
 
 #. Yosys elaborates the block with ``gr_ram_rf_group`` and ``gr_ram_sp_group`` as black boxes (``syn/block_read.tcl``). ``syn/block_shapes.py`` renames every group instance after its shape (rows, columns, write mask and read register) and declares one black box per shape with its own port widths.
-#. The flow synthesizes each shape once, as a unit of its own.
+#. A unit can also name modules to keep as shapes in ``SHAPE_MODULES`` (``syn/config.mk``). ``gr_acl`` and ``gr_fib_acl`` name ``gr_acl_table``. Each such module is elaborated alone first and reduced to a black box, so its port list is that of its elaborated definition. Its instances keep the module name and become one shape, and ``syn/block_shapes.py`` stops the run if they differ in their parameters.
+#. The flow synthesizes each shape once, as a unit of its own. A kept module is synthesized by its own ``UNIT`` entry.
 #. The flow synthesizes the block around the shapes, with every module above 2,000 gate equivalents kept (``SYNTH_MINIMUM_KEEP_SIZE``).
 #. OpenSTA writes a timing model of every shape at WC and at BC (``syn/shape_model.tcl``, with ``write_timing_model``), and ``syn/shape_lef.py`` writes an abstract of it for OpenROAD. The same run reports the worst path inside the shape, between its own registers and tiles, and counts its cells and tiles.
-#. OpenROAD reads the block netlist with every group as one cell of its shape's model, buffers the ports and repairs the drivers as in the unit runs, and times it at WC for setup and at BC for hold (``syn/block_timing.tcl``). The report is ``build/syn/reports/asap7/<unit>/base/block_timing.rpt``.
+#. OpenROAD reads the block netlist with every group as one cell of its shape's model, buffers the ports, builds a buffer tree on every net of more than 24 loads (``repair_design -pre_placement``), and times it at WC for setup and at BC for hold (``syn/block_timing.tcl``). The report is ``build/syn/reports/asap7/<unit>/base/block_timing.rpt``.
 
-A model holds the paths from the group's input pins to its registers and tiles and from its clock to its read data, so every path that crosses a group boundary is timed as before, and the paths inside a group are given by its shape line (``shape <name> internal``). The cell and macro counts of the report include the groups. The models were added because the two adjacent levels of ``gr_levels`` (2,364,343 cells) were ended by the out-of-memory killer at 15.8 GB when OpenROAD read every group as a netlist. With the models the same timing took 4 min 33 s at a peak of 1.8 GB, plus about a minute for the sixteen models.
+The buffer trees are needed because synthesis maps each kept module on its own, so a net that leaves one module for hundreds of others (the write enable of one run bank reaches every group of both lane copies) is driven by a single gate. The unit runs repair the drivers without ``-pre_placement``, which resizes cells but inserts no buffer before placement. Wires are not modeled in either run.
+
+A model holds the paths from the group's input pins to its registers and tiles and from its clock to its read data, so every path that crosses a group boundary is timed as before, and the paths inside a group are given by its shape line (``shape <name> internal``). A kept module is timed the same way. The cell and macro counts of the report include the groups and the kept modules. The block synthesis marks a kept module as kept hierarchy, because its hierarchy pass needs a cost for every black box, and the gates of a kept module then count toward no parent. The models were added because the two adjacent levels of ``gr_levels`` (2,364,343 cells) were ended by the out-of-memory killer at 15.8 GB when OpenROAD read every group as a netlist. With the models the same timing took 4 min 33 s at a peak of 1.8 GB, plus about a minute for the sixteen models.
 
 The reset port is left out of this timing (``set_false_path -from [get_ports rst]``), because it drives every control register of the block from one port and its buffer tree is built in placement. Without the exception the unbuffered net would hide every other path. It is the only timing exception of the project. The report gives the worst paths of the block, the three paths between tables and a line per unit instance, as described in "Reports of the whole block".
 
@@ -259,22 +262,22 @@ The reset port is left out of this timing (``set_false_path -from [get_ports rst
      - -1.6
      - ``csr.init_done`` to ``cmd.cmd_ready``, 5 cells, port to port
    * - gr_levels, levels 2 and 3 of both lanes (1,008 groups in 8 shapes)
-     - 2,364,343
+     - 2,387,830
      - 30,896
-     - -4,224.2
-     - +45.1
-     - ``ctl_run_we[1]`` to the write enable of a level-3 run tile, 6 cells, port to tile
+     - +539.1
+     - +34.0
+     - A popcount part register of the level-3 walk (``c3_partial``) through the run address to the read enable of a level-3 run tile, 44 cells
    * - gr_pool at level 2, the ``g_stage[0].u_pool`` instance of gr_levels
-     - 1,414,183
+     - 1,419,431
      - 19,720
-     - -1,540.5
+     - +779.6
      - +50.0
-     - ``ctl_run_we[0]`` to the ``write`` pin of a run group, 6 cells, port to group register
+     - The report gives the slack of each instance, not its path
    * - gr_pool at level 3, the ``g_stage[1].u_pool`` instance of gr_levels
-     - 916,780
+     - 927,596
      - 11,176
-     - -4,224.2
-     - +45.1
+     - +539.1
+     - +34.0
      - As for gr_levels
 
 The ``gr_nhop`` row was timed with every group read as a netlist, before the shape models. The first run of ``gr_nhop``, from reading the block to its timing, took 48 minutes on a machine shared with eight other builds, and its three shapes a few minutes each. The figures above come from the timing of that netlist with the driver repair. The hold miss of -1.6 ps is from a register of the resolve stage (``out_result``) straight to a data pin of a result queue tile (``wdata_in``), with no cell between. The fast-corner clock-to-output of the register is shorter than the hold time of the tile model. The miss is left to the hold repair of a layout, which has not been run on ``gr_nhop``. The route build at the proof parameter set shows the same kind of miss (-1.7 ps, ``read_ptr`` to ``raddr_in`` of the same queue). Every unit instance of ``gr_nhop`` meets setup by +912.9 ps or more, and every one but the two result queues meets hold by +19.5 ps or more.
@@ -297,13 +300,13 @@ The paths between tables that the tile trees made longer have the following figu
      - +243.7, 5 cells
      - gr_nhop
    * - ``run_to_node``, a run tile of level 2 through its read tree and the run decode to the node group registers of level 3
-     - +1,164.7, 15 cells
-     - +391.6, 11 cells
+     - +1,327.3, 19 cells
+     - +387.6, 9 cells
      - gr_levels
 
-``make synth UNIT=gr_levels`` (levels 2 and 3, the deepest run pool and the deepest node pool) synthesized in 20 minutes. Its first two timings read the groups as netlists and were ended at 12.8 GB and 15.8 GB, the third used the shape models. The worst path inside a group is +1,914.4 ps at WC (a write enable register to the chip enable of a control tile, in ``gr_ram_sp_group`` of 4 rows and 8 columns) and +1.4 ps at BC (a write data register straight into a control tile of 2 rows and 8 columns).
+The rows of ``gr_levels`` come from ``make synth UNIT=gr_levels`` (levels 2 and 3, the deepest run pool and the deepest node pool) on the current sources, which took 26 minutes in all: 17 minutes 33 s for the shapes and the block at a peak of 1.2 GB, then the models and the timing at a peak of 2.0 GB. The timing inserted 23,451 buffers on 18,084 nets. The worst path inside a group is +1,914.4 ps at WC (a write enable register to the chip enable of a control tile, in ``gr_ram_sp_group`` of 4 rows and 8 columns) and +1.4 ps at BC (a write data register straight into a control tile of 2 rows and 8 columns). The worst hold path of the block is +34.0 ps, from the control port's run write mask to the chip enable of a level-3 run control tile, 3 cells.
 
-Both pools fail setup on the same kind of path, and the cause is the fan-out of the control write enable. The rebuilder's write enable of one run bank (``ctl_run_we``) is ANDed with the bank's enable and mask into one net that reaches every tile row of that bank in both lane copies. At level 3 the lane copies are flat arrays (write latency 1), so the net drives 522 gate inputs that lead straight to the tile write enables and masks, and the AND gate alone takes 4,234 ps. At level 2 the same net feeds the write compare of every group of both lane copies, ahead of the group registers (2,191 ps for the gate). The driver repair of this flow resizes cells but builds no buffer tree before placement (0 buffers inserted), so neither net is split. A buffer tree of fan-out 24 over 522 pins is two levels deep. Whether that closes the level-3 path, which has 1,773 ps for its logic after the 781 ps port budget and the 50 ps tile setup, has not been shown, because no placement of these pools has been run. The read side and the paths between the levels meet, with the figures below.
+Before the timing built buffer trees, both pools failed setup, level 3 by 4,224.2 ps and level 2 by 1,540.5 ps (2,364,343 cells, on sources that differ only in three package functions rewritten with the same behaviour). The rebuilder's write enable of one run bank (``ctl_run_we``) is ANDed with the bank's enable and mask into one net that reaches every tile row of that bank in both lane copies. At level 3 the lane copies are flat arrays (write latency 1), so that net drove 522 gate inputs that lead straight to the tile write enables and masks, and the AND gate alone took 4,234 ps. At level 2 the same net feeds the write compare of every group of both lane copies, ahead of the group registers. With the trees the same nets meet, and no register stage was added. Wire delay on these nets is not in the figures and will be seen only after placement.
 
 The whole route build (``make synth UNIT=gr_fib``) was tried twice on the tile-group wrappers. Read with one module per instance, it was stopped after 46 minutes in the first coarse pass. Read with the group shapes, it has 1,966 groups in 14 shapes, and the shapes took 17 minutes. The block's own synthesis was then stopped after 29 minutes, still in the first coarse pass (``wreduce``), to leave the machine to the test run. A third run on the current sources read 2,078 groups in 14 shapes, and its block synthesis passed coarse synthesis and was stopped after 2 h 4 min, at 7.1 GB, in the optimization that follows the generic technology mapping (pass 7.5), before ABC. It shared the machine with unit syntheses, testbench builds and the test run. The route-ACL build was not started.
 
@@ -422,22 +425,40 @@ Two trees of the full-size design are timed on their own, with the wrapper ports
 
    * - Figure
      - gr_node_lane, ``make synth``
+     - Synthesis step of the third ``make place-unit`` run
    * - Cells, macros and port buffers
      - 26,932, 320 and 628
+     - 26,849, 320 and 632
    * - Setup slack (WC), worst
      - +1,334.3 ps, from a tile's read data to ``rdata``, 5 cells
+     - +1,245.1 ps, ``waddr`` to a group's write data register, 11 cells
+   * - Setup slack (WC), tile read data to ``rdata``
+     - +1,334.3 ps, as the worst
+     - +1,280.7 ps, 6 cells
    * - Setup slack (WC), inputs to group registers
      - +1,374.9 ps, ``waddr`` to a group's write address register, 9 cells
+     - +1,245.1 ps, as the worst
    * - Setup slack (WC), register to register
      - +2,129.5 ps
+     - +2,150.5 ps
    * - Setup slack (WC) into the tile pins
      - +2,208.7 ps or more
+     - +2,209.4 ps or more
    * - Hold slack (BC), worst
      - +7.5 ps, a group's write data register to its tiles, no cell between
+     - +7.5 ps, the same path
 
 Synthesis took 3 min 34 s at a peak of 0.3 GB. Every tile pin is driven from a register of its own group, which loads at most 30 pins. In an earlier run of this tree the group registers loaded in every cycle, and Yosys merged the copies of all 11 groups into one register per bit, which drove all 2,240 read address pins and missed setup by 117.6 ps. The registers now load only on a hit.
 
-The other figures are missing. ``make place-unit UNIT=gr_node_lane`` was stopped after 42 minutes in macro placement (step 2_2, 320 macros), on a machine shared with other runs, so wire delay on the address fan-out and the read tree has not been seen, and the hold slack of +7.5 ps into the tile data pins is not yet confirmed after placement. ``make synth UNIT=gr_run_pair`` was stopped after 49 minutes, 39 of them in ABC technology mapping (step 1_2), so the level-2 run pool tree has no figure.
+The other figures are missing. ``make place-unit UNIT=gr_node_lane`` was tried three times. The first run was stopped after 42 minutes in macro placement (step 2_2, 320 macros), on a machine shared with other runs. For the second, ``syn/tile_macros.tcl`` placed the tiles in rows of 39 from the top of the 486 um die in 8 seconds, in name order so that the tiles of each group sit together, with the 2 um halo around each tile. Global placement and the resizer then ran (41% and, after repair, 45% utilization), but detailed placement failed after 48 minutes on 7,486 instances (DPL-0036). Of the 1,000 that the log names, 998 are buffers that the resizer added on the group nets and 2 are write data registers of a group. The tiles leave only 4 um channels between them, which their halos block, and the likely cause is that the cells which global placement put beside their tiles could not be moved to free rows within the legalizer's reach. This was not checked in the failed database.
+
+For the third run the die was enlarged and the tile rows were spread down the core. ``CORE_UTILIZATION`` is 35 for this unit instead of 40, which gives a 519.8 um die in which the tiles take 34% of the core (517.7 by 517.6 um). ``syn/tile_macros.tcl`` places eight rows of 41 tiles, still in name order with the halos of neighboring tiles touching, and leaves a 27.1 um channel of free cell rows between tile rows. Its synthesis step, on the current sources, gave the figures in the second column of the table above.
+
+In the first attempt of the third run the top tile row lay against the top of the core. Global placement passed (8 min 25 s without the pins and 10 min 31 s with them, 5,663 um² of cells), and the resizer inserted 29,648 buffers on 6,722 nets and resized 2,554 cells, which raised the utilization from 35% to 38%. Detailed placement was stopped by hand after 11 minutes, at 39 min 7 s of the run and a peak of 1.0 GB, because a check of the resized database (step 3_4) showed cells beyond its reach. Of its 89,099 cells, 28,377 lay inside the tile rows, where the rows are cut, and 764 of them, all in the top 11 um of the core, were more than 100 rows from a free row, the vertical limit that the legalizer reports (``DPL-0005``). The script now centers every tile row in its pitch, so that the top row also has half a channel above it and no point of a tile row is more than 70 rows from a channel.
+
+The second attempt, with the centered rows, ran on a heavily loaded machine, where its steps got about a third of a core each. It was stopped by hand after 34 min 3 s at a peak of 0.7 GB, in global placement without the pins (step 3_1), at iteration 220 of the 416 that the first attempt needed, because it could not have reached detailed placement before the results were due. It has no placed figure, and whether the centered rows legalize has not been seen.
+
+The hold slack of +7.5 ps into the tile data pins is therefore not yet confirmed after placement, and wire delay on the address fan-out and the read tree has not been seen. ``make synth UNIT=gr_run_pair`` was stopped after 49 minutes, 39 of them in ABC technology mapping (step 1_2), so the level-2 run pool tree has no figure.
 
 RAM latencies
 -------------
@@ -919,7 +940,7 @@ The detailed router took four iterations (971, 159, 69 and 0 violations). For th
      - The first run stopped in clock tree synthesis: hold repair reached its limit of 3,380 buffers (20% of the cells) with 1,621 register inputs failing and the worst at -94.0 ps. ``syn/hold_repair.tcl`` now lifts the limit. See the next table for the runs that followed
    * - gr_acl_table
      - 35,100, with 11,110 ports
-     - Stopped before pin placement, because its die at 40% utilization is too small for its pins. ``CORE_UTILIZATION = 5`` is now set, and it has not been run again
+     - The first run stopped before pin placement, because its die at 40% utilization is too small for its pins. The second (``make pnr UNIT=gr_acl_table PNR_CORES=4`` on a copy of the sources, with ``CORE_UTILIZATION = 5``) placed its pins and cells and passed clock tree synthesis in 34 minutes. Its hold repair inserted 48,655 buffers, because with the ideal port clock every input that reaches a register directly needs the tree's insertion delay, and no ``PORT_CLOCK_LATENCY`` is set for this unit. After clock tree synthesis setup was +9.1 ps and hold +20.0 ps at the worst corner. Global route was still removing overflow (9 of its 30 extra iterations) after 32 minutes when the run was stopped, 2 h 29 min after its start, to leave the machine to the test run
    * - gr_cmd
      - 41,555
      - Not started
@@ -956,7 +977,7 @@ The following are not laid out.
    * - Design
      - Reason
    * - gr_fib_acl_formal
-     - 96,458 cells, from ``make gates`` (an earlier synthesis gave 96,434 with 19,117 registers). The rule counters (4,348 registers), the ACL lanes (3,299), the rule engine (2,284) and the completion queue (1,837) keep much of their width at the small parameter set. No smaller parameter set exists, and 60,000 cells already take 18 GB on this machine
+     - 96,441 cells with 19,090 registers, from ``make gates``. The rule counters (4,348 registers), the ACL lanes (3,299), the rule engine (2,284) and the completion queue (1,837) keep much of their width at the small parameter set. No smaller parameter set exists, and 60,000 cells already take 18 GB on this machine
    * - gr_alloc_buddy
      - 81,114 cells and 409 macros (``make synth``)
    * - gr_level
@@ -969,7 +990,7 @@ Gate-level check
 
 The top-level testbench (``dv/tb``) cannot run on a netlist. It is built by Verilator with classes, reads and writes the tables by backdoor through the RTL hierarchy, binds checkers to internal signals, and its reference model and table generators are written for the full-size package. ``make gates`` therefore runs a small testbench of its own, ``dv/gates/gr_fib_gates_tb.sv``, on the synthesized netlist of each build at the small parameter set, in Icarus Verilog. The netlist is the one that ``make pnr`` lays out (``1_2_yosys.v``), with the ASAP7 cell models (``*RVT*.v`` and ``empty.v`` of the platform) and the tile models of ``dv/unit/ram``. ``GATES_NETLIST=final`` simulates the routed netlist (``6_final.v``) instead. Icarus gives every register an unknown value at time zero, and the testbench sets no initial value.
 
-The testbench computes every expected value itself, from the field layout of the small parameter set, a longest-prefix search over its own route list, its own copy of the ECMP buckets and the flow hash of the specification, and its own copy of the one ACL rule. It prints the checks and errors of each part as it goes. It checks the following:
+The testbench computes every expected value itself, from the field layout of the small parameter set, a longest-prefix search over its own route list, its own copy of the ECMP buckets and the flow hash of the specification, its own copy of the ACL rules and their staged changes, and its own copy of the error and interrupt registers. Every command must complete with the tag, opcode, code and data that the testbench expects, and a completion that no command is waiting for is an error. It prints the checks and errors of each part as it goes. It checks the following:
 
 * From the first cycle after reset to the end, every control output is known: both key ready signals, both result valid signals, command ready, completion valid, the ready and valid signals of the five AXI4-Lite channels and ``irq``. A result, completion or read response that is valid has no unknown bit, and a result that the sink refuses is still offered, unchanged, in the next cycle.
 * A read of ID is offered in the first cycle after reset and must return 0x47524642 with OKAY. A key offered on each lane in the same cycle must not be taken then, must be taken once initialization is done, and must return a miss with the key's traffic class.
@@ -980,26 +1001,38 @@ The testbench computes every expected value itself, from the field layout of the
 * Four route deletes are sent, each with the covering route that the testbench finds. A prefix that was never added must complete with the no-change bit set. The others are an IPv6 /4 that falls back to its /3, the group route /2 that falls back to the VRF default and a /2 with no cover, whose addresses then miss.
 * Lane 0's result ready is held low for 300 cycles while a key is offered on both lanes in every cycle. Lane 0 must take exactly 130 keys and lane 1 a key in every cycle. For the next 300 cycles lane 1's result ready is high in two cycles of every five while lane 0 drains. Every result must arrive once and in order.
 * In the route-ACL build one rule is inserted into table 0 (identifier 5, rank 1, redirect to next hop 2, VRF 1, IPv4, source prefix 10/1, destination ports 1 to 2, protocol 6). Until the commit no lookup may change. After it, every lookup that matches must carry the ACL hit flag, the rule identifier and next hop 2 with the route's length and default flag. A counter read must then return the matching lookups and 64 bytes for each, and a second read 0. In the route build an ACL commit must complete with code 6 (unsupported).
+* The group route /2 is added again, and next hop 3 of group 1 is replaced by next hop 0, so the buckets of 3 must return 0. A replace of a next hop that is not a member must complete with code 10 (not member), a replace whose new next hop is already a member with code 12 (member exists), and a remove of a next hop that is not a member with code 10. A bucket write then gives bucket 2 of group 1 to next hop 1, which becomes a third member, and a bucket write to the empty group 0 fills all of its buckets, so the IPv6 /3 that points at group 0 now hits. The group routes and the whole table are looked up after these changes, and every bucket of group 1 must be picked.
+* In the route-ACL build a tuple command on table 0, which holds rule 5, must complete with code 14 (table busy), and one with a destination length of 200 with code 3 (bad field). A tuple command then sets table 1 to IPv6 with source length 1, destination length 2 and an exact protocol, and ACL_TUPLE must show it while table 0 stays 0.
+* Four rules are staged, one for each action. They are a deny in table 1 (IPv6, VRF 0), a remark to traffic class 7 at rank 3 that overlaps rule 5, a permit at rank 1 that wins over rule 5 by its lower identifier, and a redirect to group 1 for keys of priority 5 only. An insert of the present identifier 5 must fail with code 13 (rule exists), and inserts with a source port range from 3 to 1 and an IPv4 rule in the IPv6 table must fail with code 3. No lookup may change before the commit. After it, every lookup must carry the winning rule's action, and each of the four actions must have decided at least one lookup.
+* A staged insert of a deny over all of VRF 1 and a staged delete of the remark rule must leave every lookup unchanged, and a discard must drop both. A discard and a commit with nothing staged must complete with the no-change bit set.
+* Two rules are deleted, and a third is inserted and deleted again while its insert is staged. A second delete of one identifier and the delete of an absent one must fail with code 7 (not found). Before the commit the deleted rules must still match, and after it they must not. ACL_STATE must show the committed generation, the staged changes and the identifiers present after each commit, each discard and each group of staged commands.
+* A counter read of each identifier from 1 to 7 must return the lookups that the rule decided since its previous read, with 64 bytes for each, and a counter read of identifier 65,535 must fail with code 3. In the route build the ACL insert (in four beats and in one), delete, discard, tuple and counter commands must complete with code 6, and ACL_STATE and ACL_TUPLE must read 0.
+* In the route-ACL build rules 4 and 6 are deleted, so that seven identifiers are free, and four IPv6 rules of VRF 0 are staged into table 1. At the small parameter set at most four changes can be staged, and a table has two buckets of two slots for each set of hashed fields and a stash of two entries. The four rules give the same hashed fields (source 1/1, destination 01/2, protocol 6), so they share one pair of buckets. With four changes staged, an insert must fail with code 9 (stage full), and so must the delete of rule 5. After the commit two more rules of that pair must still be taken, which fills the stash, and a third must fail with code 8 (table full). ERR_COUNT and ERR_LOG are read after each of these errors, and ACL_STATE must show neither refused change. No lookup may change before a commit. The refused identifier must then be taken by table 0. Each of the eight identifiers must decide at least one lookup, and its counter must return the lookups it decided.
+* ERR_COUNT, ERR_LOG, IRQ_STATUS and IRQ_ENABLE must match the testbench's copies, which every error completion and every completion update, and ``irq`` must equal the OR of the enabled status bits two cycles after each change. The errors sent are a bad opcode (0x7F), three bad frames (a barrier in two beats and route adds in one and in three beats) and three bad fields (IPv4 and IPv6 route adds of length 200 and a route delete whose covering length equals its length). A barrier after the bad frames must succeed. Writing 1 to one IRQ_STATUS bit must clear that bit only, and both registers are read back after every write. An unmapped address (0x01C) must read 0 with SLVERR and answer a write with SLVERR, and a write to ID must answer OKAY and change nothing. The whole table is then looked up again.
 * LOOKUPS0, LOOKUPS1 and COMMANDS must equal the keys and completions that the testbench counted.
+* Last, keys are offered on both lanes in every cycle for 40 cycles while the completion sink is stalled and a route add and a next-hop write that repeat installed values are sent. Reset is then held for 4 cycles with a key on each lane, a barrier and an ID read offered, and no transfer may be taken while it is high. Results that leave before the reset must be correct, and no result or completion of the earlier traffic may appear after it. In the first cycle after reset the ID read must be taken and the keys and the barrier must not. Once initialization is done the barrier and the keys must go in, the keys must miss and STATUS must read 0x6F. ERR_COUNT, ERR_LOG, IRQ_STATUS (only the barrier's completion bit), IRQ_ENABLE, HASH_SEED, HASH_ROTATE, ACL_STATE and ACL_TUPLE must read their reset values, every lookup must miss, and in the route-ACL build the counters of rules 5 and 6 must read 0. The next hops and the first eight routes are then installed again and looked up, and LOOKUPS0, LOOKUPS1 and COMMANDS must count from the reset.
+* A register write to HASH_SEED and an ID read are then left with their responses waiting (``s_axil_bready`` and ``s_axil_rready`` low), and a write address of HASH_ROTATE without data and a read of STATUS are offered behind them. Reset is asserted for 4 cycles with every request dropped. Both response valid signals must be low after the first reset edge. In the first cycle after reset, write data offered alone must be taken, and no response may come in the next 8 cycles. A write address of HASH_SEED then completes the write with OKAY. ID, HASH_SEED (the new data) and HASH_ROTATE (0) are read back, the error and interrupt registers must read their reset values, every lookup must miss, and LOOKUPS0, LOOKUPS1 and COMMANDS must count from this reset.
 
-ACL tuples, rule deletes, discards, ECMP replaces and bucket writes, the error and interrupt registers and a reset during traffic are not covered.
+Pool full and group full are not reached. When a pool runs out depends on how the allocator and the delete reserve share the small pools (``NODE_DEPTH`` and ``RUN_DEPTH`` in ``gr_pkg``), and the interface specification gives no command at which it must happen, so a check could only compare with the netlist. Group full needs a fifth member in a group of four buckets, but the small parameter set has only four next hops, and the add of a next hop that is already a member completes with the no-change bit set. The rules use ranks 1 to 3 only. On the route-ACL netlist, inserts at ranks 4, 5 and 7 complete with code 3 (bad field), while ranks 1 to 3 are taken. This is expected, because the rank field of the small parameter set is 2 bits wide (``RULE_PRIO_W`` in ``gr_pkg``), and a rank that does not fit the field is a bad field.
 
 .. list-table::
    :header-rows: 1
 
    * - Netlist
      - Cells
-     - Result
+     - ``make gates``
    * - Route build, ``GR_FORMAL_CFG``
-     - 35,456, of which 26 are macros
-     - PASS, 4,644 checks and 0 errors in 2,404 cycles. ID answered in the first cycle after reset, initialization done by cycle 24
+     - 35,444, of which 26 are macros and 6,301 are registers
+     - PASS, 7,519 checks and 0 errors in 4,187 cycles
    * - Route-ACL build, ``GR_FORMAL_CFG``
-     - 96,458, of which 26 are macros
-     - PASS, 5,146 checks and 0 errors in 2,644 cycles, with the same reset figures
+     - 96,441, of which 26 are macros and 19,090 are registers
+     - PASS, 11,480 checks and 0 errors in 6,521 cycles
 
-Both rows were produced by ``make gates``. The route-ACL netlist was synthesized by an earlier ``make gates`` run in the same build folder from the same sources, and the flow reused it. The route build first failed here. Bit 1 of the rebuilder's node count (``u_build.u_stream.u_collect.count``) was cleared only at the start of a command, and the gates of that clear kept the unknown value of the bit at time zero, which then reached completion valid and both key ready outputs after the first route add (222 checks, 50 errors). The node count and the rest of the collected node are now cleared at reset as well, and the row above is from a fresh synthesis of those sources.
+Both netlists were synthesized from the sources of commit 6569b2b by one ``make gates`` run in an empty build folder, so they are netlists of the current RTL, and the testbench of that run has the stage-full, table-full and register-reset checks. The run took 23 min 38 s at a peak of 0.99 GB. In every run ID is answered in the first cycle after reset, and initialization is done by cycle 24. An earlier run on the sources of commit 26e2ee6, before the route delete decode change, gave the same check counts with the extended testbench (35,733 and 96,477 cells). All of these runs shared the machine with other jobs (load average about 11 to 19 on 8 cores).
 
-Each new check was shown to fail on the route-ACL netlist, with one expected value changed in a throwaway copy of the testbench.
+An earlier route-build netlist failed this test. Bit 1 of the rebuilder's node count (``u_build.u_stream.u_collect.count``) was cleared only at the start of a command, and the gates of that clear kept the unknown value of the bit at time zero, which then reached completion valid and both key ready outputs after the first route add (222 checks, 50 errors). The node count and the rest of the collected node are now cleared at reset as well.
+
+The following checks were shown to fail on an earlier route-ACL netlist, with one expected value changed in a throwaway copy of the testbench.
 
 .. list-table::
    :header-rows: 1
@@ -1030,3 +1063,75 @@ Each new check was shown to fail on the route-ACL netlist, with one expected val
      - 1
 
 The check that a refused result stays offered, the check that every bucket was picked and the reads of LOOKUPS0, LOOKUPS1 and COMMANDS were not shown to fail.
+
+The checks added next were shown to fail in the same way, each on an earlier netlist of the build named in its row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Expected value changed
+     - First message
+     - Errors
+   * - Route
+     - Buckets of a replaced member kept
+     - ``lane 0 result 2a0000205, expected 620001a05``
+     - 50, run stopped
+   * - Route
+     - Bucket write left out of the expected buckets
+     - ``lane 1 result 520000925, expected 1a0001125``
+     - 48
+   * - Route
+     - ``irq`` expected from IRQ_STATUS alone
+     - ``irq 0, expected 1 with status 11 and enable 00``
+     - 3
+   * - Route
+     - Each error counted twice in ERR_COUNT
+     - ``register 0x018 read 0000000a resp 0, expected 00000014 OKAY``
+     - 5
+   * - Route
+     - Discard in the route build expected to fail with code 7
+     - ``completion 000000000000000000000000063302c9 for opcode 33 tag 713, expected code 7 upper 000000000000000000000000``
+     - 1
+   * - Route
+     - Completion sink ready during the traffic before the reset
+     - ``unexpected completion 00000000000000000000000000100385``
+     - 2
+   * - Route
+     - A key on lane 0 expected to be taken in every reset cycle
+     - ``transfer taken during reset: keys 0 0, command 0, read 0``
+     - 4
+   * - Route
+     - ID read expected to be refused in the first cycle after reset
+     - ``first cycle after reset: keys 0 0, command 0 taken, read 1 taken``
+     - 1
+   * - Route
+     - Routes kept in the expected table across the reset
+     - ``lane 0 result 000000060, expected 500000961``
+     - 50, run stopped
+   * - Route-ACL
+     - Staged inserts visible at once
+     - ``lane 0 result 2800000e1, expected 18000b0e9``
+     - 50, run stopped
+   * - Route-ACL
+     - Deny taken as permit
+     - ``lane 0 result 00000605a, expected 6000078d9``
+     - 15
+   * - Route-ACL
+     - Remark taken as permit
+     - ``lane 1 result 2a000c17d, expected 2a000c14d``
+     - 50, run stopped
+   * - Route-ACL
+     - Equal ranks won by the higher identifier
+     - ``lane 0 result 2800040a9, expected 18000b0a9``
+     - 11
+   * - Route-ACL
+     - Discard taken as a commit
+     - ``register 0x060 read 00050000 resp 0, expected 00050001 OKAY``
+     - 50, run stopped
+   * - Route-ACL
+     - One packet more in every counter read
+     - ``completion 000000000000000000000000004002ef for opcode 40 tag 751, expected code 0 upper 000000000000000000010000``
+     - 9
+
+The tuple and table-busy checks, the error codes of the ECMP and ACL commands other than the one above, the unmapped-address checks and the reset values read after the reset were not shown to fail.
