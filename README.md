@@ -83,7 +83,7 @@ and encoding model in `doc/table_model.rst`, the verification plan in
 |---|---|
 | `bash .ci/run` | The test command: installs what is missing, then `make ci` |
 | `make ci` | Every step of `lint`, `elab`, `test`, `formal`, `mutants` and `coverage` in one parallel make (8 jobs), longest chains first, with one line per step and a closing summary line. Each test runs once, and the coverage step merges the data files that the top-level test steps wrote |
-| `make lint` | Verilator `-Wall` and slang on both builds, and slang on the formal parameter set |
+| `make lint` | Verilator `-Wall` and slang on both builds, and slang on both builds at the formal parameter set (`GR_FORMAL_CFG`) |
 | `make elab` | Yosys reads both builds through read_slang and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | Every unit and top-level test and both performance runs, with a summary line. The route and route-ACL top-level tests run on testbenches built with coverage, which also give `make coverage` its data |
 | `make test-<name>` | One test, for example `make test-aclupd` or `make test-top_route` |
@@ -117,17 +117,17 @@ Each figure names the make target whose run printed it.
 | Lookup rate, route build | Two per clock with no bubble over 200,000 mixed keys while commands run | 0 bubbles on either lane over 200,000 IPv4 and IPv6 keys while 500 churn commands run | `make perf` |
 | Lookup rate, route-ACL build | The same | 0 bubbles on either lane over 200,000 IPv4 and IPv6 keys while 500 route commands and 5,327 rule commands run, with a rule hit in 131,093 results | `make perf` (perf_acl) |
 | Fixed latency | 88 cycles or less, both lanes, families and builds | 86 cycles on both lanes and both families, in the route build and in the route-ACL build, with the RAM latencies of the tile-group wrappers, and in the route-ACL build on the tile models with the `GR_TREE_POOLS` depths | `make test` (top_lookup, top_acl_actions, top_acl_priority, tiles_lookup) |
-| Route command time | 960 cycles on average over /16 to /24 and /32 to /48 churn on a loaded table | 102 cycles over 500 churn commands on a 2,568-route table; 91 cycles over 177 route commands with rule commands between them on the tile models; 138.2 cycles over the rebuilder's own churn with the shipped allocator; 106 cycles over 2,000 churn commands, with 0 key bubbles on either lane, on the generated full-size table of 1,311,329 routes in 1,024 VRFs, loaded by backdoor into the pools and the allocator, with 935,098 checks and 0 failed | `make perf_loaded`, `make perf` (perf), `make test-tiles_churn`, `make test-build` |
+| Route command time | 960 cycles on average over /16 to /24 and /32 to /48 churn on a loaded table | 102 cycles over 500 churn commands on a 2,568-route table; 91 cycles over 177 route commands with rule commands between them on the tile models; 138.2 cycles over the rebuilder's own churn with the shipped allocator; 106 cycles over 2,000 churn commands, with 0 key bubbles on either lane, on the generated full-size table of 1,311,329 routes in 1,024 VRFs, loaded by backdoor into the pools and the allocator, with 935,098 checks and 0 failed | `make perf` (perf), `make test-tiles_churn`, `make test-build`, `make perf_loaded` |
 | Recompression | Eight entries per cycle | A dense node of 256 entries is streamed in 32 cycles plus a fill of 4, whatever its run count. A /24 change into a node of 256 runs completes in 208 cycles, a /48 in 229 | `make test` (top_dense) |
 | Short prefix over a loaded VRF | Succeeds | A /3 added, replaced and deleted over an IPv6 VRF of 2,000 routes in 3,291 nodes in 34,070 cycles each, with lookups running; a /8 added over 1,024 /32 routes in 12,956 cycles and deleted in 12,951 | `make test` (top_cover_v6), `make test-build` |
 | Run memory | Generated full-size table at 85% of 56 Mbit or less per lane copy | 77.3% with a head and a tail block per dense node (102.9% with one block per node), and the table fits the package's pool depths at every level | `make encoding` |
-| Node memory | Reported beside the run memory | 95.3 Mbit per lane copy for the generated table | `make encoding` |
+| Node memory | Reported beside the run memory | 103,887,314 bits per lane copy for the generated table, with node words of 303 bits and a root table of 659,456 bits | `make encoding` |
 | ACL insert | At most 64 moves | 717 cycles for an insert with 64 moves, 457 cycles for a refused insert | `make test-aclupd` |
 | ACL load | Inserts succeed up to 90% load in every tuple table | Every one of the 32 tables filled by command to 1,052 of 1,168 slots (90%) with no refused insert, and lookups of a sample of each table's rules checked (34 minutes). In the unit test one table reached its first table-full at 1,138 rules | `make acl_load`, `make test-aclupd` |
 | Counter read | Bounded with two increments per clock | 6 cycles from dispatch, with both lanes incrementing every cycle | `make test-cnt` |
 | Completion wait | After the last table read of every older lookup | 86 cycles from the engine to the completion port | `make test-cmd` |
 | Clock | 384 MHz on ASAP7 | Met after synthesis, before placement, by gr_walk, gr_crc32, gr_lkfe, gr_nhop_lane, gr_cmd_decode, gr_cmd, gr_alloc_buddy, gr_cnt and gr_build (on the sources before the RAM latencies), and by one lane copy of the level-8 node pool as a tile-group tree (+1,334.3 ps setup, +7.5 ps hold). gr_nhop at full size, with its tile trees: 293,263 cells and 3,334 macros, setup +759.8 ps, hold -1.6 ps (a register straight into a result queue tile). Its two paths between tables meet: a bucket tile to the next-hop group registers +1,558.3 ps setup and +361.1 ps hold, a next-hop tile to the result queue +1,887.7 ps and +243.7 ps. Levels 2 and 3 of both lanes (gr_levels, the deepest run pool and the deepest node pool, 2,387,830 cells, 30,896 macros) meet with buffer trees built before placement: setup +539.1 ps, hold +34.0 ps, and the path from a level-2 run tile to the level-3 node group registers +1,327.3 ps setup and +387.6 ps hold. The whole block has no figure. See doc/timing.rst | `make synth UNIT=...` |
-| Layout | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 384 MHz, minimum and maximum delays on every port; the whole block at a reduced size, the units below 40,000 cells at full size | gr_cmd_decode met: 4,641 of 4,641 nets routed, 0 DRC, setup +415.2 ps (WC), hold +25.2 ps (WC) and +26.5 ps (BC), 919 of 919 ports with both delays. The route build at the small parameter set reached detailed routing three times (after global route: setup +0.3 ps, hold +20.4 ps) and has no routed result. gr_nhop_lane (best after global route: setup +822.8 ps, hold +20.4 ps) and gr_lkfe (best after global route with the port clock latency: setup +205.0 ps, hold +37.0 ps) were stopped in detailed routing, gr_acl_table (after clock tree synthesis: setup +9.1 ps, hold +20.0 ps, with 48,655 hold buffers) was stopped in global route, gr_cmd has no routed result, and the route-ACL build at the small parameter set (96,441 cells) is not laid out. See doc/timing.rst | `make pnr` (its flow call, on a copy of the sources) |
+| Layout | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 384 MHz, minimum and maximum delays on every port; the whole block at a reduced size, the units below 40,000 cells at full size | gr_cmd_decode met on a copy of its sources from before its two latest changes (see Known issues): 4,641 of 4,641 nets routed, 0 DRC, setup +415.2 ps (WC), hold +25.2 ps (WC) and +26.5 ps (BC), 919 of 919 ports with both delays. The route build at the small parameter set reached detailed routing three times (after global route: setup +0.3 ps, hold +20.4 ps) and has no routed result. gr_nhop_lane (best after global route: setup +822.8 ps, hold +20.4 ps) and gr_lkfe (best after global route with the port clock latency: setup +205.0 ps, hold +37.0 ps) were stopped in detailed routing, gr_acl_table (after clock tree synthesis: setup +9.1 ps, hold +20.0 ps, with 48,655 hold buffers) was stopped in global route, gr_cmd was not started, and the route-ACL build at the small parameter set (96,441 cells) is not laid out. See doc/timing.rst | `make pnr` (its flow call, on a copy of the sources) |
 | Gate-level test | The synthesized netlist passes one top-level test and, from X in Icarus, leaves reset with every control output known | Both builds at the small parameter set pass on netlists synthesized from the current sources: the route build 7,519 checks and the route-ACL build 11,480, with 0 errors. Every control output is known from the first cycle after reset, ID is read in that cycle, and lookups on both lanes are checked after next-hop and route commands, through ECMP groups after member adds, a member remove, a member replace, bucket writes and new hash settings, after route deletes, across 300 cycles of refused results on one lane, after a reset in the middle of traffic and after a reset with a register write and read waiting for their responses. In the route-ACL build rules of every action are checked through tuple, insert, commit, discard, delete and counter commands, and inserts and a delete are refused with stage full and table full. Failing commands are checked against their codes, ERR_LOG, ERR_COUNT, IRQ_STATUS and `irq`. Pool full and group full are not reached. The counts are from one `make gates` run on the current sources | `make gates` |
 | Code coverage | 90% of lines and branches | Merged over the route, route-ACL, small-pool and tile-model builds and the RAM unit test: 99.3% of lines and 99.3% of branches after the listed exclusions, every cover point of both builds hit, every test passed. The shared folders, which the gate also holds at 90%, have rtl/pkg 100% of lines and branches and rtl/prim 93.9% of lines and 100% of branches. Every unit folder is at 90% or more | `make coverage` (in `make ci`) |
 
@@ -143,31 +143,35 @@ Each figure names the make target whose run printed it.
   after 2 h 4 min of it, at 7.1 GB, in the optimization after its generic
   technology mapping, before ABC, on a machine shared with unit
   syntheses and the test run. The route-ACL build was not started.
-- gr_alloc, gr_acl and gr_aclupd have no full-size figure. Each was run
-  once on flat arrays and once in the block flow with the hierarchy
-  kept. In the block flow gr_alloc and gr_aclupd were stopped at the
-  45-minute limit, gr_alloc before ABC and gr_aclupd after 37 minutes of
-  ABC on the rule stash. The RTL of gr_alloc and gr_acl has not been
-  restructured for them. The block flow now keeps the 64 ACL tables of
-  gr_acl as one shape (35,404 cells), and the latest run of gr_acl
-  finished its synthesis in 34 minutes at 1.88 GB. Its timing was then
+- gr_alloc, gr_acl and gr_aclupd have no full-size figure from `make synth
+  UNIT=...`. Each was run once on flat arrays. In the block flow gr_alloc
+  was run once and stopped at the 45-minute limit before ABC. gr_aclupd
+  was run in the block flow with the hierarchy kept and stopped at the
+  45-minute limit after 37 minutes of ABC on the rule stash, and its later
+  block-flow runs were made on versions that are not in this release (see
+  the next item). gr_acl was run three times in the block flow. The first,
+  with its tile groups in one shape, was ended by the out-of-memory killer
+  at 10.5 GB, and the second, with the ACL tables kept as one shape, was
+  stopped after 18 min 43 s of ABC. The latest, with the 64 ACL tables and
+  the 256 tile groups in two shapes, finished its synthesis in 34 minutes
+  at 1.88 GB, and its table shape has 35,404 cells. Its timing was then
   stopped by the 60-minute limit of the run, 20 minutes into the
   pre-placement repair, after a buffer had been placed on each of its
   219,366 input ports. Almost all of them carry the rule stash of
-  gr_aclupd, which gr_acl takes as flat ports, so gr_acl is still
-  untimed.
+  gr_aclupd, which gr_acl takes as flat ports, so gr_acl is still untimed.
+  The RTL of gr_alloc and gr_acl has not been restructured for them.
 - The rule stash and the control copy of gr_aclupd are read through
   indexed selects, on which ABC spent most of the 45 minutes of each
-  block-flow run. A version that read them through one-hot AND-OR trees
-  was taken back, because its Verilator model of the tile-model testbench
-  had one C++ file that compiled for more than 79 minutes, which put
-  `make ci` past its time limit. Its own block-flow run had also been
-  stopped at the 45-minute limit, on a heavily loaded machine, at most 6
-  minutes after ABC had started on the rule stash. A version with one
-  stash module per rule table, which is not in this release because its
-  rule engine tests were not run, mapped that module in 3 minutes, and
-  its block-flow run was then stopped after 40 minutes in ABC on the
-  control copy's 32-way read of 3,384 bits.
+  block-flow run (`make synth UNIT=gr_aclupd`). A version that read them
+  through one-hot AND-OR trees was taken back, because its Verilator model
+  of the tile-model testbench had one C++ file that compiled for more than
+  79 minutes, which put `make ci` past its time limit. Its own block-flow
+  run had also been stopped at the 45-minute limit, on a heavily loaded
+  machine, at most 6 minutes after ABC had started on the rule stash. A
+  version with one stash module per rule table, which is not in this
+  release because its rule engine tests were not run, mapped that module
+  in 3 minutes, and its block-flow run was then stopped after 40 minutes
+  in ABC on the control copy's 32-way read of 3,384 bits.
 - Levels 2 and 3 at full size (`make synth UNIT=gr_levels`) meet only
   because the block timing builds buffer trees before placement. Without
   them the write enable of one run bank, which reaches every tile row of
@@ -188,14 +192,15 @@ Each figure names the make target whose run printed it.
   row. The tile rows are now centered in their pitch. A run with them was
   stopped in global placement after 34 minutes on a loaded machine, so
   whether they legalize has not been seen.
-- gr_nhop misses hold by 1.6 ps before layout, from a register of the
-  resolve stage straight into a data pin of a result queue tile, and the
-  route build at the proof parameter set by 1.7 ps on the same queue's read
-  address. Both are left to the hold repair of a layout, which has not
-  been run on these designs at full size. The ACL bucket tile group
-  (one row of 27 tiles) misses hold by 2.0 ps at BC inside its own shape,
-  from its write data register straight into a tile data pin, as found
-  in the latest `make synth UNIT=gr_acl` run.
+- gr_nhop misses hold by 1.6 ps before layout (`make synth UNIT=gr_nhop`),
+  from a register of the resolve stage straight into a data pin of a
+  result queue tile, and the route build at the proof parameter set by
+  1.7 ps on the same queue's read address (`make synth
+  UNIT=gr_fib_formal`). Both are left to the hold repair of a layout,
+  which has not been run on these designs at full size. The ACL bucket
+  tile group (one row of 27 tiles) misses hold by 2.0 ps at BC inside its
+  own shape, from its write data register straight into a tile data pin,
+  as found in the latest `make synth UNIT=gr_acl` run.
 - The allocator unit test checks the limbo fill count (`limbo_used`) only
   when limbo is empty, so a fault in its count while blocks wait in limbo
   would most likely pass it.
@@ -205,15 +210,18 @@ Each figure names the make target whose run printed it.
 - The tile-model testbench runs the lookup, random, rule-commit, churn,
   ECMP race and level-1 node group tests. Its churn with keys at two per
   clock runs `perf_acl` on a table of 320 routes with 30,000 keys, lighter
-  than `make perf`. Its route command time (91 cycles) is taken with rule
-  commands between the route commands, so it can include time that a
-  route command waits behind them. Of the single-port control copies of
-  the tile-model geometry only the level-1 node copy is a tree of two
-  groups. Only `node_group` addresses its second group, with the level-1
-  node mark moved there by backdoor and a table of 64 routes, not a table
-  that fills the first group. The ECMP bucket and ACL bucket control copies
-  stay one group each, because only wider or fewer banks, not depths, would
-  split them.
+  than `make perf`. Its route command time (91 cycles, `make
+  test-tiles_churn`) is taken with rule commands between the route
+  commands, so it can include time that a route command waits behind them.
+  Of the single-port control copies of the tile-model geometry only the
+  level-1 node copy is a tree of two groups. Only `node_group` addresses
+  its second group, with the level-1 node mark moved there by backdoor and
+  a table of 64 routes, not a table that fills the first group. The ECMP
+  bucket control copy stays one group, because the 4,096 groups of 128
+  buckets fix each of its banks at exactly 32 tile rows. The ACL bucket
+  control copies stay one group as well, because one would need more than
+  2,048 buckets to split, and each lane copy of a table and way would then
+  grow from 54 to 459 tiles.
 - The run pool synthesis top (syn/gr_run_pool_syn.sv, `make synth
   UNIT=gr_run_pool`) builds its banks at the latencies that gr_pool
   derives (2 for the level-2 pool), with the tile tree, but it has only
@@ -224,34 +232,42 @@ Each figure names the make target whose run printed it.
   level-3 node pool.
 - The rebuilder waits for each control read by its level's latency and
   holds every publish and completion until its earlier writes have reached
-  their arrays, so its own churn test averaged 160.0 cycles per command
-  (128.5 before, and the requirement is 960). The prefetched node free
-  lists brought it to 138.2. On the loaded table the figure rose from 99
-  to 106 cycles per command.
-- `make pnr` has one routed result (gr_cmd_decode, met). The other runs
-  that fit the 40,000-cell line are misses after two or more attempts,
-  each stopped in detailed routing with the following best figures after
-  global route. The route build at the small parameter set reached
-  detailed routing three times (setup +0.3 ps, hold +20.4 ps). The
-  out-of-memory killer ended two of them at 7.6 GB and 7.7 GB on a shared
-  machine, and the third left no routed result. gr_nhop_lane reached it
-  twice after a first run failed pin placement (setup +822.8 ps, hold
-  +20.4 ps, stopped at 7.5 GB). gr_lkfe was run four times, and with the
-  port clock latency it reached setup +205.0 ps and hold +37.0 ps before
-  it was stopped after an hour of detailed routing. gr_acl_table failed
-  pin placement in its first run. The second, with a larger die, passed
+  their arrays, so its own churn test (`make test-build`) averaged
+  160.0 cycles per command (128.5 before, and the requirement is 960).
+  The prefetched node free lists brought it to 138.2. On the loaded table
+  (`make perf_loaded`) the figure rose from 99 to 106 cycles per command.
+- `make pnr` has one routed result (gr_cmd_decode, met). That layout and
+  the synthesis figure of gr_cmd_decode are of the decoder before its two
+  latest changes: an error found before the last beat of a frame now
+  completes at that beat, and the target of a route delete without a
+  covering route is now ignored. The decoder has not been laid out since.
+- The other runs of `PNR_RUNS` have no routed result. The route build at
+  the small parameter set, gr_nhop_lane and gr_lkfe were stopped in
+  detailed routing, with the following best figures after global route.
+  The route build reached detailed routing three times (setup +0.3 ps,
+  hold +20.4 ps). The out-of-memory killer ended two of them at 7.6 GB
+  and 7.7 GB on a shared machine, and the third, which doc/timing.rst
+  does not record, left no routed result. gr_nhop_lane reached detailed
+  routing twice after a first run stopped in pin placement (setup
+  +822.8 ps, hold +20.4 ps, stopped at 7.5 GB). gr_lkfe was run four
+  times, and with the port clock latency it reached setup +205.0 ps and
+  hold +37.0 ps before it was stopped after an hour of detailed routing.
+  gr_acl_table stopped before pin placement in its first run, because its
+  die was too small for its pins. The second, with a larger die, passed
   clock tree synthesis (setup +9.1 ps, hold +20.0 ps, after 48,655 hold
   buffers, because no port clock latency is set for it) and was stopped
   in global route after 32 minutes to leave the machine to the test run.
-  gr_cmd (41,555 cells), the route-ACL build at the small
-  parameter set (96,441 cells), gr_alloc_buddy (81,114 cells) and the
-  level stage with the pools of level 8 (`gr_level`, whose pools alone
-  had 83,780 cells as flat arrays) are above the line and keep their
-  synthesis figures.
-- The cuckoo-move proofs are bounded (20 cycles from reset with free
-  commands, 160 and 150 cycles after a scripted opening), and the
-  allocator proofs, the free list proofs and the overlap proof are bounded
-  (34, 36 and 32 cycles).
+  gr_cmd (41,555 cells) has not been started.
+- The route-ACL build at the small parameter set (96,441 cells),
+  gr_alloc_buddy (81,114 cells) and the level stage with the pools of
+  level 8 (`gr_level`, whose pools alone had 83,780 cells as flat arrays)
+  are above the 40,000-cell line of `make pnr`, are not in `PNR_RUNS`, and
+  keep their synthesis figures.
+- The cuckoo proofs of `make formal` are bounded: 20 cycles from reset
+  with free commands, and 160 cycles from reset through a scripted
+  opening that makes the moves, whose cover task runs to 150 cycles. The
+  allocator proofs, the free list proofs and the overlap proof are
+  bounded as well (34, 36 and 32 cycles).
 - The rebuilder keeps its per-level node words (16 x 303 bits) and cover
   row words (16 x 208 bits) in flip-flops rather than RAM wrappers.
 - The ASAP7 platform has no one-read one-write macro deeper than 128 words
@@ -264,9 +280,10 @@ Each figure names the make target whose run printed it.
   `make mutants-ram` runs through both builds of the RAM test. Five were
   killed by the 38 cases that the test had when they were drawn. M52, a
   middle group of packed banks that drops its first row, survived them,
-  and the added case `five` kills it. gr_fifo.sv and gr_skid.sv in rtl/prim have six rows of their own
-  (M54 to M59), which `make mutants-prim` runs through their unit test
-  (`make test-prim`), and all six were killed.
+  and the added case `five` kills it. gr_fifo.sv and gr_skid.sv in
+  rtl/prim have six rows of their own (M54 to M59), which
+  `make mutants-prim` runs through their unit test (`make test-prim`),
+  and all six were killed.
 - `make ci` misses its 30-minute aim. A clean-clone `bash .ci/run` with
   an empty HOME on this machine's 8 cores and 24 GB, with nothing else
   running, took 2,259 s, and all 118 steps passed. Its longest build is
