@@ -139,7 +139,7 @@ At the top (``gr_fib``) every port is of the first two kinds: the key and result
 Results
 -------
 
-Slack is in picoseconds, and depth counts the cells on the worst path. Every row was produced by ``make synth UNIT=<unit>``.
+Slack is in picoseconds, and depth counts the cells on the worst path. Every row was produced by ``make synth UNIT=<unit>`` on the sources from before the RAM latencies (see "RAM latencies"), and the RTL of every unit but ``gr_crc32`` has changed since.
 
 .. list-table::
    :header-rows: 1
@@ -208,7 +208,7 @@ Slack is in picoseconds, and depth counts the cells on the worst path. Every row
      - +13.5
      - ``rst`` to ``cmd_ready``, 5 cells. Register to register +1,679.6, 16 cells
 
-Every unit above meets setup and hold, and their worst setup paths pass from an input port to an output port, where the 30% budgets of both neighbours apply together. An earlier ``gr_cnt`` failed setup by 14.2 ns, because one multiplexer on the sweep state drove the address of all 1,024 counter tiles. Each lane's counters are now cut into slices of 512 identifiers, and every slice registers its own address, enable and write data, so no register drives more than 16 tile pins. The extra write stage makes a counter read take 6 cycles from dispatch instead of 5. The table below records the runs that were stopped. The first run of each was made in the unit flow on flat tile arrays, before the tile-group trees, and the later ones in the block flow. These units now take the block flow (see "Whole block and sub-blocks"), where only ``gr_nhop`` has a figure so far. The runs of ``gr_nhop`` and ``gr_alloc`` were made by ``make synth UNIT=<unit>`` with ``NUM_CORES=2`` on a machine shared with other builds.
+Every unit above meets setup and hold. The worst setup paths of ``gr_lkfe``, ``gr_nhop_lane``, ``gr_cmd_decode``, ``gr_cmd`` and ``gr_cnt`` pass from an input port to an output port, where the 30% budgets of both neighbours apply together, and those of ``gr_walk``, ``gr_crc32`` and ``gr_build`` start at a register. An earlier ``gr_cnt`` failed setup by 14.2 ns, because one multiplexer on the sweep state drove the address of all 1,024 counter tiles. Each lane's counters are now cut into slices of 512 identifiers, and every slice registers its own address, enable and write data, so no register drives more than 16 tile pins. The extra write stage makes a counter read take 6 cycles from dispatch instead of 5. The table below records the runs that were stopped. The first run of each was made in the unit flow on flat tile arrays, before the tile-group trees, and the later ones in the block flow. These units now take the block flow (see "Whole block and sub-blocks"), where only ``gr_nhop`` has a figure of its own so far. ``gr_pool`` at levels 2 and 3 has the figures of its instances in the ``gr_levels`` run. The runs of ``gr_nhop`` and ``gr_alloc`` were made by ``make synth UNIT=<unit>`` with ``NUM_CORES=2`` on a machine shared with other builds.
 
 .. list-table::
    :header-rows: 1
@@ -220,7 +220,7 @@ Every unit above meets setup and hold, and their worst setup paths pass from an 
    * - gr_acl
      - The latest run (``make synth UNIT=gr_acl`` under ``timeout 60m``, 256 groups and 64 kept ``gr_acl_table`` instances in 2 shapes) was stopped by its 60-minute limit after 20 minutes of block timing, in ``repair_design -pre_placement``. Before the repair, ``buffer_ports`` had placed 219,366 input and 140 output buffers, because the unit takes the whole rule stash of ``gr_aclupd`` (216,576 bits) as ports. OpenROAD held 4.8 GB when it was sampled 11 minutes into the timing. Every step before it ended. The block synthesis took 34 min 34 s at a peak of 1.88 GB, and ABC took 24 minutes of it on 266 kept modules: about 5 minutes on the 64 copies of ``gr_acl_hash``, 5 minutes on the two lanes and their six reduce trees, 12 minutes on the 64 copies of ``gr_crc32`` and 2 minutes on the 129 RAM wrappers. The table shape has 35,404 cells, +1,667.2 ps on its worst internal path at WC (``stash_half_q`` to ``cand``, 18 cells) and +50.5 ps at BC. The bucket tile group (1 row of 27 tiles) has 8,059 cells, +1,310.9 ps at WC and -2.0 ps at BC, from a write data register straight into a tile data pin. The earlier runs were stopped in the SHARE pass of coarse synthesis on flat arrays (45-minute limit, 4.4 GB), ended by the out-of-memory killer at 10.5 GB in the block flow with 256 groups in one shape, and stopped after 18 min 43 s of ABC with the tables kept as one shape. The block has not been timed
    * - gr_aclupd
-     - Stopped at the deadline after 20 minutes in ABC technology mapping. In the block flow, with the hierarchy kept, it was stopped by its 45-minute limit after 37 minutes in ABC, on the rule stash module (``gr_aclupd_stash``). A version that read the stash and the control copy through one-hot AND-OR trees instead of indexed selects was taken back, because the tile-model testbench could not be compiled in the time of ``make ci`` with it. Its block-flow run (64 groups in one shape) was also stopped by its 45-minute limit, at most 6 minutes after ABC had started on ``gr_aclupd_stash``. ABC had already mapped the top module and the control copy, hash, insert, normalization, path and staged-list modules. Reading the block took 3 minutes and coarse synthesis most of the rest. The machine ran at a load average of 14 to 17 on 8 cores, and the Yosys process got a fifth to a third of a core when sampled. The peak resident memory was 617 MB (``/usr/bin/time -v``)
+     - Stopped at the deadline after 20 minutes in ABC technology mapping. In the block flow, with the hierarchy kept, it was stopped by its 45-minute limit after 37 minutes in ABC, on the rule stash module (``gr_aclupd_stash``). A version that read the stash and the control copy through one-hot AND-OR trees instead of indexed selects was taken back, because the tile-model testbench could not be compiled in the time of ``make ci`` with it. Its block-flow run (64 groups in one shape) was also stopped by its 45-minute limit, at most 6 minutes after ABC had started on ``gr_aclupd_stash``. ABC had already mapped the top module and the control copy, hash, insert, normalization, path and staged-list modules. Reading the block took 3 minutes and coarse synthesis most of the rest. The machine ran at a load average of 14 to 17 on 8 cores, and the Yosys process got a fifth to a third of a core when sampled. The peak resident memory was 617 MB (``/usr/bin/time -v``). A second version split the stash into one module per rule table. It is not in the repository, because its rule engine tests were not run. In its block-flow run (``make synth UNIT=gr_aclupd``) ABC mapped the stash module in 3 minutes, and the run was then stopped after 40 minutes in ABC, on the 32-way read of 3,384 bits in the control copy
    * - gr_alloc
      - Stopped by its 45-minute limit in the optimization after the generic technology mapping of step 1_2 (pass 4.5), before ABC, at about 3 GB. The SHARE pass of coarse synthesis took about 25 of the 45 minutes. In the block flow (112 groups in one shape) it was stopped by its 45-minute limit in the same place, the optimization after the generic synthesis (pass 8), before ABC
    * - gr_pool (LEVEL = 2)
@@ -545,7 +545,7 @@ Node and run pools
 
    make synth UNIT=gr_pool POOL_LEVEL=8
 
-Levels 8 to 15 have the smallest pools below the root: two node lane copies of 64 tile rows and five columns, a node control copy of four fakeram7_2048x39 rows and eight columns, four run bank pairs per lane of four tile rows each, and eight run control banks of one tile each. This gives 672 fakeregfile_128x64 and 40 fakeram7_2048x39 tiles. Level 1 has node lane copies of 128 tile rows and run bank pairs of 160 rows, 2,560 fakeregfile_128x64 and 144 fakeram7_2048x39 tiles in all. The block-flow figures of ``gr_pool`` go in the table of "Whole block and sub-blocks", which has no row for it yet.
+Levels 8 to 15 have the smallest pools below the root: two node lane copies of 64 tile rows and five columns, a node control copy of four fakeram7_2048x39 rows and eight columns, four run bank pairs per lane of four tile rows each, and eight run control banks of one tile each. This gives 672 fakeregfile_128x64 and 40 fakeram7_2048x39 tiles. Level 1 has node lane copies of 128 tile rows and run bank pairs of 160 rows, 2,560 fakeregfile_128x64 and 144 fakeram7_2048x39 tiles in all. The block-flow figures of ``gr_pool`` go in the table of "Whole block and sub-blocks". That table has the level-2 and level-3 pools as instances of ``gr_levels``, and no run of ``make synth UNIT=gr_pool`` in the block flow has a figure yet.
 
 Flat-array figures
 ~~~~~~~~~~~~~~~~~~
@@ -921,7 +921,7 @@ Only one run has ended so far. It was made on a copy of the sources by the flow 
 
    pnr gr_cmd_decode: cells 4527 macros 0 area 488.8 um2 die 1109.6 um2 nets 4641/4641 routed drc 0 setup WC +415.2 setup BC +761.5 hold WC +25.2 hold BC +26.5 ps ports 919/919 min+max, met
 
-The detailed router took four iterations (971, 159, 69 and 0 violations). For the other runs the summary script prints ``FAILED, missing .../6_layout.rpt``, because none of them has reached the final report. Their state is as follows. Every run used 2 threads, on a machine that was shared with other test builds.
+The detailed router took four iterations (971, 159, 69 and 0 violations). For the other runs the summary script prints ``FAILED, missing .../6_layout.rpt``, because none of them has reached the final report. Their state is as follows. Every run used 2 threads, except the third detailed route of gr_fib_formal, whose thread count was not recorded, on a machine that was shared with other test builds.
 
 .. list-table::
    :header-rows: 1
@@ -931,7 +931,7 @@ The detailed router took four iterations (971, 159, 69 and 0 violations). For th
      - State
    * - gr_fib_formal
      - 35,482, 26 macros
-     - After global route: 55,018 standard cells with tap cells and the 1,948 hold buffers of the repair after clock tree synthesis, setup +0.3 ps at the worst corner and hold +20.4 ps. Both detailed routes were ended by the out-of-memory killer, at 7.6 GB after 16 minutes and at 7.7 GB after 28 minutes, both in the first of the router's iterations, while other test builds filled the rest of the machine's 23 GB. The run needs a machine with about 10 GB free for its detailed route
+     - After global route: 55,018 standard cells with tap cells and the 1,948 hold buffers of the repair after clock tree synthesis, setup +0.3 ps at the worst corner and hold +20.4 ps. The first two detailed routes were ended by the out-of-memory killer, at 7.6 GB after 16 minutes and at 7.7 GB after 28 minutes, both in the first of the router's iterations, while other test builds filled the rest of the machine's 23 GB. A third ``make pnr`` run also reached detailed routing, and the figures after global route above are the best of the three. It was still in the router at 14 GB when it was last seen, and it left no routed result. Where and how it ended was not recorded. The detailed route of this design therefore needs at least 14 GB
    * - gr_nhop_lane
      - 7,701
      - The first run stopped in pin placement: at 40% utilization the die edge holds 1,940 of its 4,584 pins. With ``CORE_UTILIZATION = 6`` it reached detailed routing (setup +0.5 ps and hold +21.9 ps after global route, 116 hold buffers), where it was stopped at 5.4 GB to leave memory for gr_fib_formal. A third run (``make pnr UNIT=gr_nhop_lane PNR_CORES=2`` on a copy of the sources) gave setup +822.8 ps at WC and hold +20.4 ps at BC after global route, and was stopped after 38 minutes in the first detailed-route iteration, at 80% of it with 2,248 violations and 7.5 GB, to leave the machine to the test run
