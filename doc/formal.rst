@@ -9,13 +9,16 @@ and run pools of 32 words per level. The result queues keep their full
 depth of 128 entries, and the allocator keeps its full retire, pending and
 limbo lists. Yosys reads the RTL and the harnesses through ``read_slang``.
 
-The proofs that contain the level stages or the pools (``gr_order``,
-``gr_credit``, ``gr_epoch``, ``gr_overlap`` and ``gr_walk_addr``) also
-define ``GR_FORMAL_LAT``, which gives the pools unequal read and write
-latencies: at level 0 the root table reads and writes in 1 cycle and the
-run pool reads in 3 and writes in 2, and at level 1 the node pool reads in
-3 and writes in 2 and the run pool reads and writes in 1. The level
-stages are then 6 and 5 cycles long.
+Every proof but the two allocator proofs also defines ``GR_FORMAL_LAT``.
+In the proofs that contain the level stages or the pools (``gr_order``,
+``gr_credit``, ``gr_epoch``, ``gr_overlap`` and ``gr_walk_addr``) it gives
+the pools unequal read and write latencies: at level 0 the root table
+reads and writes in 1 cycle and the run pool reads in 3 and writes in 2,
+and at level 1 the node pool reads in 3 and writes in 2 and the run pool
+reads and writes in 1. The level stages are then 6 and 5 cycles long. In
+the cuckoo proof (``gr_cuckoo``) it gives the ACL bucket tables a write
+latency of 2 and a read latency of 3 in the lane copies (see "Cuckoo
+moves").
 
 Each proof has a harness in ``formal/`` that drives the design from free
 inputs, states its assumptions with ``assume`` and checks with immediate
@@ -28,45 +31,53 @@ Running the proofs
 
 Run every proof from the repository root with ``make formal``. The target
 runs each task of each ``.sby`` file below into ``build/formal/`` and fails
-unless every task ends in PASS. To run one task, give its file and task
-name, for example::
+unless every task ends in PASS. A task that ends undecided or runs past
+its time limit fails as well. The limit is 1,500 s (``FORMAL_TIMEOUT`` in
+the Makefile), and 2,700 s for the ``prove`` and ``cover`` tasks of
+``gr_alloc.sby``. To run one task, give its file and task name, for
+example::
 
-   sby -f -d build/formal/gr_order_lane0 formal/gr_order.sby lane0
+   make formal-gr_order.lane0
 
-Set ``TMPDIR=/tmp`` before you run the ``abc`` engines.
+This runs ``sby -f -d build/formal/gr_order.lane0 formal/gr_order.sby
+lane0`` under the same limit.
 
-=================  ==========  ====================================  =============================  =================  ========
-File               Task        Checks                                Engine and depth               Result             Run time
-=================  ==========  ====================================  =============================  =================  ========
-gr_order.sby       lane0       Order, loss, duplication, latency     smtbmc yices, k-induction 6    PASS, unbounded    56 s
-gr_order.sby       lane1       As lane0, on lane 1                   smtbmc yices, k-induction 6    PASS, unbounded    63 s
-gr_order.sby       cover       Watched key returns through the RAM   smtbmc yices, cover 32         PASS               9 s
-gr_credit.sby      lane0       Queue bounds and credit balance       smtbmc yices, k-induction 6    PASS, unbounded    3 s
-gr_credit.sby      lane1       As lane0, on lane 1                   smtbmc yices, k-induction 6    PASS, unbounded    3 s
-gr_credit.sby      ready       Key ready only with intake room       smtbmc yices, k-induction 6    PASS, unbounded    2 s
-gr_epoch.sby       (none)      Epoch counters match the tags         smtbmc yices, k-induction 6    PASS, unbounded    56 s
-gr_alloc.sby       prove       Publish rule and block ownership      smtbmc bitwuzla, BMC 34        PASS, 34 cycles    356 s
-gr_alloc.sby       cover       Block reclaimed and handed out again  smtbmc bitwuzla, cover 40      PASS               217 s
-gr_alloc_node.sby  prove       Free list grants, counts and waits    smtbmc bitwuzla, BMC 36        PASS, 36 cycles    239 s
-gr_alloc_node.sby  cover       Node granted back through the RAM     smtbmc bitwuzla, cover 40      PASS               29 s
-gr_overlap.sby     prove       Old or new longest match              smtbmc yices, BMC 32           PASS, 32 cycles    44 s
-gr_overlap.sby     cover       Both answers seen across the write    smtbmc yices, cover 32         PASS               84 s
-gr_cuckoo.sby      prove       Rules stay reachable, from reset      smtbmc yices, BMC 20           PASS, 20 cycles    487 s
-gr_cuckoo.sby      moves       As prove, through a cuckoo insert     smtbmc yices, BMC 160          PASS, 160 cycles   512 s
-gr_cuckoo.sby      cover       Committed rule moved                  smtbmc yices, cover 150        PASS               769 s
-gr_walk_addr.sby   level0      Level stage tokens at level 0         smtbmc yices, k-induction 8    PASS, unbounded    3 s
-gr_walk_addr.sby   level1      As level0, at level 1                 smtbmc yices, k-induction 8    PASS, unbounded    2 s
-gr_walk_addr.sby   cover       Head, tail and sparse reads           smtbmc yices, cover 12         PASS               3 s
-=================  ==========  ====================================  =============================  =================  ========
+=================  ==========  ====================================  =============================  =================  ======================
+File               Task        Checks                                Engine and depth               Result             Time in ``make ci``
+=================  ==========  ====================================  =============================  =================  ======================
+gr_order.sby       lane0       Order, loss, duplication, latency     smtbmc yices, k-induction 6    PASS, unbounded    16 s
+gr_order.sby       lane1       As lane0, on lane 1                   smtbmc yices, k-induction 6    PASS, unbounded    14 s
+gr_order.sby       cover       Watched key returns through the RAM   smtbmc yices, cover 32         PASS               2 s
+gr_credit.sby      lane0       Queue bounds and credit balance       smtbmc yices, k-induction 6    PASS, unbounded    1 s
+gr_credit.sby      lane1       As lane0, on lane 1                   smtbmc yices, k-induction 6    PASS, unbounded    1 s
+gr_credit.sby      ready       Key ready only with intake room       smtbmc yices, k-induction 6    PASS, unbounded    1 s
+gr_epoch.sby       (none)      Epoch counters match the tags         smtbmc yices, k-induction 6    PASS, unbounded    12 s
+gr_alloc.sby       prove       Publish rule and block ownership      smtbmc bitwuzla, BMC 34        PASS, 34 cycles    316 s
+gr_alloc.sby       cover       Block reclaimed and handed out again  smtbmc bitwuzla, cover 40      PASS               371 s
+gr_alloc_node.sby  prove       Free list grants, counts and waits    smtbmc bitwuzla, BMC 36        PASS, 36 cycles    105 s
+gr_alloc_node.sby  cover       Node granted back through the RAM     smtbmc bitwuzla, cover 40      PASS               5 s
+gr_overlap.sby     prove       Old or new longest match              smtbmc yices, BMC 32           PASS, 32 cycles    21 s
+gr_overlap.sby     cover       Both answers seen across the write    smtbmc yices, cover 32         PASS               28 s
+gr_cuckoo.sby      prove       Rules stay reachable, from reset      smtbmc yices, BMC 20           PASS, 20 cycles    36 s
+gr_cuckoo.sby      moves       As prove, through a cuckoo insert     smtbmc yices, BMC 160          PASS, 160 cycles   48 s
+gr_cuckoo.sby      cover       Committed rule moved                  smtbmc yices, cover 150        PASS               125 s
+gr_walk_addr.sby   level0      Level stage tokens at level 0         smtbmc yices, k-induction 8    PASS, unbounded    2 s
+gr_walk_addr.sby   level1      As level0, at level 1                 smtbmc yices, k-induction 8    PASS, unbounded    1 s
+gr_walk_addr.sby   cover       Head, tail and sparse reads           smtbmc yices, cover 12         PASS               1 s
+=================  ==========  ====================================  =============================  =================  ======================
 
-The times of the proofs that contain the level stages or the pools were
-measured with ``GR_FORMAL_LAT``, and the cuckoo times with the ACL tables at
-the latencies of that block, on a machine loaded by other jobs (load average
-about 30 to 40 on 8 cores). The same lookup-path proofs without
-``GR_FORMAL_LAT`` also pass. A k-induction proof holds for every reachable state. A BMC result holds
-only for the stated number of cycles after reset. A cover task passes when
-every cover statement is reached, which shows that the assumptions of its
-proof still leave the interesting cases open.
+The run times are those of the formal steps of one clean-clone run of
+``make ci`` (``bash .ci/run``) on the current sources, on 8 cores, where
+each step shared the machine with the other steps of ``make ci``. Each time
+is the wall time of one step in whole seconds, from reading the sources to
+the result. Every task of ``gr_order``, ``gr_credit``, ``gr_epoch``,
+``gr_overlap`` and ``gr_walk_addr`` also passes without ``GR_FORMAL_LAT``,
+as shown by running sby by hand on copies of their ``.sby`` files with the
+define removed. These runs are not part of ``make formal``. A k-induction
+proof holds for every reachable state. A BMC result holds only for the
+stated number of cycles after reset. A cover task passes when every cover
+statement is reached, which shows that the assumptions of its proof still
+leave the interesting cases open.
 
 Lookup order
 ------------
@@ -216,10 +227,10 @@ the package, and it shares no code with the stage:
 
 The proof shows that the stage presents a token exactly ``level_cycles``
 cycles after each input token (6 at level 0 and 5 at level 1 with the
-latencies below) and that every field of it equals the reference. Node
-words are kept to the defined encoding, which means that every dense word
-has bitmap bit 0 set and an order of at most ``MAX_ORDER`` (2 at this
-size). The bases are free and need not be aligned to their blocks. Level 0
+latencies of ``GR_FORMAL_LAT``) and that every field of it equals the
+reference. Node words are kept to the defined encoding, which means that
+every dense word has bitmap bit 0 set and an order of at most
+``MAX_ORDER`` (2 at this size). The bases are free and need not be aligned to their blocks. Level 0
 receives tokens with ``done`` clear, as the intake sends them. The harness
 also checks the package function ``dense_run_addr``, which the rebuilder
 uses, against its own address for every dense lookup.
@@ -313,7 +324,9 @@ presented, when they land in the tiles. It reads the stash from
 which a lookup would sample the tiles, and forms the set of identifiers
 that a lookup finds (visible) and the set that any slot holds (held). The
 slots hold arbitrary values until the initialization sweep writes them.
-From the second cycle after ``acl_init_done`` the proof checks that:
+In every cycle in which ``acl_init_done`` is high and was high in the
+cycle before, that is from the second cycle in which it is high, the proof
+checks that:
 
 * ``rule_stays_visible``: an identifier that is visible in one cycle is
   visible in the next;
@@ -375,12 +388,28 @@ What is not proved
 
 No proof contains the rebuilder (``gr_build``), the command path or the
 whole ``gr_fib``, so the publish that a real route command makes, the hold
-after a VRF default write and the completion rule are left to simulation.
-The reclamation proof uses a model of the pipeline instead of the real
-one, and the epoch proof ties the real pipeline to the counters. The
-cuckoo proof contains the rule engine alone, so no proof covers the ACL
-lanes of ``gr_acl``, the counters or progress of a key that waits behind a
-stalled result port.
+after a VRF default write and the completion rule are checked on the RTL
+by simulation only. The reclamation proof uses a model of the pipeline
+instead of the real one, and the epoch proof ties the real pipeline to the
+counters. The cuckoo proof contains the rule engine alone, so no proof
+covers the ACL lanes of ``gr_acl``, the counters or progress of a key that
+waits behind a stalled result port.
+
+The publish and the default-write hold are also checked at the protocol
+level by the two Murphi models of ``make model``, which needs rumur and is
+not part of ``make ci``. The models and their results are described in
+doc/update_protocol.rst. The message model (``model/update_protocol.m``)
+checks that exactly one block is live, that a lookup never reads a block
+that is free or being built and reads the data it saw when it took the
+pointer, that the in-flight counts match the lookups, and that every
+command ends and limbo drains. The pipeline model
+(``model/lookup_pipeline.m``) checks, cycle by cycle, that every lookup
+returns an answer that held in some cycle of its flight while a publish
+waits 6 cycles after a default write (``DEFAULT_HOLD``). The target also
+runs four faulty copies, which must each report an error: a publish write
+after the grant, no limbo tag check, and a hold of 0 and of 2 cycles.
+``make model`` passes on the current sources, with no error in either
+model and one or more in each faulty copy.
 
 Simulation checkers
 -------------------
@@ -397,8 +426,10 @@ with ``--assert``. No checker restates the overlap proof, because its
 table is particular to the harness. The top-level testbench compares every
 result with its reference model instead.
 
-The traffic class check assumes the route build, where no rule remarks
-the class.
+The traffic class check (``watched_in_turn``) skips every result with a
+rule hit, because a Remark rule replaces the class, so it is checked in
+the route-ACL build as well as in the route build. Both top-level
+testbenches compile it.
 
 The file ``formal/gr_cuckoo_sva.sv`` binds ``gr_cuckoo_sva`` into
 ``gr_aclupd`` and states the two cuckoo properties as concurrent
