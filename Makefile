@@ -10,11 +10,11 @@ ROUTE_F := rtl/gr_fib_route.f
 RUMUR_CFLAGS := -O2 -mcx16
 
 RESULTS := $(BUILD)/results
-UNIT_TESTS := cmd nhop_upd lookup walk alloc build build_model build_lat ram prim cnt aclupd_smoke acl aclupd \
+UNIT_TESTS := cmd nhop_upd lookup walk alloc build build_model build_lat ram prim cnt csr aclupd_smoke acl aclupd \
 	aclupd_lat1 aclupd_lat5
 TOP_TESTS := registers smoke lookup route errors ecmp barrier reset random1 random2 random3 fill fanout dense \
 	blocks_v4 blocks_v6 blocks_cover ecmp_race hash_change ipv4_upper ready_valid init_time unsupported \
-	field_limits reset_values held_beats group_limits
+	field_limits reset_values held_beats group_limits reset_command
 ACL_TOP_TESTS := smoke lookup random1 reset registers actions priority ranges tuple stash commit \
 	discard generation stage counters reset_traffic fill edges exact counter_ids limits order
 ALL_TESTS := $(UNIT_TESTS) $(addprefix top_,$(TOP_TESTS)) perf
@@ -161,6 +161,10 @@ test-alloc:
 test-cnt:
 	$(call run_test,cnt,cnt,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) --Mdir $(BUILD)/cnt/obj --top-module gr_cnt_tb -f dv/unit/cnt/gr_cnt_tb.f -o gr_cnt_tb && $(BUILD)/cnt/obj/gr_cnt_tb +verilator+rand+reset+2)
 
+# ERR_COUNT near its limit, placed in the count register by the testbench
+test-csr:
+	$(call run_test,csr,csr,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) --Mdir $(BUILD)/csr/obj --top-module gr_csr_tb -f dv/unit/csr/gr_csr_tb.f -o gr_csr_tb && $(BUILD)/csr/obj/gr_csr_tb +verilator+rand+reset+2)
+
 # The rule engine's generated C++ is large, so its smoke test builds with light optimization
 test-aclupd_smoke:
 	$(call run_test,aclupd_smoke,aclupd_smoke,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --Mdir $(BUILD)/aclupd_smoke/obj --top-module gr_aclupd_smoke_tb -f dv/unit/aclupd_smoke/gr_aclupd_smoke_tb.f -o gr_aclupd_smoke_tb && $(BUILD)/aclupd_smoke/obj/gr_aclupd_smoke_tb +verilator+rand+reset+2)
@@ -271,6 +275,7 @@ TOP_ARGS_field_limits := +test=field_limits +seed=1
 TOP_ARGS_reset_values := +test=reset_values +seed=1
 TOP_ARGS_held_beats := +test=held_beats +seed=1
 TOP_ARGS_group_limits := +test=group_limits +seed=1
+TOP_ARGS_reset_command := +test=reset_command +seed=1
 $(foreach name,$(COVER_TOP_TESTS),$(eval TOP_ARGS_$(name) := +test=$(name) +seed=1))
 
 # Route-ACL top-level tests and their summary

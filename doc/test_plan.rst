@@ -218,84 +218,98 @@ the model, each test keeps its own record of the keys, results, commands and
 register writes seen at the ports and checks the results against answers it
 computes from its own routes and the flow hash rule.
 
-================  ===================================================  ================================
-Test              What it checks                                       Stimulus
-================  ===================================================  ================================
-``ecmp_race``     Member add to an empty group and remove of its last  Keys for the group on both lanes
-                  member while lookups hit the group. Every result is  at two per clock, six changes,
-                  the answer before or after the change it overlaps    four of them with one result
-                  (a miss for the empty group), and keys taken in or   port paused from before the
-                  after the completion cycle get only the new one.     command until 400 cycles after
-                  Each add names a new next hop, so a stale bucket     its completion
-                  shows. Both lanes take a key in every cycle around
-                  an unstalled change
-``hash_change``   HASH_SEED and HASH_ROTATE writes, some with partial  Keys on both lanes at two per
-                  strobes, while keys flow. A group with a distinct    clock through one /8, eight
-                  next hop in every bucket shows the bucket of each    writes at random gaps
-                  result. Keys taken from two cycles before a write
-                  until its response may use either value, all
-                  others only the value in force
-``ipv4_upper``    IPv4 keys with random upper bits in the              Directed addresses, then group
-                  destination, the source or both. The match uses      keys whose bucket the upper bits
-                  bits 31:0 only (/32, /24, group /8, default and a    move, with a nonzero seed and
-                  miss), and the bucket comes from the hash of every   rotation
-                  address bit as presented
-``ready_valid``   Exercises the checker's rule on ``tready`` and       One lane at a time, result port
-                  ``tvalid`` with the result queue full, and requires  paused, keys at 30 percent, one
-                  at least 50 such checks with ``tready`` low per      or two results released every 7
-                  lane                                                 to 26 cycles
-``init_time``     Initialization within 6,500 cycles after the first   Two resets in traffic at random
-                  reset and after two resets raised while keys and     points, with the result port of
-                  commands are offered. A key on each lane and a       lane 1 throttled
-                  command are offered from the first cycle after
-                  reset, and a STATUS read is offered in the cycle in
-                  which the first reset's initialization ended. The
-                  keys must be taken in that cycle and the read must
-                  show initialization done
-``unsupported``   Every ACL and counter opcode, with its own beat      Directed, keys streaming at the
-                  count and with others, completes as unsupported in   installed routes
-                  the route build. ERR_LOG, ERR_COUNT, IRQ_STATUS and
-                  COMMANDS follow the errors, every other register
-                  reads as before, lookups are unchanged, and route
-                  and member commands sent after them complete
-``field_limits``  Commands at the ends of their fields: next hops 0    Directed, one key at a time,
-                  and 65535, groups 0 and 4095, bucket 127, VRFs 0,    then one key for every bucket of
-                  1022 and 1023, IPv4 /32, /1 and /0, IPv6 /128, /1    groups 0 and 4095
-                  and /0. Beat 0 and the next-hop data beat carry
-                  ones in every reserved bit, prefixes carry ones
-                  beyond their length, and deletes with a covering
-                  length of 0 carry a group of 4,096 or more as
-                  covering target. All of them succeed. Each answer
-                  is compared field by field with the result that the
-                  test derives from its own routes, which also checks
-                  that VRFs and families are kept apart
-``reset_values``  Every register value that the specification gives    Two rounds of register writes,
-                  after initialization (ID, VERSION, BUILD, SIZES,     an error, routes and groups in
-                  STATUS 0x6F, zero counters and logs, ACL_STATE and   VRFs 0 and 1023, then a reset at
-                  ACL_TUPLE 0, RESERVE full), with NODE_USED,          a random point with keys and a
-                  RUN_USED and EPOCH as after the first                route command in flight
-                  initialization and ``irq`` low, at the start and
-                  after each reset. After a reset every route misses,
-                  member remove and replace fail with Not member, and
-                  the first bucket write fills all 128 buckets
-``held_beats``    A completion leaves only after the last beat of its  Directed, keys streaming on both
-                  command, also when beat 0 already fails. Bad         lanes at the routes under change
-                  opcode, bad field, bad frame, unsupported and valid
-                  commands are each sent with 200 to 600 cycles
-                  between beats. Every command gets one completion,
-                  and lookups during a held next-hop write and route
-                  change are checked by the model
-``group_limits``  Group 4095 grown to 128 members one add at a time    Directed, one key for every
-                  and emptied by removes in a scattered order. After   bucket after each command
-                  each command every bucket is read through lookups.
-                  An add to n members gives the new member exactly
-                  floor(128 / (n + 1)) buckets and leaves every old
-                  member with that number or one more, and a remove
-                  or replace changes only the buckets of its member.
-                  Group full, Member exists, Not member, an add of a
-                  member already present, bucket writes that retire a
-                  member and a remove after the member order changed
-================  ===================================================  ================================
+=================  ===================================================  ================================
+Test               What it checks                                       Stimulus
+=================  ===================================================  ================================
+``ecmp_race``      Member add to an empty group and remove of its last  Keys for the group on both lanes
+                   member while lookups hit the group. Every result is  at two per clock, six changes,
+                   the answer before or after the change it overlaps    four of them with one result
+                   (a miss for the empty group), and keys taken in or   port paused from before the
+                   after the completion cycle get only the new one.     command until 400 cycles after
+                   Each add names a new next hop, so a stale bucket     its completion
+                   shows. Both lanes take a key in every cycle around
+                   an unstalled change
+``hash_change``    HASH_SEED and HASH_ROTATE writes, some with partial  Keys on both lanes at two per
+                   strobes, while keys flow. A group with a distinct    clock through one /8, eight
+                   next hop in every bucket shows the bucket of each    writes at random gaps
+                   result. Keys taken from two cycles before a write
+                   until its response may use either value, all
+                   others only the value in force
+``ipv4_upper``     IPv4 keys with random upper bits in the              Directed addresses, then group
+                   destination, the source or both. The match uses      keys whose bucket the upper bits
+                   bits 31:0 only (/32, /24, group /8, default and a    move, with a nonzero seed and
+                   miss), and the bucket comes from the hash of every   rotation
+                   address bit as presented
+``ready_valid``    Exercises the checker's rule on ``tready`` and       One lane at a time, result port
+                   ``tvalid`` with the result queue full, and requires  paused, keys at 30 percent, one
+                   at least 50 such checks with ``tready`` low per      or two results released every 7
+                   lane                                                 to 26 cycles
+``init_time``      Initialization within 6,500 cycles after the first   Two resets in traffic at random
+                   reset and after two resets raised while keys and     points, with the result port of
+                   commands are offered. A key on each lane and a       lane 1 throttled
+                   command are offered from the first cycle after
+                   reset, and a STATUS read is offered in the cycle in
+                   which the first reset's initialization ended. The
+                   keys must be taken in that cycle and the read must
+                   show initialization done
+``unsupported``    Every ACL and counter opcode, with its own beat      Directed, keys streaming at the
+                   count and with others, completes as unsupported in   installed routes
+                   the route build. ERR_LOG, ERR_COUNT, IRQ_STATUS and
+                   COMMANDS follow the errors, every other register
+                   reads as before, lookups are unchanged, and route
+                   and member commands sent after them complete
+``field_limits``   Commands at the ends of their fields: next hops 0    Directed, one key at a time,
+                   and 65535, groups 0 and 4095, bucket 127, VRFs 0,    then one key for every bucket of
+                   1022 and 1023, IPv4 /32, /1 and /0, IPv6 /128, /1    groups 0 and 4095
+                   and /0. Beat 0 and the next-hop data beat carry
+                   ones in every reserved bit, prefixes carry ones
+                   beyond their length, and deletes with a covering
+                   length of 0 carry a group of 4,096 or more as
+                   covering target. All of them succeed. Each answer
+                   is compared field by field with the result that the
+                   test derives from its own routes, which also checks
+                   that VRFs and families are kept apart
+``reset_values``   Every register value that the specification gives    Two rounds of register writes,
+                   after initialization (ID, VERSION, BUILD, SIZES,     an error, routes and groups in
+                   STATUS 0x6F, zero counters and logs, ACL_STATE and   VRFs 0 and 1023, then a reset at
+                   ACL_TUPLE 0, RESERVE full), with NODE_USED,          a random point with keys and a
+                   RUN_USED and EPOCH as after the first                route command in flight
+                   initialization and ``irq`` low, at the start and
+                   after each reset. After a reset every route misses,
+                   member remove and replace fail with Not member, and
+                   the first bucket write fills all 128 buckets
+``held_beats``     A completion leaves only after the last beat of its  Directed, keys streaming on both
+                   command, also when beat 0 already fails. Bad         lanes at the routes under change
+                   opcode, bad field, bad frame, unsupported and valid
+                   commands are each sent with 200 to 600 cycles
+                   between beats. Every command gets one completion,
+                   and lookups during a held next-hop write and route
+                   change are checked by the model
+``group_limits``   Group 4095 grown to 128 members one add at a time    Directed, one key for every
+                   and emptied by removes in a scattered order. After   bucket after each command
+                   each command every bucket is read through lookups.
+                   An add to n members gives the new member exactly
+                   floor(128 / (n + 1)) buckets and leaves every old
+                   member with that number or one more, and a remove
+                   or replace changes only the buckets of its member.
+                   Group full, Member exists, Not member, an add of a
+                   member already present, bucket writes that retire a
+                   member and a remove after the member order changed
+``reset_command``  Reset inside an IPv6 route add (two beats), raised   Six rounds in VRF 12, a /48 or a
+                   in the cycle after beat 0 is taken, at a random      /128 cut, two rounds per point,
+                   cycle of a gap in which beat 1 is held back, or in   resets of 1 to 6 cycles, keys
+                   the cycle in which beat 1 is offered. The cut        streaming on both lanes and the
+                   command never completes. ``cmd_tready`` rises at     results of lane 0 throttled when
+                   the same time after reset as after the first         the reset rises
+                   reset, every register reads as in
+                   ``reset_values``, and the cut route and every
+                   route from before the reset miss on both lanes.
+                   Next-hop writes, a barrier and route adds of both
+                   families sent after the reset complete and their
+                   lookups on both lanes give the routes and data
+                   the model predicts. The cut route still misses
+                   after them and is found when it is sent again
+=================  ===================================================  ================================
 
 Measured targets
 ~~~~~~~~~~~~~~~~
@@ -806,7 +820,9 @@ Short-prefix tests          357 s to 2,053 s each (``cover_v6`` is the
 
 The reset inside a half-sent multi-beat command was hit once, by the
 ``reset`` test, at a random reset point. The earlier run missed it, because
-that test does not aim at it, so a directed test is still needed.
+that test does not aim at it. The ``reset_command`` test now raises the
+reset with a route add half sent in each of its six rounds, and in a run of
+``make test-top_reset_command`` the cover point was hit six times.
 
 The small-pool tests (``make test-top_pool_exhaust`` and the other
 ``top_pool`` tests) reach pool full, the limbo retry and the abort that
@@ -826,9 +842,6 @@ Code                                               Test that would reach it
                                                    which the route build completes as unsupported
 ``gr_csr.sv`` 271                                  A read of ACL_STATE in the route build, which
                                                    must return 0
-``gr_csr.sv`` 136                                  ERR_COUNT at its saturation value, which needs
-                                                   a unit test because a top-level run cannot
-                                                   produce 2^32 errors
 ``gr_walk.sv`` 253                                 A child entry at the family's last level. The
                                                    builder never writes one, so only a crafted
                                                    backdoor image reaches it
@@ -1203,6 +1216,46 @@ figures of the shipped latency. Above a write latency of 2 each bound
 grows by 64 cycles for every extra cycle, one for each of the up to 64
 staged or moved writes, because at latency 5 a discard of 64 staged
 changes took longer than 300 cycles.
+
+Error count unit test
+---------------------
+
+ERR_COUNT is a 32-bit saturating count of error completions, and no
+top-level run can produce 2^32 of them. ``make test-csr`` therefore builds
+the register block ``gr_csr`` alone in the testbench of ``dv/unit/csr``. The
+testbench drives the completion inputs of the block as the completion queue
+and the port would (``cpl_push`` with the completion, then ``cpl_sent`` two
+cycles later) and reads ERR_COUNT and ERR_LOG through the register port. The
+block has no parameter or port that presets the count, so the testbench
+writes a start value straight into the count register (``u_dut.err_count``)
+at a falling edge and reads it back before it counts on.
+
+=====================  ============================================================
+Case                   What it checks
+=====================  ============================================================
+Reset value            ERR_COUNT and ERR_LOG read 0
+Count from zero        Three errors count 1, 2 and 3, and a successful completion
+                       leaves the count and ERR_LOG as they are
+Carry                  From 0x0000FFFE two errors give 0x0000FFFF and 0x00010000,
+                       and from 0xFFFEFFFF one error gives 0xFFFF0000
+Saturation             From 0xFFFFFFFB sixteen errors, each read back. The count
+                       reaches 0xFFFFFFFF after four and stays there, ERR_LOG
+                       shows every error, and successful completions change
+                       nothing
+Saturation in a burst  From 0xFFFFFFFD sixteen errors in consecutive cycles, with
+                       ERR_COUNT read in every cycle. No read falls below the
+                       start value or below the read before it, and the count ends
+                       at 0xFFFFFFFF
+Reset                  A reset after saturation returns the count to 0, and the
+                       next error counts 1
+=====================  ============================================================
+
+The run ends with the line ``N passed, M failed`` over single checks, and it
+fails when a check failed or none was made. A run of ``make test-csr`` on the
+current sources gave 111 passed and 0 failed. A cycle watchdog of 20,000
+cycles stops a hung run. The test is built without coverage, and ``make
+coverage`` merges only the top-level builds and the RAM unit test, so its
+figures do not count this run.
 
 FIFO and skid buffer unit test
 ------------------------------

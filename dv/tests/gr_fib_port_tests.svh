@@ -1282,6 +1282,281 @@ task automatic test_group_limits();
   check_member_add(previous, current, hit, 16'hFFFF, 3, "add of hop 65535 to three members");
 endtask
 
+// Reset inside an IPv6 route add, after its first beat, between its beats or
+// in the cycle in which its last beat is offered
+typedef enum int {
+  CUT_FIRST_BEAT,
+  CUT_BETWEEN_BEATS,
+  CUT_LAST_BEAT
+} cut_point_e;
+
+logic [15:0] cut_tag;
+bit cut_watch;
+int unsigned cut_completions;
+
+// Count completions that carry the tag of the cut command
+always @(posedge clk) begin
+  if (!rst && cut_watch && completion_if.tvalid && completion_if.tready &&
+      completion_if.tdata[15:0] == cut_tag)
+    cut_completions++;
+end
+
+// Look up one key on one lane and compare every result field
+task automatic expect_lane_result(int lane, key_data_t key, result_fields_t expected, string what);
+  longint counted;
+  result_fields_t seen;
+  counted = model.results_checked[lane];
+  keys[lane].queue.push_back(key);
+  wait_keys();
+  seen = model.last_result[lane];
+  model.check(model.results_checked[lane] == counted + 1 && seen == expected, $sformatf(
+              "%s, lane %0d: expected %s, seen %s",
+              what,
+              lane,
+              result_text(expected),
+              model.results_checked[lane] == counted + 1 ? result_text(seen) : "no result"
+              ));
+endtask
+
+// Raise reset at once and release it after length cycles
+// The caller stands just after a falling edge, so the next rising edge
+// already sees the reset and no beat offered in that cycle is taken.
+task automatic reset_now(int unsigned length, output int record);
+  rst = 1;
+  feeder_on = 0;
+  monitor_enable = 0;
+  keys[0].flush();
+  keys[1].flush();
+  commands.flush();
+  installed.delete();
+  feeder_focus.delete();
+  repeat (length) @(negedge clk);
+  model.reset();
+  plan.reset();
+  for (int lane = 0; lane < 2; lane++) begin
+    accept_cycle[lane].delete();
+    accept_family[lane].delete();
+    present_cycle[lane] = -1;
+    last_fire[lane] = -1000;
+  end
+  monitor_enable = 1;
+  record = init_records.size();
+  rst = 0;
+endtask
+
+task automatic cut_route_add(int round, cut_point_e point, logic [31:0] start_epoch,
+                             logic [31:0] start_used[32], longint command_ready);
+  localparam logic [9:0] VRF = 12;
+  string where;
+  route_t cut;
+  route_t sibling;
+  route_t added_v4;
+  route_t earlier[$];
+  beat_t head;
+  key_data_t key;
+  logic [15:0] tag;
+  logic [15:0] tags[$];
+  int unsigned gap;
+  int unsigned length;
+  int record;
+  longint start;
+  longint taken;
+  int unsigned checks_before;
+  checks_before = model.passed + model.failed;
+  where = point == CUT_FIRST_BEAT ? "after the first beat" :
+      point == CUT_BETWEEN_BEATS ? "between the beats" : "on the last beat";
+  cut.vrf = VRF;
+  cut.family = FAMILY_IPV6;
+  cut.length = round % 2 == 0 ? 48 : 128;
+  cut.prefix = round % 2 == 0 ? {16'h2001, 16'h0db8, 16'(32'hC000 + round), 80'd0} :
+      {16'h2001, 16'h0db8, 16'(32'hC100 + round), 80'h5};
+  sibling = '{VRF, FAMILY_IPV6, 64, {16'h2001, 16'h0db8, 16'(32'hD000 + round), 16'h0001, 64'd0}};
+  added_v4 = '{VRF, FAMILY_IPV4, 24, ipv4(10, 12, round, 0)};
+
+  // Set registers, log an error and install routes of both families
+  step($sformatf("round %0d: routes, registers and an error ahead of a reset %s", round, where));
+  port_hops(1, 8);
+  write_register(REG_IRQ_ENABLE, 32'h3);
+  write_register(REG_HASH_SEED, random.next() | 32'd1);
+  write_register(REG_HASH_ROTATE, 32'(1 + random.below(31)));
+  void'(raw_command(8'h7E, 1));
+  void'(add_route(VRF, FAMILY_IPV4, 16, ipv4(10, 12, 0, 0), hop_target(1)));
+  void'(add_route(VRF, FAMILY_IPV4, 24, ipv4(10, 12, round, 0), hop_target(2)));
+  void'(add_route(VRF, FAMILY_IPV6, 0, 0, hop_target(3)));
+  void'(add_route(VRF, FAMILY_IPV6, 32, {32'h2001_0db8, 96'd0}, hop_target(4)));
+  wait_commands();
+  earlier = installed;
+  model.check(irq, $sformatf("round %0d: irq high before the reset", round));
+
+  // Run keys on both lanes, with the results of lane 0 throttled
+  results[0].set_backpressure(80, 5, 60);
+  feeder_focus = installed;
+  feeder_focus.push_back(cut);
+  start_feeder();
+  repeat (200 + random.below(800)) @(negedge clk);
+
+  // Send beat 0, and beat 1 right behind it when the reset falls on beat 1 at once
+  gap = point == CUT_FIRST_BEAT || (point == CUT_LAST_BEAT && round < 3) ? 0 : 1 + random.below(400);
+  head = beat_route(OP_ROUTE_ADD, 0, cut.vrf, cut.family, 8'(cut.length), hop_target(7), 0);
+  tag = commands.tag();
+  head[23:8] = tag;
+  cut_tag = tag;
+  cut_completions = 0;
+  cut_watch = 1;
+  commands.push(head, 0);
+  if (point == CUT_LAST_BEAT && gap == 0) commands.push(cut.prefix, 1);
+  start = cycle;
+  do begin
+    @(negedge clk);
+    #1;
+  end while (model.pending_beats.size() == 0 && cycle - start < 10000);
+  taken = cycle;
+
+  // Hold beat 1 back, or offer it after the gap
+  if (point == CUT_BETWEEN_BEATS) begin
+    repeat (gap) @(negedge clk);
+    #1;
+  end else if (point == CUT_LAST_BEAT && gap != 0) begin
+    repeat (gap) @(negedge clk);
+    #1;
+    commands.push(cut.prefix, 1);
+    @(negedge clk);
+    #1;
+  end
+
+  // Confirm the cut point before the reset rises
+  model.check(model.pending_beats.size() == 1, $sformatf(
+              "round %0d stimulus: beat 0 of tag %0h taken and beat 1 not taken when reset rises",
+              round,
+              tag
+              ));
+  if (point == CUT_LAST_BEAT)
+    model.check(command_if.tvalid && command_if.tlast && command_if.tdata == cut.prefix, $sformatf(
+                "round %0d stimulus: beat 1 offered in the cycle in which reset rises", round));
+  else
+    model.check(!command_if.tvalid, $sformatf(
+                "round %0d stimulus: no beat offered when reset rises", round));
+  model.check(model.lane_queue[0].size() != 0 && model.lane_queue[1].size() != 0, $sformatf(
+              "round %0d stimulus: lookups in flight on both lanes when reset rises (%0d and %0d)",
+              round,
+              model.lane_queue[0].size(),
+              model.lane_queue[1].size()
+              ));
+  length = round < 3 ? 1 : 2 + random.below(5);
+  step($sformatf("round %0d: reset of %0d cycles %s of %s, %0d cycles after beat 0 was taken, %0d and %0d keys in flight",
+                 round, length, where, prefix_text(cut.vrf, cut.family, cut.prefix, cut.length),
+                 cycle - taken, model.lane_queue[0].size(), model.lane_queue[1].size()));
+  reset_now(length, record);
+
+  // Wait for initialization and read every register at its reset value
+  wait_ready();
+  check_init_record(record, $sformatf("round %0d", round));
+  model.check(init_records[record].ready[2] - init_records[record].released == command_ready, $sformatf(
+              "round %0d: cmd_tready first high %0d cycles after reset ends, %0d after the first reset",
+              round,
+              init_records[record].ready[2] - init_records[record].released,
+              command_ready
+              ));
+  check_initial_registers($sformatf("round %0d after the reset", round), start_epoch, start_used);
+
+  // Check that the cut route and the routes from before the reset miss on both lanes
+  step($sformatf("round %0d: tables after the reset", round));
+  for (int lane = 0; lane < 2; lane++) begin
+    key = key_near(cut);
+    expect_lane_result(lane, key, miss_result(key), $sformatf("round %0d: cut route after the reset", round));
+    foreach (earlier[i]) begin
+      key = key_near(earlier[i]);
+      expect_lane_result(lane, key, miss_result(key), $sformatf(
+                         "round %0d: %s after the reset",
+                         round,
+                         prefix_text(earlier[i].vrf, earlier[i].family, earlier[i].prefix, earlier[i].length)
+                         ));
+    end
+  end
+
+  // Send next-hop writes and route adds of both families with keys on both lanes
+  step($sformatf("round %0d: commands after the reset", round));
+  feeder_focus = '{cut, sibling, added_v4};
+  start_feeder();
+  if (round % 2 == 0) begin
+    tags.push_back(write_hop(9, port_hop_data(9)));
+    tags.push_back(write_hop(10, port_hop_data(10)));
+    tags.push_back(barrier());
+    tags.push_back(add_route(sibling.vrf, sibling.family, sibling.length, sibling.prefix, hop_target(9)));
+    tags.push_back(add_route(added_v4.vrf, added_v4.family, added_v4.length, added_v4.prefix, hop_target(10)));
+  end else begin
+    tags.push_back(add_route(sibling.vrf, sibling.family, sibling.length, sibling.prefix, hop_target(9)));
+    tags.push_back(add_route(added_v4.vrf, added_v4.family, added_v4.length, added_v4.prefix, hop_target(10)));
+    tags.push_back(write_hop(9, port_hop_data(9)));
+    tags.push_back(write_hop(10, port_hop_data(10)));
+  end
+  wait_commands();
+  stop_feeder();
+  wait_keys();
+  foreach (tags[i])
+    expect_completion(tags[i], CODE_NONE, 0, $sformatf("round %0d: command %0d after the reset", round, i));
+
+  // Look up both families on both lanes, and the cut route still absent
+  for (int lane = 0; lane < 2; lane++) begin
+    key = key_near(sibling);
+    expect_lane_result(lane, key, route_result(key, 1, 64, 0, 0, 9, port_hop_data(9)),
+                       $sformatf("round %0d: IPv6 /64 added after the reset", round));
+    key = key_near(added_v4);
+    expect_lane_result(lane, key, route_result(key, 1, 24, 0, 0, 10, port_hop_data(10)),
+                       $sformatf("round %0d: IPv4 /24 added after the reset", round));
+    key = random_key(VRF, FAMILY_IPV4, ipv4(10, 12, 250, random.below(256)));
+    expect_lane_result(lane, key, miss_result(key),
+                       $sformatf("round %0d: IPv4 /16 of before the reset", round));
+    key = key_near(cut);
+    expect_lane_result(lane, key, miss_result(key),
+                       $sformatf("round %0d: cut route after the new commands", round));
+  end
+
+  // Send the cut route in full
+  tag = add_route(cut.vrf, cut.family, cut.length, cut.prefix, hop_target(10));
+  wait_commands();
+  expect_completion(tag, CODE_NONE, 0, $sformatf("round %0d: cut route sent again", round));
+  for (int lane = 0; lane < 2; lane++) begin
+    key = key_near(cut);
+    expect_lane_result(lane, key, route_result(key, 1, cut.length, 0, 0, 10, port_hop_data(10)),
+                       $sformatf("round %0d: cut route sent again", round));
+  end
+
+  // Check that counters and logs follow the commands since the reset
+  check_register(REG_COMMANDS);
+  check_register(REG_ERR_COUNT);
+  check_register(REG_ERR_LOG);
+  check_register(REG_IRQ_STATUS);
+  check_register(REG_LOOKUPS0);
+  check_register(REG_LOOKUPS1);
+  check_register(REG_HASH_SEED);
+  model.check(cut_completions == 0, $sformatf(
+              "round %0d: %0d completions of the cut tag %0h, none expected", round, cut_completions, tag));
+  cut_watch = 0;
+  results[0].set_backpressure(100, 0, 0);
+  step($sformatf("round %0d: %0d checks", round, model.passed + model.failed - checks_before));
+endtask
+
+task automatic test_reset_command();
+  cut_point_e point[3] = '{CUT_FIRST_BEAT, CUT_BETWEEN_BEATS, CUT_LAST_BEAT};
+  logic [31:0] start_epoch;
+  logic [31:0] start_used[32];
+  logic [1:0] resp;
+  longint command_ready;
+  int unsigned checks_before;
+  checks_before = model.passed + model.failed;
+
+  // Take the registers and the command port after the first reset as the reference
+  registers.read(REG_EPOCH, start_epoch, resp);
+  for (int i = 0; i < 32; i++) registers.read(REG_NODE_USED + 12'(4 * i), start_used[i], resp);
+  command_ready = init_records[0].ready[2] - init_records[0].released;
+  step($sformatf("cmd_tready first high %0d cycles after the first reset ends", command_ready));
+
+  for (int round = 0; round < 6; round++)
+    cut_route_add(round, point[round%3], start_epoch, start_used, command_ready);
+  model.check(model.passed + model.failed > checks_before, "reset_command made no check");
+endtask
+
 `GR_TEST("hash_change", test_hash_change())
 `GR_TEST("ipv4_upper", test_ipv4_upper())
 `GR_TEST("ready_valid", test_ready_valid())
@@ -1291,3 +1566,4 @@ endtask
 `GR_TEST("reset_values", test_reset_values())
 `GR_TEST("held_beats", test_held_beats())
 `GR_TEST("group_limits", test_group_limits())
+`GR_TEST("reset_command", test_reset_command())
