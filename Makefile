@@ -609,7 +609,7 @@ gates:
 	  fi; \
 	  [ -f $$netlist ] || { echo "gates: $$run has no $$netlist"; status=1; continue; }; \
 	  echo "gates: $$run, $$netlist"; \
-	  iverilog -g2012 -o $(BUILD)/gates/$$run.vvp -s gr_fib_gates_tb \
+	  iverilog -g2012 -I dv/gates -o $(BUILD)/gates/$$run.vvp -s gr_fib_gates_tb \
 	    $(GATES_CELLS)/*RVT*.v $(GATES_CELLS)/empty.v dv/unit/ram/fakeregfile_128x64.sv \
 	    dv/unit/ram/fakeram7_2048x39.sv $$netlist dv/gates/gr_fib_gates_tb.sv \
 	    > $(BUILD)/gates/$$run.compile.log 2>&1 || \

@@ -1261,9 +1261,11 @@ Gate-level test
 ---------------
 
 The top-level testbench cannot run on a netlist, so ``make gates`` runs a
-small testbench with its own reference model,
-``dv/gates/gr_fib_gates_tb.sv``, on the synthesized netlist of each build at
-the small parameter set, in Icarus Verilog and outside CI. It checks lookups
+small testbench with its own reference model on the synthesized netlist of
+each build at the small parameter set, in Icarus Verilog and outside CI. Its
+top module is ``dv/gates/gr_fib_gates_tb.sv``, which includes the reference
+model and checks (``gr_fib_gates_model.svh``) and the register, command and
+key tasks (``gr_fib_gates_tasks.svh``) from the same folder. It checks lookups
 on both lanes after route and next-hop commands, through ECMP groups changed
 by member adds, removes and replaces and by bucket writes, under result
 back-pressure, after a reset in the middle of traffic, and after a reset

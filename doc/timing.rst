@@ -988,7 +988,7 @@ The following are not laid out.
 Gate-level check
 ----------------
 
-The top-level testbench (``dv/tb``) cannot run on a netlist. It is built by Verilator with classes, reads and writes the tables by backdoor through the RTL hierarchy, binds checkers to internal signals, and its reference model and table generators are written for the full-size package. ``make gates`` therefore runs a small testbench of its own, ``dv/gates/gr_fib_gates_tb.sv``, on the synthesized netlist of each build at the small parameter set, in Icarus Verilog. The netlist is the one that ``make pnr`` lays out (``1_2_yosys.v``), with the ASAP7 cell models (``*RVT*.v`` and ``empty.v`` of the platform) and the tile models of ``dv/unit/ram``. ``GATES_NETLIST=final`` simulates the routed netlist (``6_final.v``) instead. Icarus gives every register an unknown value at time zero, and the testbench sets no initial value.
+The top-level testbench (``dv/tb``) cannot run on a netlist. It is built by Verilator with classes, reads and writes the tables by backdoor through the RTL hierarchy, binds checkers to internal signals, and its reference model and table generators are written for the full-size package. ``make gates`` therefore runs a small testbench of its own, ``dv/gates/gr_fib_gates_tb.sv`` with the files it includes from ``dv/gates``, on the synthesized netlist of each build at the small parameter set, in Icarus Verilog. The netlist is the one that ``make pnr`` lays out (``1_2_yosys.v``), with the ASAP7 cell models (``*RVT*.v`` and ``empty.v`` of the platform) and the tile models of ``dv/unit/ram``. ``GATES_NETLIST=final`` simulates the routed netlist (``6_final.v``) instead. Icarus gives every register an unknown value at time zero, and the testbench sets no initial value.
 
 The testbench computes every expected value itself, from the field layout of the small parameter set, a longest-prefix search over its own route list, its own copy of the ECMP buckets and the flow hash of the specification, its own copy of the ACL rules and their staged changes, and its own copy of the error and interrupt registers. Every command must complete with the tag, opcode, code and data that the testbench expects, and a completion that no command is waiting for is an error. It prints the checks and errors of each part as it goes. It checks the following:
 

@@ -302,7 +302,9 @@ module gr_fib_tb;
   // Include the tests of this testbench variant only
   `include "gr_fib_tests.svh"
 `ifdef GR_TB_ACL
-  `include "gr_fib_acl_tests.svh"
+  `include "gr_fib_acl_rule_tests.svh"
+  `include "gr_fib_acl_commit_tests.svh"
+  `include "gr_fib_acl_field_tests.svh"
   `include "gr_fib_aclcov_tests.svh"
   `include "gr_fib_race_tests.svh"
 `ifdef GR_ASAP7_MACROS
