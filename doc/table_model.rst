@@ -13,8 +13,16 @@ longest-prefix match.
 
 You run the scripts with ``python3`` from the repository root. They need
 NumPy and nothing else and print their progress as they run. The commands
-on this page write every output under ``build/gen``. Large files are generated at test time and are
-never committed.
+on this page write every output under ``build/gen``. Large files are
+generated at test time and are never committed.
+
+Two make targets run the scripts for figures on this page. ``make
+encoding`` generates and encodes ``full_table_a``, and ``make perf_loaded``
+generates the same table with its image, allocation file and churn trace
+for the loaded-table run. The key generator, the statistics script, the
+self-check and every other seed or option are run by no make target. Each
+figure below that comes from such a run gives the script and its
+arguments.
 
 =========================  ==============================================  =================================
 Script                     Purpose                                         Output
@@ -111,7 +119,7 @@ IPv4 lengths   Share    IPv6 lengths   Share
 /21            4.56%    /44            7.88%
 /22            11.66%   /45 to /47     6.40%
 /23            9.63%    /48            41.38%
-/24            57.80%   /49 to /63     3.64%
+/24            57.80%   /49 to /63     3.65%
 /25 to /31     5.27%    /64            3.94%
 /32            0.61%    /65 to /128    1.87%
 Mean           23.18    Mean           45.09
@@ -167,8 +175,11 @@ the VRF's first next hop.
 Measured properties
 ~~~~~~~~~~~~~~~~~~~
 
-``python3 dv/gen/routes.py build/gen/full_table_a.routes`` prints the
-statistics of a route list. For ``full_table_a`` it gives these values.
+The generator prints the statistics of the table it writes, so ``make
+encoding`` gives every row below but the last. The last row is printed
+only by ``python3 dv/gen/routes.py build/gen/full_table_a.routes``, which
+reads a route list and prints the same statistics without the blocks. No
+make target runs it.
 
 =============================================  ==========  ==========
 Property                                       IPv4        IPv6
@@ -369,6 +380,8 @@ Level  Nodes    Dense   Tails   Max   Dense runs  Run words  One block
 Total  342,532  59,491  57,126        1,614,456   1,745,140  2,323,808
 =====  =======  ======  ======  ====  ==========  =========  =========
 
+The same run gives the memory per lane copy below.
+
 ================================================  ===============  ===================
 Per lane copy                                     Bits             Share of 56 Mbit
 ================================================  ===============  ===================
@@ -394,17 +407,28 @@ The table fits the package depths at every level. The package depths
 match what the model proposes for ``full_table_a``, and level 2 holds
 1.24 times the run words of the table.
 
-The second seed ``full_table_b`` gives 1,747,009 run words, 45,422,234 bits
-(77.4%), also a pass. With one block per node it gives 2,322,528 words
-(102.8%).
+No make target encodes a second seed. The two commands of ``make
+encoding`` run by hand with ``--seed full_table_b`` and the file name
+``build/gen/full_table_b.routes`` give 1,747,009 run words for
+``full_table_b``, 45,422,234 bits (77.4%), also a pass. With one block per
+node it gives 2,322,528 words (102.8%).
 
 Sensitivity
 ~~~~~~~~~~~
 
 The fit depends on the placement model, for which no public figure exists.
 The runs below change one option of the generator on seed ``full_table_a``
-and encode the result as above (``make encoding`` with the option added to
-the ``table.py`` command).
+and encode the result. No make target runs them. Each row comes from the
+two commands of ``make encoding`` run by hand, with the option added to the
+``table.py`` command, for example:
+
+.. code-block:: sh
+
+   python3 dv/gen/table.py --seed full_table_a --window-spread 3 \
+       --out build/gen/full_table_a_window-spread_3.routes
+   python3 dv/gen/encode.py --routes build/gen/full_table_a_window-spread_3.routes
+
+The encoder exits with 2 for the row that misses the target.
 
 ==========================  ===============  ================  =========  ======
 Generator option            Run memory bits  Share of 56 Mbit  One block  Result
@@ -417,10 +441,10 @@ None (model above)          45,373,640       77.3%             102.9%     PASS
 ``--home-share 0.7``        46,970,690       80.0%             106.6%     PASS
 ==========================  ===============  ================  =========  ======
 
-With ``--block-sigma 2.0`` the top 10% of blocks hold 58.0% of the IPv4
-routes and 64.1% of the IPv6 routes, closer to the figure reported for
-allocations. Only the widest placement window misses the target. Every
-variant fits the package depths.
+With ``--block-sigma 2.0`` the generator reports that the top 10% of
+blocks hold 58.0% of the IPv4 routes and 64.1% of the IPv6 routes, closer
+to the figure reported for allocations. Only the widest placement window
+misses the target. Every variant fits the package depths.
 
 Table images
 ------------
@@ -443,8 +467,11 @@ data are a hash of the index and the seed name ``next_hop_data_a``
 (``--data-seed``). The image holds no ECMP buckets, so a test that loads it
 adds the members of the group list with ECMP commands. With ``--alloc``
 the encoder also writes the allocation file of the image, a ``C`` record
-per level and a ``B`` record per head and per tail block. A full-size
-image and its allocation file take about 35 s.
+per level and a ``B`` record per head and per tail block. ``make
+perf_loaded`` writes the full-size image and its allocation file in this
+way, which takes about 12 s (``python3 dv/gen/encode.py --routes
+build/gen/full_table_a.routes --image build/gen/full_table_a.image --alloc
+build/gen/full_table_a.alloc``, timed as in Run times).
 
 Loaded table
 ~~~~~~~~~~~~
@@ -479,13 +506,16 @@ Self-check
 
 .. code-block:: sh
 
+   python3 dv/gen/table.py --seed small_table_a --size small --out build/gen/small_table_a.routes
+   python3 dv/gen/table.py --seed medium_table_a --size medium --out build/gen/medium_table_a.routes
    python3 dv/gen/check_image.py dv/tests/cases/*.routes build/gen/small_table_a.routes \
        build/gen/medium_table_a.routes
 
-The self-check encodes each route list into an image under ``build/gen``
-(or reads the image given with ``--image``) and parses it back. It walks the
-image the way a lookup does: the root entry, then per level the sparse run
-starts or the dense popcount and the run word, until a leaf. It compares the
+No make target runs the self-check. It encodes each route list into an
+image under ``build/gen`` (or reads the image given with ``--image``) and
+parses it back. It walks the image the way a lookup does: the root entry,
+then per level the sparse run starts or the dense popcount and the run
+word, until a leaf. It compares the
 result with plain longest-prefix match over the route list for 20,000
 destinations per table (``--count``), 60% of them inside a route (including
 its first and last address), 20% random in a VRF with routes and 20% random
@@ -499,6 +529,21 @@ allocation file names exactly the head and tail blocks of the image, without
 overlap, and node indexes from 0 up. The block sizes and run addresses are
 worked out in the self-check itself, not taken from the encoder. It ends
 with ``N passed, M failed`` and exits with 1 when anything failed.
+
+These runs of the self-check end as follows.
+
+================================================  =========================
+Route lists given to ``check_image.py``           Result
+================================================  =========================
+The four cases, ``small_table_a`` and             120,000 passed, 0 failed
+``medium_table_a`` (the command above)
+``build/gen/full_table_a.routes`` and             40,000 passed, 0 failed
+``build/gen/full_churn_a.final.routes`` (the
+churn trace example above)
+``build/gen/full_table_a.routes`` with            20,000 passed, 0 failed
+``--image`` and ``--alloc`` of its full-size
+image (the Table images section)
+================================================  =========================
 
 The committed cases cover the corners of the format.
 
@@ -520,16 +565,21 @@ Case                        Contents
 Run times
 ---------
 
-Times measured with the scripts limited to two cores, for the full size
-unless noted.
+No make target times the scripts. The times below were measured by running
+each command of this page under ``/usr/bin/time``, limited to two cores
+with ``taskset``, while other jobs kept the load average of the 8-core
+machine at 3 to 5. They are for the full size unless noted. ``make
+encoding`` runs the first two steps.
 
 ===========================================================  ==========
 Step                                                         Time
 ===========================================================  ==========
-Table generation                                             13 s
-Encoding model                                               9 s
-Churn trace of 20,000 commands                               22 s
-Key stream of 200,000 keys                                   30 s
-Self-check of the cases and the small and medium tables      6 s
-Self-check of the full-size table and its churned version    51 s
+Table generation                                             10 s
+Encoding model                                               8 s
+Encoding with the table image and its allocation file        12 s
+Statistics of a route list (``routes.py``)                   16 s
+Churn trace of 20,000 commands                               16 s
+Key stream of 200,000 keys                                   23 s
+Self-check of the cases and the small and medium tables      4 s
+Self-check of the full-size table and its churned version    38 s
 ===========================================================  ==========
