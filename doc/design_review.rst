@@ -110,8 +110,9 @@ Findings
        carry the epoch just closed. A shadow copy is the path, at most
        sixteen nodes with their run blocks, so it never fills the
        replaced-block list or limbo.
-     - test-alloc (bounds, limbo_delay), allocator proof (formal-gr_alloc,
-       bounded at 34 cycles), message model (``make model``, outside CI)
+     - test-alloc (bounds, limbo_delay), allocator proof
+       (formal-gr_alloc.prove, bounded at 34 cycles), message model
+       (``make model``, outside CI)
    * - D-8 (DR-8)
      - A cuckoo path that visits a slot twice overwrites a moved rule.
      - High
@@ -120,9 +121,9 @@ Findings
      - Assertion a_path_slot_once of the rule engine's checker in
        test-aclupd_smoke, every route-ACL top-level test, and test-aclupd
        and test-aclupd_lat1 (paths of 64 moves, with the cuckoo assertions
-       that no rule disappears), cuckoo-move proofs (formal-gr_cuckoo,
-       bounded). test-aclupd_lat5 binds the checker too but stops before
-       its long paths (see the known failures).
+       that no rule disappears), cuckoo-move proofs (formal-gr_cuckoo.prove
+       and formal-gr_cuckoo.moves, bounded at 20 and 160 cycles).
+       test-aclupd_lat5 binds the checker too and runs the same cases.
    * - D-9 (DR-9)
      - After reset, ECMP member commands count stale bucket contents as
        members.
@@ -140,8 +141,9 @@ Findings
        that holds the rest. The level stage selects head or tail in its
        second popcount cycle. The encoding model measures the fit.
      - ``make encoding`` (outside CI, 77.3% of 56 Mbit, 102.9% with one
-       block per node), level-stage address proof (formal-gr_walk_addr),
-       overlap proof (formal-gr_overlap, a covered run rewritten in a
+       block per node), level-stage address proofs
+       (formal-gr_walk_addr.level0 and formal-gr_walk_addr.level1), overlap
+       proof (formal-gr_overlap.prove, a covered run rewritten in a
        one-word tail), test-build (grow_shrink through every tail size,
        cover_tail), test-build_model (tail_pool_full), test-top_blocks_v4,
        test-top_blocks_v6 and test-top_blocks_cover
@@ -162,17 +164,19 @@ Findings
        are edited on their run lists.
      - Each of these fails above 960 cycles: test-build (average over its
        churn), test-top_dense (every timed IPv4 and IPv6 command into a
-       node of 256 runs), test-perf (average over the churn of a 2,568-route table)
-       and ``make perf_loaded`` (outside CI, average on the loaded
-       full-size table, last run before the node free lists took their
-       RAM latency). The figures are in the README's measured results.
+       node of 256 runs), test-perf (average over the churn of a
+       2,568-route table), test-tiles_churn (average over the route
+       commands of a churn with rule commands between them, on the tile
+       models) and ``make perf_loaded`` (outside CI, average on the loaded
+       full-size table). The figures are in the README's measured results.
    * - D-13 (DR-13)
      - Node memory is not in any budget.
      - Medium
      - The encoding model reports node and total memory beside the run
        memory.
-     - ``make encoding`` (outside CI, 95.3 Mbit of node words per lane
-       copy for the generated table)
+     - ``make encoding`` (outside CI, 103,887,314 bits or 99.1 Mbit of
+       node memory per lane copy for the generated table, the root table
+       included)
    * - R-1
      - A /3 added to an empty VRF, then 262,144 routes below it, then the
        /3 deleted. Leaf pushing has put the /3 into nearly every node, so
@@ -185,7 +189,7 @@ Findings
        longer applies to route commands (rows R-13 and R-14).
      - test-build (cover_directed, cover_large with a /8 over 1,024 /32
        routes), test-build_model (cover_pool_full), overlap proof
-       (formal-gr_overlap, a covered node rewritten in place),
+       (formal-gr_overlap.prove, a covered node rewritten in place),
        test-top_cover_v6 (/3 over 3,291 nodes), test-top_cover_v4,
        test-top_cover_stall and test-top_cover_reset
    * - R-2
@@ -214,8 +218,9 @@ Findings
        latency behind prefetched head registers. RESERVE[L] shows what
        each level holds.
      - test-alloc (node_exhaust, run_exhaust, reserve_refill), free list
-       proof (formal-gr_alloc_node, bounded at 36 cycles, with a refused
-       reserve request covered), test-build_model (pool_full with the
+       proof (formal-gr_alloc_node.prove, bounded at 36 cycles, and
+       formal-gr_alloc_node.cover, which reaches a refused reserve
+       request), test-build_model (pool_full with the
        allocator model), test-build (delete_reserve with the shipped
        allocator), small-pool tests test-top_pool_exhaust,
        test-top_pool_limbo, test-top_pool_churn, test-top_pool_refill,
@@ -229,7 +234,7 @@ Findings
      - An ACL discard command returns staged inserts to free and staged
        deletes to live, needs no free entry and ends before the next
        command is taken.
-     - test-aclupd (discard in case error_codes and the random mixes),
+     - test-aclupd (discard in case errors and the random mixes),
        test-aclupd_smoke, test-top_acl_discard and test-top_acl_stage (a
        deny rule whose replacement is refused until a discard)
    * - R-5
@@ -282,10 +287,12 @@ Findings
        (63,800 fakeregfile_128x64 tiles instead of 87,544).
      - test-ram (packed wrappers of two to five banks, flat and as
        tile-group trees, on the tile models and as flops), ``make
-       encoding`` (outside CI, occupancy in run-word bits),
-       test-tiles_lookup, test-tiles_random and test-tiles_acl_commit (the
-       packed tile mapping in the top-level testbench). The other top-level
-       tests build every packed wrapper as one flop array per bank.
+       encoding`` (outside CI, occupancy in run-word bits), and the six
+       tile-model tests test-tiles_lookup, test-tiles_random,
+       test-tiles_acl_commit, test-tiles_churn, test-tiles_ecmp_race and
+       test-tiles_node_group (the packed tile mapping in the top-level
+       testbench). The other top-level tests build every packed wrapper as
+       one flop array per bank.
    * - R-9
      - A dense node of 13 runs needs a head of 8 words and a tail of 8
        words. A reserve of one block per order cannot serve a delete
@@ -312,16 +319,20 @@ Findings
        presented from the ACL merge and the next-hop read from the bucket
        data. The level stage table of "Timing on ASAP7" (section "Level
        stage timing") adds up to 86 cycles at full size.
-     - In every top-level test the port checker asserts that a result
-       whose queue is empty is presented exactly 86 cycles after its key.
-       test-tiles_lookup,
-       test-tiles_random and test-tiles_acl_commit run the route-ACL
-       testbench on the tile models with tile-group trees and one read
-       tree register at level 1. test-walk (stage lengths from the latency
-       tables), test-ram (write latencies 1 to 3 with read latencies up to
-       two more), level-stage address proof (formal-gr_walk_addr). The
-       path from a run tile through its read tree to the next level's node
-       group registers has no timing figure.
+     - In every top-level test (``test-top_*``, ``test-tiles_*`` and the
+       perf targets) the port checker asserts that a result whose queue is
+       empty is presented exactly 86 cycles after its key. The six tile-model
+       tests (test-tiles_lookup, test-tiles_random, test-tiles_acl_commit,
+       test-tiles_churn, test-tiles_ecmp_race and test-tiles_node_group)
+       run the route-ACL testbench on the tile models with tile-group
+       trees and one read tree register at level 1. test-walk (stage
+       lengths from the latency tables), test-ram (write latencies 1 to 3
+       with read latencies up to three more), level-stage address proofs
+       (formal-gr_walk_addr.level0 and formal-gr_walk_addr.level1). The
+       three paths between tables that the trees lengthened meet setup and
+       hold after synthesis in ``make synth UNIT=gr_nhop`` and ``make synth
+       UNIT=gr_levels`` (outside CI, without wire delay, "Timing on ASAP7"
+       section "Whole block and sub-blocks").
    * - R-11 (DR-20)
      - An ECMP member add to an empty group writes its last bucket row at
        cycle c-1 and the member count at c. With a bucket write latency of
@@ -341,8 +352,8 @@ Findings
        nhop_upd checker), test-top_ecmp_race, test-aclupd,
        test-aclupd_lat1 and test-aclupd_lat5 (no completion, next command
        or generation flip before the last bucket write has landed),
-       test-acl (case snapshot), test-tiles_acl_commit. ecmp_race does not
-       run on the tile models.
+       test-acl (case snapshot), test-tiles_acl_commit and
+       test-tiles_ecmp_race (the ecmp_race test on the tile models).
    * - R-12 (DR-21)
      - At the small parameter set every pool is tiny, so every derived
        latency is 1. An RTL that pads a sparse node's path by the node
@@ -354,12 +365,19 @@ Findings
        read 1 and write 1 on level 0 and read 3 and write 2 on level 1,
        the run pools the other way round, and the ACL tables at read 3
        and write 2.
-     - Proofs formal-gr_order, formal-gr_credit, formal-gr_epoch,
-       formal-gr_overlap (cover of a rewrite in a read's window),
-       formal-gr_walk_addr and formal-gr_cuckoo (cover
-       write_lands_after_read), test-walk (also built with
-       GR_FORMAL_LAT), test-build_lat (the rebuilder testbench with
-       unequal full-size latencies of 1 to 9 cycles, GR_TB_LAT).
+     - Every proof and cover task read with GR_FORMAL_LAT:
+       formal-gr_order.lane0, formal-gr_order.lane1, formal-gr_order.cover,
+       formal-gr_credit.lane0, formal-gr_credit.lane1,
+       formal-gr_credit.ready, formal-gr_epoch, formal-gr_overlap.prove,
+       formal-gr_overlap.cover (cover rewrite_in_read_window, a rewrite in
+       a read's window), formal-gr_walk_addr.level0,
+       formal-gr_walk_addr.level1, formal-gr_walk_addr.cover,
+       formal-gr_cuckoo.prove, formal-gr_cuckoo.moves and
+       formal-gr_cuckoo.cover (cover write_lands_after_read). The free
+       list proof formal-gr_alloc_node.prove runs its list at write 2 and
+       read 3. test-walk (also built with GR_FORMAL_LAT), test-build_lat
+       (the rebuilder testbench with unequal full-size latencies of 1 to 9
+       cycles, GR_TB_LAT).
    * - R-13 (DR-14)
      - Adding 2000::/3 as a series of shadow pieces on a fragmented
        level-5 pool: piece A is published, piece B finds no 256-word block
@@ -392,6 +410,6 @@ Findings
      - A publish is granted only when no limbo entry carries the next
        epoch's tag.
      - test-alloc (limbo_delay, epoch_wrap), allocator proof
-       (formal-gr_alloc, assertion grant_next_tag_clear, bounded at 34
-       cycles), message model (``make model``, outside CI, its variant
+       (formal-gr_alloc.prove, assertion grant_next_tag_clear, bounded at
+       34 cycles), message model (``make model``, outside CI, its variant
        without the check fails liveness)
