@@ -262,8 +262,8 @@ unsupported whatever their beat count.
 
 A route target with the ECMP flag set names group ``index[11:0]``, and
 ``index`` must be below 4,096. Prefix bits beyond the length are ignored.
-When a delete's covering length is 0, its covering target fields are
-ignored.
+When a delete's covering length is 0, its covering ECMP flag and index are
+ignored and never checked.
 
 Completion format
 ~~~~~~~~~~~~~~~~~
@@ -298,8 +298,9 @@ Code  Name            Condition
 3     Bad field       Route length above 32 (IPv4) or 128 (IPv6), a delete
                       whose covering length is not below its length (for
                       lengths above 0), an ECMP target index of 4,096 or
-                      more, or an ACL field out of range (see the ACL
-                      commands)
+                      more (except in the ignored covering target of a
+                      delete whose covering length is 0), or an ACL field
+                      out of range (see the ACL commands)
 4     Reserved        Not returned
 5     Pool full       A node or run pool ran out after one wait for
                       reclamation. Level gives the level. Nothing is
@@ -647,6 +648,34 @@ cycle, and the result is the same.
 
 The table RAMs return the old contents when a word is read and written in
 the same cycle, and the new contents in every later cycle.
+
+Table RAMs
+----------
+
+Each table RAM takes its write and read latencies from its size, as
+``ram_1r1w_lat``, ``ram_pack_lat`` and ``ram_sp_lat`` in ``gr_pkg`` work
+them out.
+
+==========================================  =============  ================
+RAM                                         Write latency  Read latency
+==========================================  =============  ================
+Flops (an array of at most 4,096 bits)      1              1
+Flat array of at most 32 tiles              1              1
+Tree of tile groups (more than 32 tiles)    2              2, or 3 with a
+                                                           register in its
+                                                           read tree
+==========================================  =============  ================
+
+A register in a read tree delays reads only, and no RAM of the shipped
+build has one. Every copy of a table takes the largest write latency of its
+copies, so that all copies are written in the same cycle. A copy of 1 to
+32 tiles in a table of latency 2 is therefore a tree of one group. Without
+``GR_ASAP7_MACROS`` every RAM is built from flops and keeps the latencies
+of its tile mapping. The fixed lookup latency of 86 cycles, and the ACL
+bucket write latency of 2 that the rule engine's command times assume,
+follow from these values at full size. "Timing on ASAP7" gives the latency
+of every RAM (section "RAM latencies") and the structure of the trees
+(section "RAM tile trees").
 
 Registers
 ---------
