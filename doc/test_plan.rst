@@ -1123,7 +1123,9 @@ Test                 What it checks                                        Stimu
                      and IPv6 tuples with both lengths set, rules longer   random keys with one field
                      than their tuple in one hashed key, and prefix bits   moved by one
                      beyond the lengths and above bit 31. Each hashed
-                     field is sent at its value and one off
+                     field is sent at its value and one off, also
+                     against twelve rules of one hashed key, so that
+                     some sit in the stash
 ``acl_counter_ids``  Counts kept by an identifier across a staged delete,  Keys on both lanes between the
                      its commit and a new rule of the same identifier.     commands, reads once nothing
                      A staged or discarded insert counts nothing. Reads    is in flight
@@ -1137,7 +1139,9 @@ Test                 What it checks                                        Stimu
                      and delete clauses, a full key with a staged delete,
                      32 inserts withdrawn by their deletes filling the
                      stage, a tuple change and a commit and a discard of
-                     withdrawn entries only
+                     withdrawn entries only. With the stage full, a
+                     second delete of one identifier gets Not found and
+                     a first delete of another gets Stage full
 ===================  ====================================================  ==============================
 
 Measured targets of the route-ACL build
@@ -1414,6 +1418,106 @@ M58    ``gr_fifo.sv`` 30           A push on ``in_valid`` or            Killed, 
 M59    ``gr_skid.sv`` 32           The output stage fills only when     Killed, 32,683 failed checks in the two
                                    a parked and an input beat meet      skid cases
 =====  ==========================  ===================================  ===========================================
+
+Planted faults in the edge tests
+--------------------------------
+
+The field-limit, reset-value, held-beat and group-limit tests of the route
+build, the tests ``acl_exact``, ``acl_counter_ids``, ``acl_limits`` and
+``acl_order`` of the route-ACL build, and ``node_group`` of the tile-model
+build were run against designs with one fault each, planted by hand. These
+are deliberate test bugs. Each fault was applied to a copy of the sources
+outside the repository, never to a committed file and never behind a switch
+or a define, and each was run once. In the copy, the test's own make target
+built the testbench in the copy's ``build`` folder and ran the test, for
+example ``nice -n 10 make VERILATOR_SLOTS=2 test-top_field_limits``, with a
+slot folder (``VERILATOR_SLOT_DIR``) shared by every build on the machine.
+The route-ACL and tile-model tests ran through ``test-top_acl_<name>`` and
+``test-tiles_node_group``. P11 and P12 are faults for the two newest tests,
+the unit test ``csr`` (``make test-csr``) and ``reset_command`` of the route
+build, run the same way. A fault counts as caught only when the run failed
+through a check of the testbench, one of its bound checkers or its cycle
+watchdog. These faults are not part of ``make ci``.
+
+The same targets passed on the unmodified sources: ``field_limits`` with
+1,707 checks, ``reset_values`` 4,650, ``held_beats`` 26,564, ``group_limits``
+69,043, ``acl_exact`` 7,316, ``acl_counter_ids`` 10,973, ``acl_limits``
+1,929, ``acl_order`` 1,216 and ``node_group`` 24,204, each with 0 failed.
+
+=====  ===================================  ======================  ===================  =======================================
+Row    Fault                                File                    Test                 Result
+=====  ===================================  ======================  ===================  =======================================
+P1     The prefix length check rejects      ``gr_cmd_decode.sv``    ``field_limits``     Caught, 21 failed checks. The /32 and
+       the full length of the family, so                                                 /128 adds and deletes complete with
+       IPv4 /32 and IPv6 /128 fail with                                                  Bad field, and their lookups miss
+       Bad field
+P2     IRQ_ENABLE is left out of the        ``gr_csr.sv``           ``reset_values``     Caught, 3 failed checks. IRQ_ENABLE
+       reset                                                                             reads 3 at the start, from its
+                                                                                         random initial value, and after both
+                                                                                         resets
+P3     The group-count clear after reset    ``gr_nhop_upd.sv``      ``reset_values``     Caught, 959 failed checks, from the
+       stops one group short, so group                                                   first lookups through group 4095 on
+       4095 keeps its count
+P4     An error found at a body beat is     ``gr_cmd_decode.sv``    ``held_beats``       Caught. The model reports a completion
+       no longer held for the last beat,                                                 without a command for the route add
+       only one found at beat 0                                                          of three beats, and the command
+                                                                                         checker's assertion
+                                                                                         ``a_no_extra_completion`` stops the
+                                                                                         run at its second completion
+P5     The member add reports Group full    ``gr_nhop_upd.sv``      ``group_limits``     Caught, 7,761 failed checks, from the
+       at 127 members instead of 128                                                     add of member 128 on
+P6     The slot compare leaves out the      ``gr_acl_pkg.sv``       ``acl_exact``        Survived the test as it was, with
+       protocol                                                                          7,002 passed and 0 failed. Caught by
+                                                                                         the added stash step, where the ACL
+                                                                                         checker's assertion ``a_count_rule``
+                                                                                         stops the run after every earlier
+                                                                                         step has passed
+P7     A counter read takes its snapshot    ``gr_cnt.sv``           ``acl_counter_ids``  Caught, 10 failed checks, every
+       bank from identifier bits 3 to 1                                                  counter read from the first on
+       instead of 2 to 0
+P8     A rule insert checks its identifier  ``gr_cmd_decode.sv``    ``acl_limits``       Caught, 130 failed checks. The inserts
+       against 14 bits instead of 15, so                                                 of 32,765 to 32,767 complete with Bad
+       16,384 and up fail with Bad field                                                 field, and the keys and counter reads
+                                                                                         at those rules fail
+P9     A delete checks Stage full before    ``gr_aclupd.sv``        ``acl_order``        Survived the test as it was, with
+       it finds that the identifier's                                                    1,076 passed and 0 failed. Caught by
+       delete is already staged                                                          the added step with 2 failed checks,
+                                                                                         because the second delete completes
+                                                                                         with Stage full
+P10    The last group of a single-port      ``gr_ram_sp.sv``        ``node_group``       Caught, 4,514 failed checks. The
+       tile tree leaves out its first row                                                lookups under the second group of the
+                                                                                         level-1 node control copy miss
+P11    ERR_COUNT wraps to 0 instead of      ``gr_csr.sv``           ``csr`` (unit)       Caught, 18 failed checks from the
+       holding at 0xFFFFFFFF                                                             saturation cases on
+P12    The decoder's frame state is left    ``gr_cmd_decode.sv``    ``reset_command``    Caught, 10 failed checks and then the
+       out of the reset                                                                  cycle watchdog. The first command
+                                                                                         after reset completes out of order
+                                                                                         and a completion arrives without a
+                                                                                         command. ``top_reset`` fails on the
+                                                                                         same copy with 4 failed checks
+=====  ===================================  ======================  ===================  =======================================
+
+The files are in ``rtl/cmd`` (``gr_cmd_decode.sv``, ``gr_csr.sv``),
+``rtl/nhop``, ``rtl/acl``, ``rtl/cnt`` and ``rtl/prim``. P3 already fails in
+the first round, because group 4095 starts with the random count of its RAM
+word, and it fails again after each reset.
+
+P6 and P9 showed two gaps, and each test gained a step at its end. In
+``acl_exact``, a key one off in a hashed field hashes to other buckets, so
+apart from a hash collision it can meet a rule of the field's value only in
+the stash, which every key of the table is compared with. The test had at
+most two rules of one hashed key, too few to need the stash. Its new
+last step inserts twelve rules of one hashed key, of which at least four
+must sit in the stash, and sends each rule's key with the protocol, the
+source port or the destination port one off. In ``acl_order``, the delete of
+a withdrawn insert fails when its identifier is looked up, before the stage
+is checked, so the test never reached the order of Not found and Stage full
+for an identifier that is still present. Its new last step stages the
+deletes of two live rules, fills the stage with withdrawn inserts, and
+expects Not found for a second delete of one of them and Stage full for the
+first delete of another. Both survivals are runs of the tests as they were,
+and both kills are runs of the tests with their new steps. The passing
+counts of ``acl_exact`` and ``acl_order`` given above include the new steps.
 
 Continuous integration
 ----------------------

@@ -119,6 +119,7 @@ task automatic test_acl_exact();
   key_data_t key;
   key_data_t base;
   int ids[$];
+  acl_rule_t stashed[$];
   vrf = 18;
   void'(write_hop(1, 64'h1801));
   void'(write_hop(2, 64'h1802));
@@ -289,6 +290,33 @@ task automatic test_acl_exact();
   expect_rule(with_addresses(key_with(acl_key(rules[3110]), 2000, 53), {64'h2001_0db8_0000_0001, 64'h9},
                              {64'h2001_0db8_aaaa_bbbb, 64'h77}), 3110, STATUS_DENY,
               "after the delete of rule 3111");
+
+  // Fill both buckets of one hashed key
+  // Twelve rules of one key leave at least four in the stash, which every key
+  // of the table is compared with, so only there does a key one off in a
+  // hashed field meet a rule of that field's value.
+  step("rules of one hashed key in the stash, each exact field one off");
+  for (int k = 0; k < 12; k++) begin
+    rule = exact_rule(7, 3130 + k, 1, ACTION_DENY, vrf, FAMILY_IPV4, ipv4(172, 20, 0, 0), 16,
+                      ipv4(10, 18, 20, k), 32, 6, 1234, 80);
+    void'(acl_insert(rule));
+    stashed.push_back(rule);
+  end
+  void'(acl_commit());
+  wait_commands();
+  check_acl_state(1, 0, ids.size() - 3 + stashed.size(), "after the commit of one full key");
+  foreach (stashed[k]) begin
+    key = acl_key(stashed[k]);
+    expect_rule(key, 3130 + k, STATUS_DENY, $sformatf("rule %0d of the full key", 3130 + k));
+    expect_rule(key_with(key, -1, -1, 7), -1, STATUS_HIT, $sformatf(
+                "protocol 7 at rule %0d", 3130 + k));
+    expect_rule(key_with(key, -1, -1, 5), -1, STATUS_HIT, $sformatf(
+                "protocol 5 at rule %0d", 3130 + k));
+    expect_rule(key_with(key, 1235), -1, STATUS_HIT, $sformatf(
+                "source port 1235 at rule %0d", 3130 + k));
+    expect_rule(key_with(key, -1, 79), -1, STATUS_HIT, $sformatf(
+                "destination port 79 at rule %0d", 3130 + k));
+  end
 endtask
 
 // Counters belong to identifiers, across deletes, inserts and staged changes
@@ -613,6 +641,31 @@ task automatic test_acl_order();
   check_acl_state(1, 0, present + ACL_STAGE_LIMIT - 2, "after the commit of 64 changes");
   expect_rule(acl_key(live), -1, STATUS_HIT, "deleted live rule");
   expect_rule(random_key(vrf, FAMILY_IPV4, ipv4(10, 23, 63, 1)), 3563, STATUS_HIT, "63rd insert");
+
+  // Stage two deletes, then fill the stage with withdrawn inserts
+  step("a second delete of a staged delete with the stage full");
+  tags.delete();
+  tags.push_back(acl_delete(3501));
+  tags.push_back(acl_delete(3502));
+  for (int k = 0; k < ACL_STAGE_LIMIT / 2 - 1; k++) begin
+    tags.push_back(acl_insert(make_rule(13 + k % 16, 3700 + k, 1, ACTION_DENY, vrf, FAMILY_IPV4,
+                                        ipv4(10, 25, k, 0), 24)));
+    tags.push_back(acl_delete(3700 + k));
+  end
+  wait_commands();
+  foreach (tags[k]) check_code(tags[k], CODE_NONE, $sformatf("change %0d of the full stage", k + 1));
+  check_register(REG_ACL_STATE);
+  tag = acl_delete(3501);
+  wait_commands();
+  check_code(tag, CODE_NOT_FOUND, "second delete of an identifier with the stage full");
+  tag = acl_delete(3503);
+  wait_commands();
+  check_code(tag, CODE_STAGE_FULL, "first delete of an identifier with the stage full");
+  void'(acl_discard());
+  wait_commands();
+  check_acl_state(1, 0, present + ACL_STAGE_LIMIT - 2, "after the discard of the full stage");
+  expect_rule(random_key(vrf, FAMILY_IPV4, ipv4(10, 23, 1, 1)), 3501, STATUS_HIT,
+              "rule 3501 kept by the discard");
 endtask
 
 // ACL tests
