@@ -1028,7 +1028,7 @@ Pool full and group full are not reached. When a pool runs out depends on how th
      - 96,441, of which 26 are macros and 19,090 are registers
      - PASS, 11,480 checks and 0 errors in 6,521 cycles
 
-Both netlists were synthesized from the current RTL, with the route delete decode change (commit d476d0d), by one ``make gates`` run in an empty build folder, and the testbench of that run has the stage-full, table-full and register-reset checks. The run took 23 min 38 s at a peak of 0.99 GB. In every run ID is answered in the first cycle after reset, and initialization is done by cycle 24. An earlier run on the RTL before the route delete decode change, gave the same check counts with the extended testbench (35,733 and 96,477 cells). All of these runs shared the machine with other jobs (load average about 11 to 19 on 8 cores).
+Both netlists were synthesized from the current RTL, with the route delete decode change (commit d476d0d), by one ``make gates`` run in an empty build folder, and the testbench of that run has the stage-full, table-full and register-reset checks. The run took 23 min 38 s at a peak of 0.99 GB. In every run ID is answered in the first cycle after reset, and initialization is done by cycle 24. An earlier run on the RTL before the route delete decode change gave the same check counts with the extended testbench (35,733 and 96,477 cells). All of these runs shared the machine with other jobs (load average about 11 to 19 on 8 cores).
 
 An earlier route-build netlist failed this test. Bit 1 of the rebuilder's node count (``u_build.u_stream.u_collect.count``) was cleared only at the start of a command, and the gates of that clear kept the unknown value of the bit at time zero, which then reached completion valid and both key ready outputs after the first route add (222 checks, 50 errors). The node count and the rest of the collected node are now cleared at reset as well.
 
