@@ -229,25 +229,40 @@ module gr_fib_tb;
     end
   end
 
-  // Reset the block and the model together
-  task automatic apply_reset(int unsigned length);
-    @(negedge clk);
+  // Raise reset and drop what the drivers hold
+  task automatic raise_reset();
     rst = 1;
     monitor_enable = 0;
     keys[0].flush();
     keys[1].flush();
     commands.flush();
-    repeat (length) @(negedge clk);
-    model.reset();
-    plan.reset();
+  endtask
+
+  // Forget the key port records of both lanes
+  task automatic clear_lanes();
     for (int lane = 0; lane < 2; lane++) begin
       accept_cycle[lane].delete();
       accept_family[lane].delete();
       present_cycle[lane] = -1;
       last_fire[lane] = -1000;
     end
+  endtask
+
+  // Reset the model and release reset
+  task automatic release_reset();
+    model.reset();
+    plan.reset();
+    clear_lanes();
     monitor_enable = 1;
     rst = 0;
+  endtask
+
+  // Reset the block and the model together
+  task automatic apply_reset(int unsigned length);
+    @(negedge clk);
+    raise_reset();
+    repeat (length) @(negedge clk);
+    release_reset();
   endtask
 
   // Poll STATUS until initialization is done

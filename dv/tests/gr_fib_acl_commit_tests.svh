@@ -415,11 +415,7 @@ task automatic test_acl_reset();
 
     step("reset with keys, rule commands and results in flight");
     @(negedge clk);
-    rst = 1;
-    monitor_enable = 0;
-    keys[0].flush();
-    keys[1].flush();
-    commands.flush();
+    raise_reset();
     installed.delete();
     repeat (3 + random.below(5)) @(negedge clk);
     keys[0].queue.push_back(acl_key(rules[10]));
@@ -431,12 +427,7 @@ task automatic test_acl_reset();
     for (int i = 0; i < 4; i++) void'(plan.command_beat(commands.beats[i], i == 3, 0));
     plan.outstanding.delete();
     plan.history.delete();
-    for (int lane = 0; lane < 2; lane++) begin
-      accept_cycle[lane].delete();
-      accept_family[lane].delete();
-      present_cycle[lane] = -1;
-      last_fire[lane] = -1000;
-    end
+    clear_lanes();
     monitor_enable = 1;
     results[0].set_backpressure(100, 0, 0);
 

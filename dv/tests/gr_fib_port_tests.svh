@@ -379,12 +379,8 @@ task automatic test_init_time();
 
     // Raise reset with keys and commands offered
     @(negedge clk);
-    rst = 1;
+    raise_reset();
     feeder_on = 0;
-    monitor_enable = 0;
-    keys[0].flush();
-    keys[1].flush();
-    commands.flush();
     installed.delete();
     repeat (2 + random.below(6)) @(negedge clk);
     keys[0].queue.push_back(random_key(2, FAMILY_IPV4, ipv4(10, 0, 1, 1)));
@@ -397,12 +393,7 @@ task automatic test_init_time();
     void'(plan.command_beat(commands.beats[1], 1, 0));
     plan.outstanding.delete();
     plan.history.delete();
-    for (int lane = 0; lane < 2; lane++) begin
-      accept_cycle[lane].delete();
-      accept_family[lane].delete();
-      present_cycle[lane] = -1;
-      last_fire[lane] = -1000;
-    end
+    clear_lanes();
     monitor_enable = 1;
     results[1].set_backpressure(100, 0, 0);
     rst = 0;
@@ -1322,26 +1313,13 @@ endtask
 // The caller stands just after a falling edge, so the next rising edge
 // already sees the reset and no beat offered in that cycle is taken.
 task automatic reset_now(int unsigned length, output int record);
-  rst = 1;
+  raise_reset();
   feeder_on = 0;
-  monitor_enable = 0;
-  keys[0].flush();
-  keys[1].flush();
-  commands.flush();
   installed.delete();
   feeder_focus.delete();
   repeat (length) @(negedge clk);
-  model.reset();
-  plan.reset();
-  for (int lane = 0; lane < 2; lane++) begin
-    accept_cycle[lane].delete();
-    accept_family[lane].delete();
-    present_cycle[lane] = -1;
-    last_fire[lane] = -1000;
-  end
-  monitor_enable = 1;
   record = init_records.size();
-  rst = 0;
+  release_reset();
 endtask
 
 task automatic cut_route_add(int round, cut_point_e point, logic [31:0] start_epoch,

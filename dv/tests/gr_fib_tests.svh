@@ -1150,11 +1150,7 @@ task automatic test_reset();
 
     step("reset with keys and commands in flight");
     @(negedge clk);
-    rst = 1;
-    monitor_enable = 0;
-    keys[0].flush();
-    keys[1].flush();
-    commands.flush();
+    raise_reset();
     installed.delete();
     repeat (3 + random.below(5)) @(negedge clk);
     keys[0].queue.push_back(random_key(2, FAMILY_IPV4, ipv4(10, 0, 1, 1)));
@@ -1167,12 +1163,7 @@ task automatic test_reset();
     void'(plan.command_beat(commands.beats[1], 1, 0));
     plan.outstanding.delete();
     plan.history.delete();
-    for (int lane = 0; lane < 2; lane++) begin
-      accept_cycle[lane].delete();
-      accept_family[lane].delete();
-      present_cycle[lane] = -1;
-      last_fire[lane] = -1000;
-    end
+    clear_lanes();
     monitor_enable = 1;
     results[0].set_backpressure(100, 0, 0);
 
