@@ -286,8 +286,8 @@ Each figure names the make target whose run printed it.
   and all six were killed.
 - `make ci` misses its 30-minute aim. A clean-clone `bash .ci/run` with
   an empty HOME on this machine's 8 cores and 24 GB, with nothing else
-  running, took 2,280 s (`make ci` reported 2,279 s for its steps), and
+  running, took 2,553 s (`make ci` reported 2,552 s for its steps), and
   all 120 steps passed. Its longest build is the tile-model testbench
-  (1,226 s), which its six tests follow. Unit
+  (1,297 s), which its six tests follow. Unit
   tests that wait for one of the five Verilator build slots hold jobs of
   the make pool, so the long top-level tests start late.
