@@ -140,6 +140,11 @@ package gr_pkg;
   localparam int unsigned OUTPUT_CYCLES = 1;
   localparam int unsigned RESULT_QUEUE_DEPTH = 128;
 
+  // Reset tree depth
+  // The reset reaches every unit through this many register stages, so the
+  // units leave reset this many cycles after the rst port falls.
+  localparam int unsigned RESET_STAGES = 4;
+
   // Key
   typedef struct packed {
     logic [KEY_RSVD_W-1:0] reserved;
