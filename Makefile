@@ -52,13 +52,22 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR := $(CURDIR)
 export CCACHE_MAXSIZE ?= 10G
 
+# Write the wall and CPU seconds of a step to $(1).time
+# The CPU time is the user and system time of the recipe's finished children,
+# which bash reports through times. It must run in the recipe shell itself,
+# because a subshell starts with no child time.
+CPU_SECONDS := awk 'NR == 2 { split($$1, user, /[ms]/); split($$2, kernel, /[ms]/); \
+	printf "%d", user[1] * 60 + user[2] + kernel[1] * 60 + kernel[2] + 0.5 }'
+clock_step = times > $(1).times; echo "$$(( $$(date +%s) - start )) $$($(CPU_SECONDS) $(1).times)" > $(1).time; rm -f $(1).times
+wall_time = $$(cut -d ' ' -f 1 $(RESULTS)/$(1).time)
+
 # Run one step, keep its log, status and time, and fail with its status
 define run_step
 	@mkdir -p $(RESULTS)
 	@echo "$(1): started"
 	@start=$$(date +%s); set -o pipefail; ( $(2) ) > $(RESULTS)/$(1).log 2>&1; status=$$?; \
-	  echo $$status > $(RESULTS)/$(1).status; echo $$(( $$(date +%s) - start )) > $(RESULTS)/$(1).time; \
-	  if [ $$status -eq 0 ]; then echo "$(1): passed in $$(cat $(RESULTS)/$(1).time) s"; \
+	  echo $$status > $(RESULTS)/$(1).status; $(call clock_step,$(RESULTS)/$(1)); \
+	  if [ $$status -eq 0 ]; then echo "$(1): passed in $(call wall_time,$(1)) s"; \
 	  else tail -n 20 $(RESULTS)/$(1).log; echo "$(1): FAILED, exit $$status, log in $(RESULTS)/$(1).log"; fi; \
 	  exit $$status
 endef
@@ -84,7 +93,7 @@ ci:
 	@echo "ci: $(words $(CI_NAMES)) steps, $(CI_JOBS) jobs, $(VERILATOR_SLOTS) Verilator builds at a time"
 	@start=$$(date +%s); $(MAKE) --no-print-directory -k -j$(CI_JOBS) TOP_JOBS=$(CI_TOP_JOBS) $(CI_STEPS) || true; \
 	  echo "ci: all steps ended after $$(( $$(date +%s) - start )) s"
-	@python3 dv/summary.py --title ci $(RESULTS) dv/known_failures.txt $(CI_NAMES)
+	@python3 dv/summary.py --title ci --times $(RESULTS) dv/known_failures.txt $(CI_NAMES)
 
 # Verilator -Wall and slang on each shipped build
 LINT_COMMANDS = \
@@ -138,8 +147,8 @@ define run_test
 	@echo "test $(1): started"
 	@start=$$(date +%s); set -o pipefail; \
 	  ( timeout -k 30 $(TEST_TIMEOUT) bash -c '$(subst ','\'',$(3))' ) > $(RESULTS)/$(1).log 2>&1; \
-	  echo $$? > $(RESULTS)/$(1).status; echo $$(( $$(date +%s) - start )) > $(RESULTS)/$(1).time
-	@echo "test $(1): $$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(RESULTS)/$(1).log | tail -n 1), exit $$(cat $(RESULTS)/$(1).status), $$(cat $(RESULTS)/$(1).time) s"
+	  echo $$? > $(RESULTS)/$(1).status; $(call clock_step,$(RESULTS)/$(1))
+	@echo "test $(1): $$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(RESULTS)/$(1).log | tail -n 1), exit $$(cat $(RESULTS)/$(1).status), $(call wall_time,$(1)) s"
 endef
 
 test-cmd:
@@ -227,14 +236,14 @@ GEN_DEPENDS := $(wildcard dv/gen/*.py)
 # Date each testbench binary at the start of its build, so that a source
 # edited while the build runs makes the next make build it again.
 $(TOP_TB): $(TB_DEPENDS)
-	@mkdir -p $(TOP_DIR)
+	@mkdir -p $(TOP_DIR) $(RESULTS)
 	@echo "top: building the testbench with coverage"
 	@start=$$(date +%s); \
 	  $(VERILATOR) --binary --timing --timescale 1ns/1ps --assert --x-assign unique --x-initial unique \
 	  $(COVERAGE_FLAGS) -j $(TOP_JOBS) -Wno-fatal rtl/lint.vlt +incdir+dv/tests --top-module gr_fib_tb \
 	  --Mdir $(TOP_DIR)/obj $(TOP_SOURCES) $(ROUTE_COVERS) > $(TOP_DIR)/build.log 2>&1 || \
 	  { tail -n 40 $(TOP_DIR)/build.log; exit 1; }; \
-	  touch -d @$$start $(TOP_TB); \
+	  $(call clock_step,$(RESULTS)/build-top); touch -d @$$start $(TOP_TB); \
 	  echo "top: testbench built in $$(( $$(date +%s) - start )) s"
 
 $(TABLES)/done: $(GEN_DEPENDS)
@@ -334,7 +343,7 @@ RUN_ACL_TOP = $(ACL_TOP_TB) +verilator+rand+reset+2
 # route testbench it is built with coverage, and with the cover points of
 # both builds.
 $(ACL_TOP_TB): $(TB_DEPENDS)
-	@mkdir -p $(ACL_TOP_DIR)
+	@mkdir -p $(ACL_TOP_DIR) $(RESULTS)
 	@echo "top: building the route-ACL testbench with coverage"
 	@start=$$(date +%s); \
 	  VERILATOR_OPT_FAST=-O1 $(VERILATOR) --binary --timing --timescale 1ns/1ps --assert \
@@ -342,7 +351,7 @@ $(ACL_TOP_TB): $(TB_DEPENDS)
 	  -MAKEFLAGS "OPT_SLOW=-O0" -Wno-fatal -DGR_TB_ACL rtl/lint.vlt +incdir+dv/tests \
 	  --top-module gr_fib_tb --Mdir $(ACL_TOP_DIR)/obj $(ACL_TOP_SOURCES) $(ROUTE_COVERS) $(ACL_COVERS) \
 	  > $(ACL_TOP_DIR)/build.log 2>&1 || { tail -n 40 $(ACL_TOP_DIR)/build.log; exit 1; }; \
-	  touch -d @$$start $(ACL_TOP_TB); \
+	  $(call clock_step,$(RESULTS)/build-top_acl); touch -d @$$start $(ACL_TOP_TB); \
 	  echo "top: route-ACL testbench built in $$(( $$(date +%s) - start )) s"
 
 test-top_acl_%: $(ACL_TOP_TB) $(TABLES)/done
@@ -388,14 +397,14 @@ POOL_TOP_DIR := $(BUILD)/top_pool
 POOL_TOP_TB := $(POOL_TOP_DIR)/obj/Vgr_fib_tb
 
 $(POOL_TOP_TB): $(TB_DEPENDS)
-	@mkdir -p $(POOL_TOP_DIR)
+	@mkdir -p $(POOL_TOP_DIR) $(RESULTS)
 	@echo "top: building the small-pool testbench with coverage"
 	@start=$$(date +%s); \
 	  $(VERILATOR) --binary --timing --timescale 1ns/1ps --assert --x-assign unique --x-initial unique \
 	  $(COVERAGE_FLAGS) -j $(TOP_JOBS) -Wno-fatal -DGR_SMALL_POOLS rtl/lint.vlt +incdir+dv/tests \
 	  --top-module gr_fib_tb --Mdir $(POOL_TOP_DIR)/obj $(TOP_SOURCES) > $(POOL_TOP_DIR)/build.log 2>&1 || \
 	  { tail -n 40 $(POOL_TOP_DIR)/build.log; exit 1; }; \
-	  touch -d @$$start $(POOL_TOP_TB)
+	  $(call clock_step,$(RESULTS)/build-top_pool); touch -d @$$start $(POOL_TOP_TB)
 
 test-top_pool_%: $(POOL_TOP_TB)
 	$(call run_test,top_pool_$*,top_pool,$(call cover_run,$(POOL_TOP_TB) +verilator+rand+reset+2,$(POOL_TOP_DIR)/cov/top_pool_$*.dat) +test=pool_$* +seed=1)
@@ -412,7 +421,7 @@ TILE_MODELS := dv/unit/ram/fakeregfile_128x64.sv dv/unit/ram/fakeram7_2048x39.sv
 RUN_TILE_TOP = $(TILE_TOP_TB) +verilator+rand+reset+2
 
 $(TILE_TOP_TB): $(TB_DEPENDS) $(TILE_MODELS)
-	@mkdir -p $(TILE_TOP_DIR)
+	@mkdir -p $(TILE_TOP_DIR) $(RESULTS)
 	@echo "top: building the route-ACL testbench on the tile models with coverage"
 	@start=$$(date +%s); \
 	  VERILATOR_OPT_FAST=-O1 $(VERILATOR) --binary --timing --timescale 1ns/1ps --assert \
@@ -421,7 +430,7 @@ $(TILE_TOP_TB): $(TB_DEPENDS) $(TILE_MODELS)
 	  rtl/lint.vlt +incdir+dv/tests --top-module gr_fib_tb --Mdir $(TILE_TOP_DIR)/obj \
 	  $(TILE_MODELS) $(ACL_TOP_SOURCES) $(ROUTE_COVERS) $(ACL_COVERS) \
 	  > $(TILE_TOP_DIR)/build.log 2>&1 || { tail -n 40 $(TILE_TOP_DIR)/build.log; exit 1; }; \
-	  touch -d @$$start $(TILE_TOP_TB); \
+	  $(call clock_step,$(RESULTS)/build-top_tiles); touch -d @$$start $(TILE_TOP_TB); \
 	  echo "top: tile-model testbench built in $$(( $$(date +%s) - start )) s"
 
 test-tiles_%: $(TILE_TOP_TB) $(TABLES)/done

@@ -9,6 +9,7 @@ import sys
 def main():
     parser = argparse.ArgumentParser(description="Summarize test and CI results")
     parser.add_argument("--title", default="summary")
+    parser.add_argument("--times", action="store_true", help="print a table of step times")
     parser.add_argument("results", type=pathlib.Path)
     parser.add_argument("known_file", type=pathlib.Path)
     parser.add_argument("names", nargs="*")
@@ -39,7 +40,28 @@ def main():
 
     def took(name):
         time_file = results / f"{name}.time"
-        return f" in {time_file.read_text().strip()} s" if time_file.exists() else ""
+        return f" in {time_file.read_text().split()[0]} s" if time_file.exists() else ""
+
+    # Print the wall and CPU seconds of every step and testbench build, longest first
+    if arguments.times:
+        rows = []
+        names = list(arguments.names) + sorted(path.stem for path in results.glob("build-*.time"))
+        for name in names:
+            time_file = results / f"{name}.time"
+            fields = time_file.read_text().split() if time_file.exists() else []
+            if len(fields) == 2:
+                rows.append((name, int(fields[0]), int(fields[1])))
+        rows.sort(key=lambda row: (-row[2], -row[1], row[0]))
+        width = max([len(name) for name, _, _ in rows] + [len("Total")])
+        rule = f"{'=' * width}  {'=' * 8}  {'=' * 8}"
+        print(rule)
+        print(f"{'Step':{width}}  {'Wall s':>8}  {'CPU s':>8}")
+        print(rule)
+        for name, wall, cpu in rows:
+            print(f"{name:{width}}  {wall:8d}  {cpu:8d}")
+        print(rule)
+        print(f"{'Total':{width}}  {sum(row[1] for row in rows):8d}  {sum(row[2] for row in rows):8d}")
+        print(rule)
 
     # Report every step, then the closing line
     for name in passed:

@@ -229,7 +229,7 @@ def step_result(results, test):
     time_file = results / f"{step}.time"
     if not status_file.exists():
         return None, None
-    seconds = int(time_file.read_text().strip()) if time_file.exists() else None
+    seconds = int(time_file.read_text().split()[0]) if time_file.exists() else None
     return status_file.read_text().strip(), seconds
 
 
