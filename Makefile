@@ -3,8 +3,6 @@
 SHELL := /bin/bash
 BUILD ?= build
 JOBS ?= 2
-CI_JOBS ?= 8
-CI_TOP_JOBS ?= 4
 VERILATOR ?= verilator
 ROUTE_F := rtl/gr_fib_route.f
 RUMUR_CFLAGS := -O2 -mcx16
@@ -35,9 +33,33 @@ all: lint elab test
 # Verilator build slots
 # Every Verilator run waits for one of VERILATOR_SLOTS slots in .ci/bin, so
 # that parallel model builds stay within the memory of the machine. A
-# top-level testbench build peaks at about 2.5 GB and holds its slot for
-# about ten minutes.
-VERILATOR_SLOTS ?= 5
+# top-level testbench build peaks at about 2.5 GB. A job that waits for a
+# slot lends its make job to another step until it holds the slot.
+#
+# Jobs and build slots of make ci
+# CI_CORES is taken from nproc and CI_MEM_GB from MemAvailable in
+# /proc/meminfo, and each can be set on the command line, as can the three
+# figures that follow from them:
+#   CI_JOBS          one make job per core
+#   CI_TOP_JOBS      C++ compile jobs of each top-level testbench build, half the cores
+#   VERILATOR_SLOTS  one model build per 3 GB, at most one per core
+# Each is at least 1.
+ifeq ($(origin CI_CORES),undefined)
+CI_CORES := $(shell nproc)
+endif
+ifeq ($(origin CI_MEM_GB),undefined)
+CI_MEM_GB := $(shell awk '/^MemAvailable:/ { printf "%d", $$2 / 1048576 }' /proc/meminfo)
+endif
+at_least_one = $(if $(filter-out 0,$(1)),$(1),1)
+ifeq ($(origin CI_JOBS),undefined)
+CI_JOBS := $(call at_least_one,$(CI_CORES))
+endif
+ifeq ($(origin CI_TOP_JOBS),undefined)
+CI_TOP_JOBS := $(call at_least_one,$(shell echo $$(( $(CI_CORES) / 2 ))))
+endif
+ifeq ($(origin VERILATOR_SLOTS),undefined)
+VERILATOR_SLOTS := $(call at_least_one,$(shell m=$$(( $(CI_MEM_GB) / 3 )); echo $$(( m < $(CI_CORES) ? m : $(CI_CORES) ))))
+endif
 export VERILATOR_SLOTS
 export VERILATOR_SLOT_DIR := $(abspath $(BUILD))/slots
 export VERILATOR_OPT_FAST ?= -O1
@@ -90,7 +112,7 @@ CI_NAMES = lint elab $(ALL_TESTS) $(FORMAL_STEPS) $(MUTANT_STEPS) coverage
 ci:
 	@mkdir -p $(RESULTS)
 	@rm -f $(RESULTS)/*.status $(RESULTS)/*.time
-	@echo "ci: $(words $(CI_NAMES)) steps, $(CI_JOBS) jobs, $(VERILATOR_SLOTS) Verilator builds at a time"
+	@echo "ci: $(words $(CI_NAMES)) steps, $(CI_JOBS) jobs, $(VERILATOR_SLOTS) Verilator builds at a time ($(CI_CORES) cores, $(CI_MEM_GB) GB available)"
 	@start=$$(date +%s); $(MAKE) --no-print-directory -k -j$(CI_JOBS) TOP_JOBS=$(CI_TOP_JOBS) $(CI_STEPS) || true; \
 	  echo "ci: all steps ended after $$(( $$(date +%s) - start )) s"
 	@python3 dv/summary.py --title ci --times $(RESULTS) dv/known_failures.txt $(CI_NAMES)

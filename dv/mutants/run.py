@@ -170,6 +170,11 @@ def environment():
     hidden |= {word.split("=", 1)[0] for word in overrides.split() if "=" in word}
     result = {name: value for name, value in os.environ.items() if name not in hidden}
 
+    # Name the job server, so that a build waiting for a slot can lend its job
+    for flag in os.environ.get("MAKEFLAGS", "").split():
+        if flag.startswith("--jobserver-auth=fifo:"):
+            result["CI_JOBSERVER"] = flag.split(":", 1)[1]
+
     # Keep the build slot wrapper of this checkout first on the path
     wrapper = str(ROOT / ".ci" / "bin")
     path = [entry for entry in result.get("PATH", "").split(":") if entry and entry != wrapper]

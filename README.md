@@ -82,7 +82,7 @@ and encoding model in `doc/table_model.rst`, the verification plan in
 | Command | What it runs |
 |---|---|
 | `bash .ci/run` | The test command: installs what is missing, then `make ci` |
-| `make ci` | Every step of `lint`, `elab`, `test`, `formal`, `mutants` and `coverage` in one parallel make (8 jobs), longest chains first, with one line per step and a closing summary line. Each test runs once, and the coverage step merges the data files that the top-level test steps wrote |
+| `make ci` | Every step of `lint`, `elab`, `test`, `formal`, `mutants` and `coverage` in one parallel make, longest chains first, with one line per step, a table of the wall and CPU seconds of every step and testbench build, and a closing summary line. It runs one job per core (`nproc`), and one Verilator build per 3 GB of MemAvailable, at most one per core. `CI_CORES`, `CI_MEM_GB`, `CI_JOBS`, `CI_TOP_JOBS` and `VERILATOR_SLOTS` override them. Each test runs once, and the coverage step merges the data files that the top-level test steps wrote |
 | `make lint` | Verilator `-Wall` and slang on both builds, and slang on both builds at the formal parameter set (`GR_FORMAL_CFG`) |
 | `make elab` | Yosys reads both builds through read_slang and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | Every unit and top-level test and both performance runs, with a summary line. The route and route-ACL top-level tests run on testbenches built with coverage, which also give `make coverage` its data |
