@@ -184,7 +184,7 @@ test-lookup:
 	$(call run_test,lookup,lookup,BUILD_DIR=$(abspath $(BUILD))/lookup dv/unit/lookup/run.sh $(LOOKUP_TESTS))
 
 test-walk:
-	$(call run_test,walk,walk,dv/unit/walk/run.sh)
+	$(call run_test,walk,walk,BUILD_DIR=$(abspath $(BUILD))/walk JOBS=$(JOBS) dv/unit/walk/run.sh)
 
 test-alloc:
 	$(call run_test,alloc,alloc,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) --Mdir $(BUILD)/alloc/obj --top-module gr_alloc_tb -f dv/unit/alloc/gr_alloc_tb.f -o gr_alloc_tb && $(BUILD)/alloc/obj/gr_alloc_tb +verilator+rand+reset+2 +verilator+error+limit+1000000)

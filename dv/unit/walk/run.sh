@@ -2,12 +2,12 @@
 # Build and run the trie level testbench in each parameter set
 set -e
 cd "$(dirname "$0")/../../.."
-BUILD=build/walk
+BUILD=${BUILD_DIR:-build/walk}
 SEEDS=${SEEDS:-"1 2 3"}
 
 build() {
   echo "run.sh: building $1"
-  verilator --binary --timing --assert -Wall --x-assign unique --x-initial unique -j 4 \
+  verilator --binary --timing --assert -Wall --x-assign unique --x-initial unique -j "${JOBS:-4}" \
     --top-module tb_walk --Mdir "$BUILD/$1" $2 -f dv/unit/walk/tb_walk.f \
     >"$BUILD/$1.build.log" 2>&1 || { cat "$BUILD/$1.build.log"; exit 1; }
 }
