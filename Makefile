@@ -40,10 +40,12 @@ all: lint elab test
 # CI_CORES is taken from nproc and CI_MEM_GB from MemAvailable in
 # /proc/meminfo, and each can be set on the command line, as can the three
 # figures that follow from them:
-#   CI_JOBS          one make job per core
-#   CI_TOP_JOBS      C++ compile jobs of each top-level testbench build, half the cores
-#   VERILATOR_SLOTS  one model build per 3 GB, at most one per core
-# Each is at least 1.
+#   CI_JOBS          one make job per core, at least 1
+#   CI_TOP_JOBS      C++ compile jobs of each top-level testbench build, half the cores, at least 2
+#   VERILATOR_SLOTS  one model build per 3 GB, at most one per core, at least 1
+# A top-level build heads one of the longest chains, and a unit test build
+# compiles with JOBS (2) jobs, so on two cores a top-level build with a
+# single job would get the smaller share of the machine.
 ifeq ($(origin CI_CORES),undefined)
 CI_CORES := $(shell nproc)
 endif
@@ -55,7 +57,7 @@ ifeq ($(origin CI_JOBS),undefined)
 CI_JOBS := $(call at_least_one,$(CI_CORES))
 endif
 ifeq ($(origin CI_TOP_JOBS),undefined)
-CI_TOP_JOBS := $(call at_least_one,$(shell echo $$(( $(CI_CORES) / 2 ))))
+CI_TOP_JOBS := $(shell echo $$(( $(CI_CORES) / 2 > 2 ? $(CI_CORES) / 2 : 2 )))
 endif
 ifeq ($(origin VERILATOR_SLOTS),undefined)
 VERILATOR_SLOTS := $(call at_least_one,$(shell m=$$(( $(CI_MEM_GB) / 3 )); echo $$(( m < $(CI_CORES) ? m : $(CI_CORES) ))))
@@ -148,15 +150,12 @@ elab:
 # Unit and top-level tests
 # Each test leaves its log and its exit status in $(RESULTS). A test listed in
 # dv/known_failures.txt is reported but does not fail the run. A test that
-# runs longer than TEST_TIMEOUT seconds is stopped and fails. A unit test's
-# time includes its wait for a Verilator build slot, which in make ci can
-# last while the top-level testbenches compile.
-TEST_TIMEOUT ?= 5400
-
-# The two longest coverage runs share the machine with the mutant builds in
-# make ci, where they get as little as a third of a core, so they are given
-# more wall-clock time. Each still stops on its own cycle watchdog.
-test-perf_acl test-top_cover_v6: TEST_TIMEOUT := 5400
+# runs longer than TEST_TIMEOUT seconds is stopped and fails.
+# The limit is set for make ci on two cores, where a unit test's time
+# includes its wait for a Verilator build slot while the top-level
+# testbenches compile, and a long coverage run shares its core with the
+# mutant builds. Every testbench also stops on its own cycle watchdog.
+TEST_TIMEOUT ?= 7200
 
 test:
 	@mkdir -p $(RESULTS)

@@ -1570,7 +1570,9 @@ Verilator builds are the largest users of memory. The wrapper
 ``.ci/bin/verilator``, which the makefile puts first on the path, lets only
 ``VERILATOR_SLOTS`` builds run at a time and holds the slot until the C++
 build of the model is done. One top-level model built with ``-j 2`` needs
-2.5 GB at its peak. The wrapper builds the model code at ``-O1`` unless the
+2.5 GB at its peak. A build that waits for a slot hands its make job back
+to the jobserver of the calling make, so that another step runs meanwhile,
+and takes a job again once it holds the slot. The wrapper builds the model code at ``-O1`` unless the
 recipe names its own level. At ``-O0`` the rebuilder testbench compiles
 about twice as fast but runs several times slower, so ``-O1`` is kept. A
 recipe that names its own levels must keep ``OPT_SLOW`` different from
@@ -1580,23 +1582,38 @@ passes ``--output-groups 0``. Without it Verilator concatenates the generated
 C++ into one file per build job, which leaves one compiler busy with most of
 a large testbench and defeats the compiler cache.
 
-You can change the limits on the make command line.
+``make ci`` sizes its job counts from the cores that it may use
+(``nproc``, which follows ``taskset``) and the available memory
+(``MemAvailable`` in ``/proc/meminfo``). The limits are set so that the
+run also passes on two cores, where it takes the longest. You can change
+each of them on the make command line.
 
-===================  =======  ==============================================
-Variable             Default  Meaning
-===================  =======  ==============================================
-``CI_JOBS``          8        Jobs of ``make ci``
-``VERILATOR_SLOTS``  5        Verilator builds at a time
-``JOBS``             2        C++ compile jobs of one Verilator build
-``TOP_JOBS``         2        C++ compile jobs of the route and route-ACL
-                              testbench builds, ``JOBS`` unless set
-``CI_TOP_JOBS``      4        ``TOP_JOBS`` in ``make ci``
-``TEST_TIMEOUT``     5400     Seconds before a test is stopped and fails
-``FORMAL_TIMEOUT``   1500     Seconds before a proof is stopped and fails,
-                              2700 for the two allocator proofs
-``MUTANTS_TIMEOUT``  3600     Seconds per mutant run (environment variable)
-``MUTANT_JOBS``      3        Mutants run at a time by one mutant step
-===================  =======  ==============================================
+===================  ==================  =====================================
+Variable             Default             Meaning
+===================  ==================  =====================================
+``CI_CORES``         ``nproc``           Cores of ``make ci``
+``CI_MEM_GB``        MemAvailable        Available memory of ``make ci``, in
+                                         whole GB
+``CI_JOBS``          ``CI_CORES``        Jobs of ``make ci``
+``VERILATOR_SLOTS``  ``CI_MEM_GB`` / 3,  Verilator builds at a time, at least 1
+                     at most
+                     ``CI_CORES``
+``JOBS``             2                   C++ compile jobs of one Verilator
+                                         build
+``TOP_JOBS``         ``JOBS``            C++ compile jobs of each top-level
+                                         testbench build
+``CI_TOP_JOBS``      ``CI_CORES`` / 2,   ``TOP_JOBS`` in ``make ci``
+                     at least 2
+``TEST_TIMEOUT``     7200                Seconds before a test is stopped and
+                                         fails
+``FORMAL_TIMEOUT``   1500                Seconds before a proof is stopped and
+                                         fails, 2700 for the two allocator
+                                         proofs
+``MUTANTS_TIMEOUT``  3600                Seconds per mutant run (environment
+                                         variable)
+``MUTANT_JOBS``      3                   Mutants run at a time by one mutant
+                                         step
+===================  ==================  =====================================
 
 To rerun a single step, call its target, for example
 ``make formal-gr_order.lane0`` or ``make test-top_random1``. ``make formal``

@@ -82,7 +82,7 @@ and encoding model in `doc/table_model.rst`, the verification plan in
 | Command | What it runs |
 |---|---|
 | `bash .ci/run` | The test command: installs what is missing, then `make ci` |
-| `make ci` | Every step of `lint`, `elab`, `test`, `formal`, `mutants` and `coverage` in one parallel make, longest chains first, with one line per step, a table of the wall and CPU seconds of every step and testbench build, and a closing summary line. It runs one job per core (`nproc`), and one Verilator build per 3 GB of MemAvailable, at most one per core. `CI_CORES`, `CI_MEM_GB`, `CI_JOBS`, `CI_TOP_JOBS` and `VERILATOR_SLOTS` override them. Each test runs once, and the coverage step merges the data files that the top-level test steps wrote |
+| `make ci` | Every step of `lint`, `elab`, `test`, `formal`, `mutants` and `coverage` in one parallel make, longest chains first, with one line per step, a table of the wall and CPU seconds of every step and testbench build, and a closing summary line. It runs one job per core (`nproc`), one Verilator build per 3 GB of MemAvailable, at most one per core, and compiles each top-level testbench with half the cores, at least two. A build that waits for its slot lends its make job to another step. The time limits of the tests and proofs are set for a run on two cores. `CI_CORES`, `CI_MEM_GB`, `CI_JOBS`, `CI_TOP_JOBS` and `VERILATOR_SLOTS` override them. Each test runs once, and the coverage step merges the data files that the top-level test steps wrote |
 | `make lint` | Verilator `-Wall` and slang on both builds, and slang on both builds at the formal parameter set (`GR_FORMAL_CFG`) |
 | `make elab` | Yosys reads both builds through read_slang and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | Every unit and top-level test and both performance runs, with a summary line. The route and route-ACL top-level tests run on testbenches built with coverage, which also give `make coverage` its data |
@@ -288,6 +288,4 @@ Each figure names the make target whose run printed it.
   an empty HOME on this machine's 8 cores and 24 GB, with nothing else
   running, took 2,553 s (`make ci` reported 2,552 s for its steps), and
   all 120 steps passed. Its longest build is the tile-model testbench
-  (1,297 s), which its six tests follow. Unit
-  tests that wait for one of the five Verilator build slots hold jobs of
-  the make pool, so the long top-level tests start late.
+  (1,297 s), which its six tests follow.
