@@ -554,12 +554,11 @@ FORMAL_JOBS := gr_order:lane0 gr_order:lane1 gr_order:cover gr_credit:lane0 \
 	gr_cuckoo:prove gr_cuckoo:moves gr_cuckoo:cover \
 	gr_walk_addr:level0 gr_walk_addr:level1 gr_walk_addr:cover
 
-FORMAL_TIMEOUT ?= 1500
-
-# Give the allocator proofs more time
-# Their deepest steps took 761 and 917 s in a shared CI run and passed
-# their 1500 s limit when more jobs shared the machine.
-formal-gr_alloc.prove formal-gr_alloc.cover: FORMAL_TIMEOUT := 2700
+# Time limit of each proof
+# The limit is set for make ci on two cores, where a proof can get as little
+# as a third of a core while the testbenches compile. The allocator cover
+# task used 367 CPU seconds in a shared eight-core CI run.
+FORMAL_TIMEOUT ?= 3600
 FORMAL_STEPS = $(foreach job,$(FORMAL_JOBS),formal-$(subst :,.,$(patsubst %:,%,$(job))))
 
 formal:

@@ -32,9 +32,8 @@ Running the proofs
 Run every proof from the repository root with ``make formal``. The target
 runs each task of each ``.sby`` file below into ``build/formal/`` and fails
 unless every task ends in PASS. A task that ends undecided or runs past
-its time limit fails as well. The limit is 1,500 s (``FORMAL_TIMEOUT`` in
-the Makefile), and 2,700 s for the ``prove`` and ``cover`` tasks of
-``gr_alloc.sby``. To run one task, give its file and task name, for
+its time limit fails as well. The limit is 3,600 s (``FORMAL_TIMEOUT`` in
+the Makefile), set for a ``make ci`` run on two cores. To run one task, give its file and task name, for
 example::
 
    make formal-gr_order.lane0

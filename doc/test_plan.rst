@@ -1606,9 +1606,8 @@ Variable             Default             Meaning
                      at least 2
 ``TEST_TIMEOUT``     7200                Seconds before a test is stopped and
                                          fails
-``FORMAL_TIMEOUT``   1500                Seconds before a proof is stopped and
-                                         fails, 2700 for the two allocator
-                                         proofs
+``FORMAL_TIMEOUT``   3600                Seconds before a proof is stopped and
+                                         fails
 ``MUTANTS_TIMEOUT``  3600                Seconds per mutant run (environment
                                          variable)
 ``MUTANT_JOBS``      3                   Mutants run at a time by one mutant
