@@ -256,13 +256,15 @@ GEN_DEPENDS := $(wildcard dv/gen/*.py)
 
 # Date each testbench binary at the start of its build, so that a source
 # edited while the build runs makes the next make build it again.
+# Every top-level build compiles its start-up code (OPT_SLOW) at -O0, because
+# that code runs once per test and -O0 builds it faster.
 $(TOP_TB): $(TB_DEPENDS)
 	@mkdir -p $(TOP_DIR) $(RESULTS)
 	@echo "top: building the testbench with coverage"
 	@start=$$(date +%s); \
 	  $(VERILATOR) --binary --timing --timescale 1ns/1ps --assert --x-assign unique --x-initial unique \
-	  $(COVERAGE_FLAGS) -j $(TOP_JOBS) -Wno-fatal rtl/lint.vlt +incdir+dv/tests --top-module gr_fib_tb \
-	  --Mdir $(TOP_DIR)/obj $(TOP_SOURCES) $(ROUTE_COVERS) > $(TOP_DIR)/build.log 2>&1 || \
+	  $(COVERAGE_FLAGS) -j $(TOP_JOBS) -MAKEFLAGS "OPT_SLOW=-O0" -Wno-fatal rtl/lint.vlt +incdir+dv/tests \
+	  --top-module gr_fib_tb --Mdir $(TOP_DIR)/obj $(TOP_SOURCES) $(ROUTE_COVERS) > $(TOP_DIR)/build.log 2>&1 || \
 	  { tail -n 40 $(TOP_DIR)/build.log; exit 1; }; \
 	  $(call clock_step,$(RESULTS)/build-top); touch -d @$$start $(TOP_TB); \
 	  echo "top: testbench built in $$(( $$(date +%s) - start )) s"
@@ -422,7 +424,7 @@ $(POOL_TOP_TB): $(TB_DEPENDS)
 	@echo "top: building the small-pool testbench with coverage"
 	@start=$$(date +%s); \
 	  $(VERILATOR) --binary --timing --timescale 1ns/1ps --assert --x-assign unique --x-initial unique \
-	  $(COVERAGE_FLAGS) -j $(TOP_JOBS) -Wno-fatal -DGR_SMALL_POOLS rtl/lint.vlt +incdir+dv/tests \
+	  $(COVERAGE_FLAGS) -j $(TOP_JOBS) -MAKEFLAGS "OPT_SLOW=-O0" -Wno-fatal -DGR_SMALL_POOLS rtl/lint.vlt +incdir+dv/tests \
 	  --top-module gr_fib_tb --Mdir $(POOL_TOP_DIR)/obj $(TOP_SOURCES) > $(POOL_TOP_DIR)/build.log 2>&1 || \
 	  { tail -n 40 $(POOL_TOP_DIR)/build.log; exit 1; }; \
 	  $(call clock_step,$(RESULTS)/build-top_pool); touch -d @$$start $(POOL_TOP_TB)

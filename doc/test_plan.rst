@@ -1570,23 +1570,25 @@ Verilator builds are the largest users of memory. The wrapper
 ``.ci/bin/verilator``, which the makefile puts first on the path, lets only
 ``VERILATOR_SLOTS`` builds run at a time and holds the slot until the C++
 build of the model is done. One top-level model built with ``-j 2`` needs
-2.5 GB at its peak. A build that waits for a slot hands its make job back
-to the jobserver of the calling make, so that another step runs meanwhile,
-and takes a job again once it holds the slot. The wrapper builds the model code at ``-O1`` unless the
-recipe names its own level. At ``-O0`` the rebuilder testbench compiles
-about twice as fast but runs several times slower, so ``-O1`` is kept. A
-recipe that names its own levels must keep ``OPT_SLOW`` different from
-``OPT_FAST``, because the two precompiled headers would otherwise share one
-ccache entry and a mutant would miss on every object. The wrapper also
-passes ``--output-groups 0``. Without it Verilator concatenates the generated
-C++ into one file per build job, which leaves one compiler busy with most of
-a large testbench and defeats the compiler cache.
+2.5 GB at its peak. A build that waits for a slot hands its make job back to
+the jobserver of the calling make, so that another step runs meanwhile, and
+takes a job again once it holds the slot. The wrapper builds the model code
+at ``-O1`` unless the recipe names its own level. At ``-O0`` the rebuilder
+testbench compiles about twice as fast but runs several times slower, so
+``-O1`` is kept. The top-level testbenches compile the code that runs only
+once, at the start of a run (``OPT_SLOW``), at ``-O0``. A recipe that names
+its own levels must keep ``OPT_SLOW`` different from ``OPT_FAST``, because
+the two precompiled headers would otherwise share one ccache entry and a
+mutant would miss on every object. The wrapper also passes
+``--output-groups 0``. Without it Verilator concatenates the generated C++ into one file per
+build job, which leaves one compiler busy with most of a large testbench and
+defeats the compiler cache.
 
 ``make ci`` sizes its job counts from the cores that it may use
 (``nproc``, which follows ``taskset``) and the available memory
-(``MemAvailable`` in ``/proc/meminfo``). The limits are set so that the
-run also passes on two cores, where it takes the longest. You can change
-each of them on the make command line.
+(``MemAvailable`` in ``/proc/meminfo``). The time limits of the tests and
+proofs are set for a run on two cores. You can change each of these
+figures on the make command line.
 
 ===================  ==================  =====================================
 Variable             Default             Meaning
