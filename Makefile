@@ -523,13 +523,19 @@ test-prim:
 	  $(BUILD)/prim/obj/tb_gr_prim +verilator+rand+reset+2)
 
 # Deliberate one-line faults of the units whose own tests pass
-# The mutants of each catching test form one step, which starts after the
-# test's own step and takes that result as its baseline. A step runs up to
-# MUTANT_JOBS mutants at a time, with the jobs taken from the pool of the
-# calling make when there is one.
-MUTANT_JOBS ?= 3
+# The mutants of each catching test form one step. The table's run column
+# names the test that each mutant runs against, and the step starts after
+# the steps of those tests and takes their results as its baselines. A step
+# runs up to MUTANT_JOBS mutants at a time, one per core by default, with the
+# jobs taken from the pool of the calling make when there is one.
+MUTANT_JOBS ?= $(CI_JOBS)
 MUTANT_TESTS := build cmd acl aclupd lookup walk alloc nhop_upd cnt ram prim
 MUTANT_STEPS := $(addprefix mutants-,$(MUTANT_TESTS))
+MUTANT_TABLE := dv/mutants/table.tsv
+
+# Steps of the tests that the active rows of one catching test run against
+mutant_baselines = $(addprefix test-,$(shell awk -F '\t' '!/^#/ && $$10 !~ /^gone/ \
+	{ split($$8, test, "/"); split($$9, run, "/"); if (test[1] == "$(1)") print run[1] }' $(MUTANT_TABLE) | sort -u))
 
 mutants:
 	@mkdir -p $(RESULTS)
@@ -537,13 +543,16 @@ mutants:
 	@$(MAKE) --no-print-directory -k $(MUTANT_STEPS) || true
 	@python3 dv/summary.py --title mutants $(RESULTS) /dev/null $(MUTANT_STEPS)
 
-# Each mutant of the rebuilder recompiles its whole testbench, which took
-# about 40 minutes when the machine was shared with the other CI steps, so a
-# mutant may take up to MUTANTS_TIMEOUT seconds. A time-out is never a kill.
-MUTANTS_TIMEOUT ?= 3600
+# A mutant's wall-clock limit covers its wait for a Verilator build slot, its
+# build and its run. It is that of a test step, because on two cores a
+# rebuilder mutant can wait for the top-level builds as long as a unit test
+# does. A time-out is never a kill.
+MUTANTS_TIMEOUT ?= $(TEST_TIMEOUT)
 export MUTANTS_TIMEOUT
 
-mutants-%: test-%
+$(foreach test,$(MUTANT_TESTS),$(eval mutants-$(test): $(call mutant_baselines,$(test))))
+
+$(MUTANT_STEPS): mutants-%:
 	$(call run_step,mutants-$*,python3 dv/mutants/run.py --build $(BUILD)/mutants/$* --jobs $(MUTANT_JOBS) \
 	  --results $(RESULTS) --test $* $(MUTANT_UNITS))
 

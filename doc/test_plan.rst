@@ -1339,11 +1339,24 @@ Mutation table
 
 The mutation table (``dv/mutants/table.tsv``) holds 59 one-line faults. Each
 row gives the file, the line, the old and the new text, the operator, the
-class (control or datapath), the catching test and a status of active,
-waived or gone. Ten rows are gone, because their line has gone or the fault
-does not build, so 49 rows are run. ``make mutants-<test>`` applies each
-active row of that catching test to a copy of the RTL under
-``build/mutants`` and runs the test's own make target in the copy.
+class (control or datapath), the catching test, the test it runs against
+and a status of active, waived or gone. Ten rows are gone, because their
+line has gone or the fault does not build, so 49 rows are run.
+``make mutants-<test>`` applies each active row of that catching test to a
+copy of the RTL under ``build/mutants`` and runs the make target of the
+row's run test in the copy. A new row starts with its catching test as
+its run test. The run test may be changed to a shorter unit test once that
+test has been seen to kill the row on its own. The step starts
+after the steps of its run tests, whose results on the unmodified RTL are
+its baselines, so a row is only run against a test that has passed.
+
+A step runs one mutant per core by default (``MUTANT_JOBS``), and inside
+``make ci`` it takes these jobs from the make job pool. A mutant build that
+waits for a Verilator build slot hands its job back to the pool until it
+holds the slot. Each mutant is stopped after ``MUTANTS_TIMEOUT`` seconds
+(5,400, as for a test step), and a time-out fails the step and is never
+counted as a kill. A kill is a failed check or a testbench watchdog. A
+build error fails the step too.
 
 New rows are drawn by ``dv/mutants/draw.py``, which only appends to the
 table. It draws lines with a fixed random source and takes each fault from

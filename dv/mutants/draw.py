@@ -34,7 +34,7 @@ BUFFER_SHARE = 6
 BUFFER_FILES = ["gr_fifo.sv", "gr_skid.sv"]
 
 RANDOM_SOURCE = "grenoble-fib-mutants"
-COLUMNS = ["id", "file", "line", "old", "new", "operator", "class", "test", "status"]
+COLUMNS = ["id", "file", "line", "old", "new", "operator", "class", "test", "run", "status"]
 
 HEADER = """\
 # Mutation table of Grenoble-FIB
@@ -43,6 +43,10 @@ HEADER = """\
 # copy of the RTL under build/mutants, never to the product sources.
 # A row stays in the table once drawn. Its status is active, waived with the
 # equivalence argument, or gone with the reason (line gone, does not build).
+# The test column names the unit test that caught the row, and so its CI step
+# (mutants-<test>). The run column names the test that the step runs the row
+# against, which starts as the catching test and may be a shorter test that
+# has been seen to kill the row.
 """
 
 TOKEN = re.compile(
@@ -341,7 +345,8 @@ def candidates(operators, units):
                         new = old.replace(code, mutated, 1)
                         yield {"file": str(relative), "line": str(number), "old": old, "new": new,
                                "operator": name, "class": classify(code, tokens),
-                               "test": catching_test(relative), "unit": unit}
+                               "test": catching_test(relative), "run": catching_test(relative),
+                               "unit": unit}
                         break
 
 

@@ -15,9 +15,9 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 BUILD = ROOT / "build" / "mutants"
-COLUMNS = ["id", "file", "line", "old", "new", "operator", "class", "test", "status"]
+COLUMNS = ["id", "file", "line", "old", "new", "operator", "class", "test", "run", "status"]
 COPIED = ["rtl", "dv", "sw", "formal", "Makefile"]
-TIMEOUT = int(os.environ.get("MUTANTS_TIMEOUT", "2400"))
+TIMEOUT = int(os.environ.get("MUTANTS_TIMEOUT", "5400"))
 
 # Each catching test runs through the make target of its own CI step, so that
 # the mutant and the step build and run the same model with the same
@@ -32,6 +32,8 @@ TESTS = {
     "nhop_upd": ("nhop_upd", ""),
     "alloc": ("alloc", ""),
     "build": ("build", ""),
+    "build_model": ("build_model", ""),
+    "build_lat": ("build_lat", ""),
     "acl": ("acl", ""),
     "aclupd": ("aclupd", ""),
     "aclupd_smoke": ("aclupd_smoke", ""),
@@ -263,11 +265,11 @@ def mutant(row):
     if note is None:
         outcome = "line gone"
     else:
-        outcome = run_test(folder, row["test"], folder / "test.log")
+        outcome = run_test(folder, row["run"], folder / "test.log")
         outcome = {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
     seconds = time.time() - start
     say(f"{row['id']} {unit_of(row):6} {row['operator']:16} {row['file']}:{row['line']}: "
-        f"{outcome} in {seconds:.0f} s{note or ''}")
+        f"{outcome} by {row['run']} in {seconds:.0f} s{note or ''}")
     return row, outcome, seconds
 
 
@@ -275,7 +277,8 @@ def main():
     global BUILD, slots
     parser = argparse.ArgumentParser(description="Run the mutation table")
     parser.add_argument("--build", type=pathlib.Path, default=BUILD)
-    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                        help="mutants at a time (default one per core)")
     parser.add_argument("--results", type=pathlib.Path,
                         help="results folder of make test, whose steps serve as the baselines")
     parser.add_argument("--test", action="append", default=[],
@@ -299,7 +302,7 @@ def main():
     if not selected:
         print(f"mutants: no rows for units {' '.join(units)} {' '.join(arguments.test)}")
         return 1
-    tests = sorted({row["test"] for row in selected})
+    tests = sorted({row["run"] for row in selected})
     print(f"mutants: {len(selected)} rows of {' '.join(tests)}, {slots.describe(arguments.jobs)}, "
           f"{TIMEOUT} s limit each", flush=True)
 
@@ -326,7 +329,7 @@ def main():
                            key=lambda future: -future.result()[2])
         for future in order:
             test, outcome, _ = future.result()
-            own = [row for row in selected if row["test"] == test]
+            own = [row for row in selected if row["run"] == test]
             if outcome == "passed":
                 futures += [pool.submit(in_slot, mutant, row) for row in own]
                 continue
@@ -339,7 +342,7 @@ def main():
     # Report per unit and in total
     with open(BUILD / "results.tsv", "w") as handle:
         for row, outcome, seconds in results_list:
-            handle.write(f"{row['id']}\t{unit_of(row)}\t{row['test']}\t{outcome}\t{seconds:.0f}\n")
+            handle.write(f"{row['id']}\t{unit_of(row)}\t{row['run']}\t{outcome}\t{seconds:.0f}\n")
     for unit in units:
         own = [(outcome, seconds) for row, outcome, seconds in results_list if unit_of(row) == unit]
         if not own:

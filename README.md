@@ -92,7 +92,7 @@ and encoding model in `doc/table_model.rst`, the verification plan in
 | `make coverage` | The route, route-ACL, small-pool and tile-model top-level tests on their coverage builds and the RAM unit test, merged per file, against 90% of lines and of branches over the RTL and in each of rtl/pkg and rtl/prim after the exclusions in `dv/coverage_exclusions.txt`, `dv/coverage_acl_exclusions.txt` and `dv/coverage_ram_exclusions.txt`, with every cover point of both builds hit. Each other unit folder's figure is printed beside it |
 | `make coverage_acl` | The same for the route-ACL build alone |
 | `make formal` | The SymbiYosys proofs at the small parameter set (doc/formal.rst); `make formal-<file>.<task>` runs one |
-| `make mutants` | The mutation table's one-line faults, one step per catching test (`make mutants-build` runs the rebuilder's), each after its unit test, whose result is the baseline |
+| `make mutants` | The mutation table's one-line faults, one step per catching test (`make mutants-build` runs the rebuilder's). Each row runs against the shortest unit test that kills it (the table's run column), and each step starts after those tests, whose results are the baselines. `MUTANT_JOBS` mutants run at a time, one per core by default |
 | `make acl_load` | Inserts by command into every tuple table up to 90% load (outside CI) |
 | `make model` | The Murphi models of the update protocol (needs rumur, outside CI) |
 | `make encoding` | The run-memory budget of the generated full-size table (outside CI) |
