@@ -163,7 +163,7 @@ bind gr_acl gr_acl_chk u_acl_chk (
     .key_valid    (key.valid),
     .key          (key.key),
     .committed_gen(tbl.committed_gen),
-    .stash        (tbl.stash),
+    .stash        (u_stash.entries),
     .bucket_data  ({g_lane[1].u_lane.bucket_data, g_lane[0].u_lane.bucket_data}),
     .win_valid    (win_valid),
     .res          (res.res),

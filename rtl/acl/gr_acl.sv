@@ -15,11 +15,12 @@ module gr_acl
   localparam int unsigned DELAY = ACL_RES_CYCLES - ACL_WIN_CYCLES;
   localparam int unsigned RES_W = $bits(acl_res_t);
 
-  logic      [ACL_TABLES-1:0][ 1:0] wr_en;
-  logic      [     LANES-1:0]       win_valid;
-  acl_cand_t [     LANES-1:0]       winner;
-  logic      [     LANES-1:0][15:0] win_bytes;
-  acl_res_t  [     LANES-1:0]       win_res;
+  logic      [ACL_TABLES-1:0][          1:0] wr_en;
+  logic      [     LANES-1:0]                win_valid;
+  acl_cand_t [     LANES-1:0]                winner;
+  logic      [     LANES-1:0][         15:0] win_bytes;
+  acl_res_t  [     LANES-1:0]                win_res;
+  acl_slot_t [ACL_TABLES-1:0][ACL_STASH-1:0] stash;
 
   if (ACL_WIN_CYCLES > ACL_RES_CYCLES) begin : g_too_slow
     $error("ACL winner arrives after the resolve stage");
@@ -34,6 +35,21 @@ module gr_acl
       end
     end
   end
+
+  // Hold the stash beside the compares that both lanes make
+  gr_acl_stash u_stash (
+      .clk     (clk),
+      .rst     (rst),
+      .wr_en   (tbl.stash_wr_en),
+      .wr_table(tbl.wr_table),
+      .wr_index(tbl.stash_wr_index),
+      .wr_data (tbl.stash_wr_data),
+      .rd_en   (tbl.stash_rd_en),
+      .rd_table(tbl.stash_rd_table),
+      .rd_index(tbl.stash_rd_index),
+      .rd_data (tbl.stash_rd_data),
+      .entries (stash)
+  );
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     // Reserved key bits are not classified
@@ -64,7 +80,7 @@ module gr_acl
         .key_bytes    (lane_key.pkt_len),
         .tuple        (tbl.tuple),
         .committed_gen(tbl.committed_gen),
-        .stash        (tbl.stash),
+        .stash        (stash),
         .wr_en        (wr_en),
         .wr_bucket    (tbl.wr_bucket),
         .wr_data      (tbl.wr_data),

@@ -80,7 +80,6 @@ module gr_aclupd
   // Delete and normalization
   location_t                                      dir_location_q;
   logic          [ STAGE_INDEX_W-1:0]             norm_index_q;
-  logic                                           focus_stash;
   slot_state_e                                    focus_state;
   logic                                           norm_last;
   // Observed by the cover module
@@ -102,9 +101,10 @@ module gr_aclupd
   logic          [ ACL_BUCKET_AW-1:0]             wr_bucket;
 
   // Stash
+  logic                                           stash_rd_en;
   logic          [   ACL_TABLE_W-1:0]             stash_rd_table;
   logic          [   ACL_STASH_W-1:0]             stash_rd_index;
-  acl_slot_t                                      stash_rd_data;
+  slot_state_e                                    stash_rd_state;
   logic                                           stash_free_any;
   logic          [   ACL_STASH_W-1:0]             stash_free_index;
 
@@ -136,8 +136,8 @@ module gr_aclupd
   // Handshakes
   // Gate both with rst, because the state reads idle or complete in the
   // first reset cycle and no transfer may happen while reset is asserted.
-  // Hold the completion until the last bucket write lands, so that a
-  // lookup after the completion sees every change of the command.
+  // Hold the completion until the last bucket or stash write lands, so
+  // that a lookup after the completion sees every change of the command.
   assign cmd.cmd_ready = (state == S_IDLE) && !rst;
   assign cmd.cpl_valid = (state == S_CPL) && landed && !rst;
 
@@ -156,6 +156,12 @@ module gr_aclupd
   assign tbl.wr_way = request.wr_way;
   assign tbl.wr_bucket = wr_bucket;
   assign tbl.wr_data = request.wr_data;
+  assign tbl.stash_wr_en = request.stash_wr_en;
+  assign tbl.stash_wr_index = request.stash_wr_index;
+  assign tbl.stash_wr_data = request.stash_wr_data;
+  assign tbl.stash_rd_en = stash_rd_en;
+  assign tbl.stash_rd_table = stash_rd_table;
+  assign tbl.stash_rd_index = stash_rd_index;
   assign tbl.committed_gen = committed_gen_q;
   assign tbl.tuple = tuple_q;
 
@@ -177,6 +183,7 @@ module gr_aclupd
       S_PATH_HASH, S_PATH_READ, S_PATH_PICK, S_EXEC_READ, S_EXEC_DATA, S_EXEC_WRITE};
 
   assign request = insert_step ? insert_req.request : norm_req.request;
+  assign stash_rd_en = insert_step ? insert_req.stash_rd_en : norm_req.stash_rd_en;
   assign stash_rd_table = insert_step ? insert_req.stash_rd_table : norm_req.stash_rd_table;
   assign stash_rd_index = insert_step ? insert_req.stash_rd_index : norm_req.stash_rd_index;
 
@@ -354,7 +361,7 @@ module gr_aclupd
             code_q <= ERR_NOT_FOUND;
             state  <= S_CPL;
           end else begin
-            state <= dir_rd_data.location.stash ? S_DEL_DECIDE : S_DEL_DATA;
+            state <= S_DEL_DATA;
           end
         end
 
@@ -374,8 +381,8 @@ module gr_aclupd
         end
 
         // The generation flips once, before any slot is rewritten. The
-        // staged bucket writes have landed by then, because the command
-        // before the commit held its completion until they had.
+        // staged bucket and stash writes have landed by then, because the
+        // command before the commit held its completion until they had.
         S_NORM_START: begin
           if (cmd_q.opcode == OP_ACL_COMMIT) begin
             committed_gen_q <= ~committed_gen_q;
@@ -389,7 +396,7 @@ module gr_aclupd
             norm_index_q <= norm_index_q + 1'b1;
             state <= norm_last ? S_CPL : S_NORM_READ;
           end else begin
-            state <= focus_stash ? S_NORM_WRITE : S_NORM_DATA;
+            state <= S_NORM_DATA;
           end
         end
 
@@ -476,11 +483,11 @@ module gr_aclupd
 
   assign ctl_done = ctl_pending[ACL_CTL_RD_LAT-1];
 
-  // Count the cycles until the last bucket write lands in every copy
+  // Count the cycles until the last bucket or stash write lands
   always_ff @(posedge clk) begin
     if (rst) begin
       land_q <= '0;
-    end else if (wr_en) begin
+    end else if (wr_en || request.stash_wr_en) begin
       land_q <= LAND_W'(ACL_WR_LAT - 1);
     end else if (land_q != '0) begin
       land_q <= land_q - 1'b1;
@@ -514,7 +521,7 @@ module gr_aclupd
       .exec_index       (exec_index_q),
       .exec_new         (exec_new_q),
       .dest             (dest_q),
-      .stash_rd_state   (stash_rd_data.state),
+      .stash_rd_state   (stash_rd_state),
       .req              (insert_req.unit),
       .hash_done        (hash_done),
       .home_has_free    (home_has_free),
@@ -545,9 +552,8 @@ module gr_aclupd
       .norm_index       (norm_index_q),
       .stage_rd_void    (stage_rd_void),
       .stage_rd_location(stage_rd_location),
-      .stash_rd_data    (stash_rd_data),
+      .stash_rd_data    (tbl.stash_rd_data),
       .req              (norm_req.unit),
-      .focus_stash      (focus_stash),
       .focus_state      (focus_state),
       .norm_change      (norm_change),
       .norm_last        (norm_last)
@@ -571,14 +577,13 @@ module gr_aclupd
   gr_aclupd_stash u_stash (
       .clk       (clk),
       .rst       (rst),
-      .stash     (tbl.stash),
       .wr_en     (request.stash_wr_en),
       .wr_table  (request.wr_table),
       .wr_index  (request.stash_wr_index),
-      .wr_data   (request.stash_wr_data),
+      .wr_state  (request.stash_wr_data.state),
       .rd_table  (stash_rd_table),
       .rd_index  (stash_rd_index),
-      .rd_data   (stash_rd_data),
+      .rd_state  (stash_rd_state),
       .free_any  (stash_free_any),
       .free_index(stash_free_index)
   );

@@ -118,7 +118,8 @@ module gr_aclupd_insert
     carry = exec_new ? new_slot : words[path_rd_way][path_rd_slot];
   end
 
-  // Stash entry of the path end
+  // State of the stash entry at the path end
+  assign req.stash_rd_en = 1'b0;
   assign req.stash_rd_table = table_id;
   assign req.stash_rd_index = dest.index[ACL_STASH_W-1:0];
 

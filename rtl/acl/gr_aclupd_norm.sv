@@ -25,7 +25,6 @@ module gr_aclupd_norm
     gr_aclupd_req_if.unit req,
 
     // Slot worked on and its new state
-    output logic        focus_stash,
     output slot_state_e focus_state,
     output logic        norm_change,
     output logic        norm_last
@@ -46,7 +45,6 @@ module gr_aclupd_norm
     focus_slot = focus.stash ? stash_rd_data : words[focus.way][focus.index[ACL_SLOT_W-1:0]];
   end
 
-  assign focus_stash = focus.stash;
   assign focus_state = focus_slot.state;
 
   // New state of a staged slot after a commit or a discard
@@ -62,13 +60,17 @@ module gr_aclupd_norm
 
   assign norm_last = STAGE_COUNT_W'(norm_index) == stage_count - 1'b1;
 
-  // Stash entry of the delete or the normalization step
+  // Read the whole stash entry of the delete or the normalization step
+  assign req.stash_rd_table = focus.table_id;
+  assign req.stash_rd_index = focus.index[ACL_STASH_W-1:0];
+
   always_comb begin
-    req.stash_rd_table = table_id;
-    req.stash_rd_index = '0;
-    if (state == S_DEL_DECIDE || state == S_NORM_WRITE) begin
-      req.stash_rd_table = focus.table_id;
-      req.stash_rd_index = focus.index[ACL_STASH_W-1:0];
+    req.stash_rd_en = 1'b0;
+    if (state == S_DEL_DIR) begin
+      req.stash_rd_en = dir_rd_valid && dir_rd_data.present && focus.stash;
+    end
+    if (state == S_NORM_READ) begin
+      req.stash_rd_en = !stage_rd_void && focus.stash;
     end
   end
 
@@ -107,8 +109,8 @@ module gr_aclupd_norm
 
       S_DEL_DIR: begin
         request.ctl_rd_table = focus.table_id;
+        request.ctl_issue = dir_rd_valid && dir_rd_data.present;
         if (dir_rd_valid && dir_rd_data.present && !focus.stash) begin
-          request.ctl_issue = 1'b1;
           request.ctl_rd_en[focus.way] = 1'b1;
           request.ctl_rd_bucket[focus.way] = focus.bucket;
         end
@@ -148,9 +150,9 @@ module gr_aclupd_norm
 
       S_NORM_READ: begin
         request.ctl_rd_table = focus.table_id;
-        request.stage_clear  = stage_rd_void && norm_last;
+        request.stage_clear = stage_rd_void && norm_last;
+        request.ctl_issue = !stage_rd_void;
         if (!stage_rd_void && !focus.stash) begin
-          request.ctl_issue = 1'b1;
           request.ctl_rd_en[focus.way] = 1'b1;
           request.ctl_rd_bucket[focus.way] = focus.bucket;
         end

@@ -1,0 +1,28 @@
+// ACL stash state checker
+
+module gr_acl_stash_chk
+  import gr_pkg::*;
+(
+    input logic                                        clk,
+    input logic                                        rst,
+    input slot_state_e [ACL_TABLES-1:0][ACL_STASH-1:0] engine_state,
+    input acl_slot_t   [ACL_TABLES-1:0][ACL_STASH-1:0] entries
+);
+
+  // The rule engine's state copy matches the classifier's stash every cycle
+  for (genvar table_index = 0; table_index < ACL_TABLES; table_index++) begin : g_table
+    for (genvar entry = 0; entry < ACL_STASH; entry++) begin : g_entry
+      a_state_copy :
+      assert property (@(posedge clk) disable iff (rst)
+          engine_state[table_index][entry] == entries[table_index][entry].state);
+    end
+  end
+
+endmodule
+
+bind gr_fib gr_acl_stash_chk u_acl_stash_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .engine_state(g_acl.u_aclupd.u_stash.state),
+    .entries     (g_acl.u_acl.u_stash.entries)
+);
