@@ -42,6 +42,23 @@ module gr_cuckoo_harness
       .csr(csr_if.aclupd)
   );
 
+  // Classifier's stash, written and read by the engine
+  acl_slot_t [ACL_TABLES-1:0][ACL_STASH-1:0] stash;
+
+  gr_acl_stash u_stash (
+      .clk     (clk),
+      .rst     (rst),
+      .wr_en   (tbl_if.stash_wr_en),
+      .wr_table(tbl_if.wr_table),
+      .wr_index(tbl_if.stash_wr_index),
+      .wr_data (tbl_if.stash_wr_data),
+      .rd_en   (tbl_if.stash_rd_en),
+      .rd_table(tbl_if.stash_rd_table),
+      .rd_index(tbl_if.stash_rd_index),
+      .rd_data (tbl_if.stash_rd_data),
+      .entries (stash)
+  );
+
   logic started = 1'b0;
   cmd_t free_command;
   cmd_t command;
@@ -270,7 +287,7 @@ module gr_cuckoo_harness
   always_comb begin
     for (int table_index = 0; table_index < ACL_TABLES; table_index++) begin
       for (int entry = 0; entry < ACL_STASH; entry++) begin
-        stash_tag[table_index][entry] = tag_of(tbl_if.stash[table_index][entry]);
+        stash_tag[table_index][entry] = tag_of(stash[table_index][entry]);
       end
     end
   end

@@ -18,7 +18,9 @@ module gr_cuckoo_sva
     input logic                                       wr_way,
     input logic      [         ACL_BUCKET_AW-1:0]     wr_bucket,
     input acl_bucket_t                                wr_data,
-    input acl_slot_t [            ACL_TABLES-1:0][ACL_STASH-1:0] stash,
+    input logic                                       stash_wr_en,
+    input logic      [           ACL_STASH_W-1:0]     stash_wr_index,
+    input acl_slot_t                                  stash_wr_data,
     input logic                                       committed_gen
 );
 
@@ -50,6 +52,17 @@ module gr_cuckoo_sva
   } landing_t;
 
   landing_t landing[ACL_WR_LAT];
+
+  // Stash writes on their way to the classifier's stash, landing with the
+  // bucket writes
+  typedef struct packed {
+    logic                   valid;
+    logic [ACL_TABLE_W-1:0] table_index;
+    logic [ACL_STASH_W-1:0] entry;
+    acl_slot_t              data;
+  } stash_landing_t;
+
+  stash_landing_t stash_landing[ACL_WR_LAT];
 
   // Command bookkeeping
   logic [ACL_RULES-1:0] staged_insert;
@@ -144,6 +157,9 @@ module gr_cuckoo_sva
     foreach (landing[stage]) begin
       landing[stage] = '0;
     end
+    foreach (stash_landing[stage]) begin
+      stash_landing[stage] = '0;
+    end
   end
 
   // Follow the lane copies, the stash and the generation
@@ -152,6 +168,7 @@ module gr_cuckoo_sva
     logic [ACL_RULES-1:0] visible_now;
     tag_t new_tag;
     landing_t write;
+    stash_landing_t stash_write;
 
     // Apply the write that lands now
     write = landing[ACL_WR_LAT-1];
@@ -169,16 +186,35 @@ module gr_cuckoo_sva
       end
     end
 
-    // Apply this cycle's stash and generation
-    for (int unsigned table_index = 0; table_index < ACL_TABLES; table_index++) begin
-      for (int unsigned entry = 0; entry < ACL_STASH; entry++) begin
-        new_tag = tag_of(stash[table_index][entry]);
-        if (new_tag != stash_tag[table_index][entry]) begin
-          retag(stash_tag[table_index][entry], new_tag);
-          stash_tag[table_index][entry] = new_tag;
+    // Apply the stash write that lands now
+    // Reset frees every stash entry and drops the writes on their way.
+    stash_write = stash_landing[ACL_WR_LAT-1];
+    for (int stage = ACL_WR_LAT - 1; stage > 0; stage--) begin
+      stash_landing[stage] = stash_landing[stage-1];
+    end
+    if (rst) begin
+      foreach (stash_landing[stage]) begin
+        stash_landing[stage] = '0;
+      end
+      for (int unsigned table_index = 0; table_index < ACL_TABLES; table_index++) begin
+        for (int unsigned entry = 0; entry < ACL_STASH; entry++) begin
+          new_tag = stash_tag[table_index][entry];
+          new_tag.state = SLOT_FREE;
+          if (new_tag != stash_tag[table_index][entry]) begin
+            retag(stash_tag[table_index][entry], new_tag);
+            stash_tag[table_index][entry] = new_tag;
+          end
         end
       end
+    end else if (stash_write.valid) begin
+      new_tag = tag_of(stash_write.data);
+      if (new_tag != stash_tag[stash_write.table_index][stash_write.entry]) begin
+        retag(stash_tag[stash_write.table_index][stash_write.entry], new_tag);
+        stash_tag[stash_write.table_index][stash_write.entry] = new_tag;
+      end
     end
+
+    // Apply this cycle's generation
     if (committed_gen != gen_seen) begin
       gen_seen = committed_gen;
       recount();
@@ -190,6 +226,12 @@ module gr_cuckoo_sva
         way: wr_way,
         bucket: wr_bucket,
         data: wr_data
+    };
+    stash_landing[0] = '{
+        valid: !rst && (stash_wr_en === 1'b1),
+        table_index: wr_table,
+        entry: stash_wr_index,
+        data: stash_wr_data
     };
 
     for (int unsigned id = 0; id < ACL_RULES; id++) begin
@@ -265,21 +307,23 @@ module gr_cuckoo_sva
 endmodule
 
 bind gr_aclupd gr_cuckoo_sva u_cuckoo_sva (
-    .clk          (clk),
-    .rst          (rst),
-    .init_done    (csr.acl_init_done),
-    .cmd_valid    (cmd.cmd_valid),
-    .cmd_ready    (cmd.cmd_ready),
-    .cmd_data     (cmd.cmd_data),
-    .cpl_valid    (cmd.cpl_valid),
-    .cpl_ready    (cmd.cpl_ready),
-    .cpl_data     (cmd.cpl_data),
-    .wr_en        (tbl.wr_en),
-    .wr_all       (tbl.wr_all),
-    .wr_table     (tbl.wr_table),
-    .wr_way       (tbl.wr_way),
-    .wr_bucket    (tbl.wr_bucket),
-    .wr_data      (tbl.wr_data),
-    .stash        (tbl.stash),
-    .committed_gen(tbl.committed_gen)
+    .clk           (clk),
+    .rst           (rst),
+    .init_done     (csr.acl_init_done),
+    .cmd_valid     (cmd.cmd_valid),
+    .cmd_ready     (cmd.cmd_ready),
+    .cmd_data      (cmd.cmd_data),
+    .cpl_valid     (cmd.cpl_valid),
+    .cpl_ready     (cmd.cpl_ready),
+    .cpl_data      (cmd.cpl_data),
+    .wr_en         (tbl.wr_en),
+    .wr_all        (tbl.wr_all),
+    .wr_table      (tbl.wr_table),
+    .wr_way        (tbl.wr_way),
+    .wr_bucket     (tbl.wr_bucket),
+    .wr_data       (tbl.wr_data),
+    .stash_wr_en   (tbl.stash_wr_en),
+    .stash_wr_index(tbl.stash_wr_index),
+    .stash_wr_data (tbl.stash_wr_data),
+    .committed_gen (tbl.committed_gen)
 );

@@ -11,6 +11,7 @@ rtl/prim/gr_ram_sp_group.sv
 rtl/prim/gr_ram_1r1w.sv
 rtl/lkfe/gr_crc32.sv
 rtl/acl/gr_acl_reduce.sv
+rtl/acl/gr_acl_stash.sv
 rtl/acl/gr_acl_hash.sv
 rtl/acl/gr_acl_table.sv
 rtl/acl/gr_acl_lane.sv

@@ -39,14 +39,17 @@ module gr_acl_tb;
     acl_res_t exact;
   } lookup_t;
 
-  // Bucket write on its way to the lane copies
+  // Bucket or stash write on its way to the lane copies and the stash
   typedef struct {
     longint               land;
+    bit                   stash;
     bit                   all;
     int                   table_index;
     int                   way;
     int                   bucket;
     acl_bucket_t          data;
+    int                   slot;
+    acl_slot_t            entry;
   } landing_t;
 
   typedef struct {
@@ -86,6 +89,7 @@ module gr_acl_tb;
 
   // Lane copies as the tiles hold them, with the writes not yet landed
   acl_bucket_t tiles[ACL_TABLES][WAYS][ACL_BUCKETS];
+  acl_slot_t stash_flops[ACL_TABLES][ACL_STASH];
   landing_t landing[$];
   bit exact_only;
   int exact_checked;
@@ -258,7 +262,7 @@ module gr_acl_tb;
         end
       end
       for (int entry = 0; entry < ACL_STASH; entry++) begin
-        candidates.push_back(tbl_if.stash[table_index][entry]);
+        candidates.push_back(stash_flops[table_index][entry]);
       end
       foreach (candidates[index]) begin
         if (slot_visible(candidates[index], gen) && rule_hits(candidates[index].rule, key)) begin
@@ -423,12 +427,44 @@ module gr_acl_tb;
     slot.gen = entry.gen;
     slot.rule = entry.rule;
     if (entry.in_stash) begin
-      tbl_if.stash[entry.table_index][entry.slot] = slot;
+      tbl_if.stash_wr_en = 1'b1;
+      tbl_if.wr_table = ACL_TABLE_W'(entry.table_index);
+      tbl_if.stash_wr_index = ACL_STASH_W'(entry.slot);
+      tbl_if.stash_wr_data = slot;
       @(negedge clk);
+      tbl_if.stash_wr_en = 1'b0;
     end else begin
       shadow[entry.table_index][entry.way][entry.bucket][entry.slot] = slot;
       write_bucket(entry.table_index, entry.way, entry.bucket);
     end
+  endtask
+
+  // Read every stash entry of one table through the engine's read port
+  // Entries never written hold an unreset rule, so only their state is compared.
+  task automatic check_stash_reads(input int table_index);
+    acl_slot_t want;
+    int mismatches = 0;
+    repeat (ACL_WR_LAT) @(negedge clk);
+    for (int entry = 0; entry < ACL_STASH; entry++) begin
+      tbl_if.stash_rd_en = 1'b1;
+      tbl_if.stash_rd_table = ACL_TABLE_W'(table_index);
+      tbl_if.stash_rd_index = ACL_STASH_W'(entry);
+      @(negedge clk);
+      tbl_if.stash_rd_en = 1'b0;
+      tbl_if.stash_rd_index = ~tbl_if.stash_rd_index;
+      repeat (ACL_CTL_RD_LAT + 1) @(negedge clk);
+      want = stash_flops[table_index][entry];
+      if (want.state == SLOT_FREE ? tbl_if.stash_rd_data.state !== SLOT_FREE
+                                  : tbl_if.stash_rd_data !== want) begin
+        $display("FAIL stash read of table %0d entry %0d: got state %s id %0d, want state %s id %0d",
+                 table_index, entry, tbl_if.stash_rd_data.state.name(),
+                 tbl_if.stash_rd_data.rule.id, want.state.name(), want.rule.id);
+        mismatches++;
+      end
+    end
+    errors += mismatches;
+    $display("stash reads of table %0d: %0d entries, %0d mismatches", table_index, ACL_STASH,
+             mismatches);
   endtask
 
   function automatic bit slot_taken(input int table_index, input bit in_stash, input int way,
@@ -519,13 +555,17 @@ module gr_acl_tb;
     return (got.hit == want.hit) && (!got.hit || got == want);
   endfunction
 
-  // Land the bucket writes in the tiles
-  // A write presented in cycle c updates the tiles at the end of cycle
+  // Land the bucket writes in the tiles and the stash writes in the stash
+  // A write presented in cycle c updates either at the end of cycle
   // c + ACL_WR_LAT - 1, so a snapshot taken from then on sees it.
   always @(posedge clk) begin
     while (landing.size() != 0 && landing[0].land <= cycle) begin
       landing_t write;
       write = landing.pop_front();
+      if (write.stash) begin
+        stash_flops[write.table_index][write.slot] = write.entry;
+        continue;
+      end
       for (int table_index = 0; table_index < ACL_TABLES; table_index++) begin
         for (int way = 0; way < WAYS; way++) begin
           if (write.all || (write.table_index == table_index && write.way == way)) begin
@@ -537,11 +577,22 @@ module gr_acl_tb;
     if (tbl_if.wr_en === 1'b1) begin
       landing_t write;
       write.land = cycle + longint'(ACL_WR_LAT);
+      write.stash = 0;
       write.all = tbl_if.wr_all;
       write.table_index = int'(tbl_if.wr_table);
       write.way = int'(tbl_if.wr_way);
       write.bucket = int'(tbl_if.wr_bucket);
       write.data = tbl_if.wr_data;
+      landing.push_back(write);
+    end
+    if (tbl_if.stash_wr_en === 1'b1) begin
+      landing_t write;
+      write.land = cycle + longint'(ACL_WR_LAT);
+      write.stash = 1;
+      write.all = 0;
+      write.table_index = int'(tbl_if.wr_table);
+      write.slot = int'(tbl_if.stash_wr_index);
+      write.entry = tbl_if.stash_wr_data;
       landing.push_back(write);
     end
   end
@@ -719,7 +770,17 @@ module gr_acl_tb;
     tbl_if.wr_way = 1'b0;
     tbl_if.wr_bucket = '0;
     tbl_if.wr_data = '0;
-    tbl_if.stash = '0;
+    tbl_if.stash_wr_en = 1'b0;
+    tbl_if.stash_wr_index = '0;
+    tbl_if.stash_wr_data = '0;
+    tbl_if.stash_rd_en = 1'b0;
+    tbl_if.stash_rd_table = '0;
+    tbl_if.stash_rd_index = '0;
+    for (int table_index = 0; table_index < ACL_TABLES; table_index++) begin
+      for (int entry = 0; entry < ACL_STASH; entry++) begin
+        stash_flops[table_index][entry] = '0;
+      end
+    end
     tbl_if.committed_gen = 1'b0;
     tbl_if.tuple = '0;
     for (int table_index = 0; table_index < ACL_TABLES; table_index++) begin

@@ -283,6 +283,7 @@ task automatic test_stash();
     rule.src = ADDR_W'(index) << (V6_W - 8);
     must_install(13, rule, SLOT_LIVE, 0, 0);
   end
+  check_stash_reads(13);
   for (int round = 0; round < 4; round++) begin
     foreach (entries[index]) probe_rule(entries[index].rule);
   end

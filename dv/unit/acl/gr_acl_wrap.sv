@@ -13,7 +13,13 @@ module gr_acl_wrap
     input  logic                                           wr_way,
     input  logic        [ACL_BUCKET_AW-1:0]                wr_bucket,
     input  acl_bucket_t                                    wr_data,
-    input  acl_slot_t   [   ACL_TABLES-1:0][ACL_STASH-1:0] stash,
+    input  logic                                           stash_wr_en,
+    input  logic        [  ACL_STASH_W-1:0]                stash_wr_index,
+    input  acl_slot_t                                      stash_wr_data,
+    input  logic                                           stash_rd_en,
+    input  logic        [  ACL_TABLE_W-1:0]                stash_rd_table,
+    input  logic        [  ACL_STASH_W-1:0]                stash_rd_index,
+    output acl_slot_t                                      stash_rd_data,
     input  logic                                           committed_gen,
     input  acl_tuple_t  [   ACL_TABLES-1:0]                tuple,
     output acl_res_t    [        LANES-1:0]                res,
@@ -35,7 +41,13 @@ module gr_acl_wrap
   assign tbl_if.wr_way        = wr_way;
   assign tbl_if.wr_bucket     = wr_bucket;
   assign tbl_if.wr_data       = wr_data;
-  assign tbl_if.stash         = stash;
+  assign tbl_if.stash_wr_en    = stash_wr_en;
+  assign tbl_if.stash_wr_index = stash_wr_index;
+  assign tbl_if.stash_wr_data  = stash_wr_data;
+  assign tbl_if.stash_rd_en    = stash_rd_en;
+  assign tbl_if.stash_rd_table = stash_rd_table;
+  assign tbl_if.stash_rd_index = stash_rd_index;
+  assign stash_rd_data         = tbl_if.stash_rd_data;
   assign tbl_if.committed_gen = committed_gen;
   assign tbl_if.tuple         = tuple;
   assign res                  = res_if.res;

@@ -25,7 +25,7 @@ module gr_aclupd_tb;
   localparam int unsigned CYCLES_TABLE_FULL_MAX = 392 + (ACL_MAX_MOVES + 1) * READ_EXTRA;
   localparam int unsigned CYCLES_INSERT_REFUSED = 6;
   localparam int unsigned CYCLES_DELETE = 5 + READ_EXTRA + LAND_EXTRA;
-  localparam int unsigned CYCLES_DELETE_STASH = 4;
+  localparam int unsigned CYCLES_DELETE_STASH = CYCLES_DELETE;
   localparam int unsigned CYCLES_NORMALIZE_BASE = 2 + LAND_EXTRA;
   localparam int unsigned CYCLES_PER_ENTRY = 3 + READ_EXTRA;
   localparam int unsigned CYCLES_NOTHING_STAGED = 1;
@@ -50,6 +50,23 @@ module gr_aclupd_tb;
       .csr(csr_if.aclupd)
   );
 
+  // Classifier's stash, written and read by the engine
+  acl_slot_t [ACL_TABLES-1:0][ACL_STASH-1:0] stash;
+
+  gr_acl_stash u_stash (
+      .clk     (clk),
+      .rst     (rst),
+      .wr_en   (tbl_if.stash_wr_en),
+      .wr_table(tbl_if.wr_table),
+      .wr_index(tbl_if.stash_wr_index),
+      .wr_data (tbl_if.stash_wr_data),
+      .rd_en   (tbl_if.stash_rd_en),
+      .rd_table(tbl_if.stash_rd_table),
+      .rd_index(tbl_if.stash_rd_index),
+      .rd_data (tbl_if.stash_rd_data),
+      .entries (stash)
+  );
+
   // Random source and counters
   gr_aclupd_random random;
   longint unsigned cycle;
@@ -66,9 +83,9 @@ module gr_aclupd_tb;
   int unsigned staged_slots;
 
   // Bucket writes on their way to the lane copies
-  // A write presented in cycle c lands at the end of cycle c + ACL_WR_LAT - 1,
-  // so lookups see it from ACL_WR_LAT cycles on, while the stash and the
-  // generation are seen in the cycle after their write.
+  // A bucket or stash write presented in cycle c lands at the end of cycle
+  // c + ACL_WR_LAT - 1, so lookups see it from ACL_WR_LAT cycles on, while
+  // the generation is seen in the cycle after its write.
   typedef struct packed {
     logic                     valid;
     logic                     all;
@@ -799,13 +816,13 @@ module gr_aclupd_tb;
     end
 
     // Apply the stash and the generation of this cycle
-    if (tbl_if.stash != stash_seen) begin
+    if (stash != stash_seen) begin
       for (int unsigned table_index = 0; table_index < ACL_TABLES; table_index++) begin
         for (int unsigned entry = 0; entry < ACL_STASH; entry++) begin
-          if (tbl_if.stash[table_index][entry] != stash_seen[table_index][entry]) begin
+          if (stash[table_index][entry] != stash_seen[table_index][entry]) begin
             slot_changed(stash_location(table_index, entry), stash_seen[table_index][entry],
-                         tbl_if.stash[table_index][entry]);
-            stash_seen[table_index][entry] = tbl_if.stash[table_index][entry];
+                         stash[table_index][entry]);
+            stash_seen[table_index][entry] = stash[table_index][entry];
           end
         end
       end
@@ -833,7 +850,7 @@ module gr_aclupd_tb;
       write.valid = 1'b0;
     end
     landing[0] = write;
-    if (write.valid) begin
+    if (write.valid || (tbl_if.stash_wr_en === 1'b1)) begin
       write_seen = 1'b1;
       last_write_cycle = cycle;
     end

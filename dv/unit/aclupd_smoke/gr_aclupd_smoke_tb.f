@@ -16,6 +16,7 @@ rtl/acl/gr_aclupd_dir.sv
 rtl/acl/gr_aclupd_stage.sv
 rtl/acl/gr_aclupd_path.sv
 rtl/acl/gr_aclupd_stash.sv
+rtl/acl/gr_acl_stash.sv
 rtl/acl/gr_aclupd_insert.sv
 rtl/acl/gr_aclupd_norm.sv
 rtl/acl/gr_aclupd.sv

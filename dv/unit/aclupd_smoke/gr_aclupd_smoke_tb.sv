@@ -43,6 +43,23 @@ module gr_aclupd_smoke_tb;
       .csr(csr_if.aclupd)
   );
 
+  // Classifier's stash, written and read by the engine
+  acl_slot_t [ACL_TABLES-1:0][ACL_STASH-1:0] stash;
+
+  gr_acl_stash u_stash (
+      .clk     (clk),
+      .rst     (rst),
+      .wr_en   (tbl_if.stash_wr_en),
+      .wr_table(tbl_if.wr_table),
+      .wr_index(tbl_if.stash_wr_index),
+      .wr_data (tbl_if.stash_wr_data),
+      .rd_en   (tbl_if.stash_rd_en),
+      .rd_table(tbl_if.stash_rd_table),
+      .rd_index(tbl_if.stash_rd_index),
+      .rd_data (tbl_if.stash_rd_data),
+      .entries (stash)
+  );
+
   // Lane copy and stash as a lookup would see them
   acl_bucket_t                       shadow              [ACL_TABLES] [        2] [ACL_BUCKETS];
   acl_slot_t                         stash_shadow        [ACL_TABLES] [ACL_STASH];
@@ -154,9 +171,8 @@ module gr_aclupd_smoke_tb;
         shadow[tbl_if.wr_table][tbl_if.wr_way][tbl_if.wr_bucket] = tbl_if.wr_data;
       end
     end
-    if (!rst && u_dut.request.stash_wr_en) begin
-      stash_pending = 1'b1;
-      stash_pending_table = u_dut.request.wr_table;
+    if (!rst && tbl_if.stash_wr_en) begin
+      stash_write(int'(tbl_if.wr_table), int'(tbl_if.stash_wr_index), tbl_if.stash_wr_data);
     end
     foreach (removed[index]) begin
       if (loc_count[removed[index]] < 1) begin
@@ -165,33 +181,43 @@ module gr_aclupd_smoke_tb;
     end
   end
 
-  // Stash flops change one cycle after their write strobe
-  logic                   stash_pending;
-  logic [ACL_TABLE_W-1:0] stash_pending_table;
+  // Stash writes on their way to the classifier's stash
+  // Each write is counted when it is presented, as the bucket writes are,
+  // and the stash is compared with it in the cycle after it lands.
+  typedef struct {
+    longint unsigned land;
+    int              table_index;
+    int              entry;
+    acl_slot_t       data;
+  } stash_landing_t;
 
+  stash_landing_t stash_landing[$];
+
+  function automatic void stash_write(input int table_index, input int entry,
+                                      input acl_slot_t data);
+    if (data != stash_shadow[table_index][entry]) begin
+      if (stash_shadow[table_index][entry].state != SLOT_FREE) begin
+        loc_count[stash_shadow[table_index][entry].rule.id]--;
+      end
+      if (data.state != SLOT_FREE) begin
+        loc_count[data.rule.id]++;
+      end
+      stash_shadow[table_index][entry] = data;
+      stash_writes_in_cmd++;
+    end
+    stash_landing.push_back('{cycle + longint'(ACL_WR_LAT), table_index, entry, data});
+  endfunction
+
+  // Compare the stash with each write that has landed
   always @(negedge clk) begin
-    if (stash_pending) begin
-      stash_pending = 1'b0;
-      stash_compare(int'(stash_pending_table));
+    while (stash_landing.size() != 0 && stash_landing[0].land <= cycle) begin
+      stash_landing_t write;
+      write = stash_landing.pop_front();
+      check(stash[write.table_index][write.entry] == write.data,
+            $sformatf("stash entry %0d of table %0d after its write", write.entry,
+                      write.table_index));
     end
   end
-
-  function automatic void stash_compare(input int table_index);
-    acl_slot_t now;
-    for (int e = 0; e < ACL_STASH; e++) begin
-      now = tbl_if.stash[table_index][e];
-      if (now != stash_shadow[table_index][e]) begin
-        if (stash_shadow[table_index][e].state != SLOT_FREE) begin
-          loc_count[stash_shadow[table_index][e].rule.id]--;
-        end
-        if (now.state != SLOT_FREE) begin
-          loc_count[now.rule.id]++;
-        end
-        stash_shadow[table_index][e] = now;
-        stash_writes_in_cmd++;
-      end
-    end
-  endfunction
 
   // Send one command and wait for its completion
   task automatic run_cmd(input cmd_t command, output cpl_t completion, output int unsigned cycles);
@@ -597,7 +623,7 @@ module gr_aclupd_smoke_tb;
     long_paths = 0;
     stash_ends = 0;
     swept = '0;
-    stash_pending = 1'b0;
+    stash_landing.delete();
     model_staged = 0;
     model_present = 0;
     model_gen = 1'b0;
@@ -634,7 +660,7 @@ module gr_aclupd_smoke_tb;
     check(init_cycles <= INIT_BOUND, "initialization time");
     for (int t = 0; t < ACL_TABLES; t++) begin
       for (int e = 0; e < ACL_STASH; e++) begin
-        check(tbl_if.stash[t][e].state == SLOT_FREE, "stash entry not free after reset");
+        check(stash[t][e].state == SLOT_FREE, "stash entry not free after reset");
       end
     end
     check_registers();
