@@ -298,7 +298,8 @@ Cuckoo moves
 ------------
 
 The harness ``gr_cuckoo_harness`` drives the rule engine ``gr_aclupd``
-alone. At the small parameter set it has 2 tables, 2 buckets per way, 2
+together with the classifier's stash (``gr_acl_stash``), which the engine
+writes and reads. At the small parameter set it has 2 tables, 2 buckets per way, 2
 slots per bucket, a stash of 2 entries, paths of at most 4 moves, 4 staged
 changes and 3-bit rule identifiers. The harness starts in reset and never
 resets again. The command input is free within these rules:
@@ -319,9 +320,10 @@ it is presented.
 The harness follows the lane copies as the lanes see them. It keeps the
 identifier, state and generation of every bucket slot from the bucket
 writes (``wr_all`` included), applied ``ACL_WR_LAT`` cycles after they are
-presented, when they land in the tiles. It reads the stash from
-``tbl.stash`` and the generation from ``tbl.committed_gen`` in the cycle in
-which a lookup would sample the tiles, and forms the set of identifiers
+presented, when they land in the tiles. It reads the stash entries from
+``gr_acl_stash``, where stash writes land with the same latency, and the
+generation from ``tbl.committed_gen`` in the cycle in which a lookup would
+sample the tiles, and forms the set of identifiers
 that a lookup finds (visible) and the set that any slot holds (held). The
 slots hold arbitrary values until the initialization sweep writes them.
 In every cycle in which ``acl_init_done`` is high and was high in the
@@ -434,8 +436,10 @@ testbenches compile it.
 The file ``formal/gr_cuckoo_sva.sv`` binds ``gr_cuckoo_sva`` into
 ``gr_aclupd`` and states the two cuckoo properties as concurrent
 assertions at the full size. It keeps a count of the visible and holding
-slots of every identifier, and the rule engine's unit testbench
-(``make test-aclupd``) compiles it, so every move made there is checked.
+slots of every identifier, and follows the stash from the engine's stash
+writes, applied with the bucket write latency. The rule engine's unit
+testbench (``make test-aclupd``) compiles it, so every move made there is
+checked.
 
 Findings
 --------

@@ -427,7 +427,11 @@ ACL commands
 The route-ACL build holds 32 tuple tables. Each table is a two-way cuckoo
 table of 144 buckets per way with 4 slots per bucket, plus a stash of 16
 entries, so a table holds at most 1,168 rules and all tables together at
-most 37,376 rules. Rule identifiers run from 0 to 32,767, and each is
+most 37,376 rules. The stash entries are flip-flops in the classifier
+(``gr_acl``), where both lanes compare them. The rule engine writes them
+one entry at a time with the latency of a bucket write, keeps only the
+state of each entry, and reads a whole entry through a registered read
+port of the classifier. Rule identifiers run from 0 to 32,767, and each is
 present at most once in the whole block.
 
 Tuples
@@ -581,19 +585,18 @@ Insert into a free slot of its buckets  9
 Insert with m moves, m up to 64         13 + 11m, so 717 for 64 moves
 Insert that fails with Table full       At most 457
 Insert that fails an earlier check      6
-Delete                                  6, or 4 for a rule in the stash
+Delete                                  6                               
 Commit or discard of n entries          At most 2 + 4n, so 258 for 64
 Commit or discard with nothing staged   1
 Tuple                                   2
 ======================================  ================================
 
 A command offers its completion only from the cycle in which its last
-bucket write lands in the tables, so a lookup admitted after the
+bucket or stash write lands in the tables, so a lookup admitted after the
 completion sees every change of the command, and the next command is
 accepted only after that cycle. The times above hold at the shipped bucket
 write latency of 2. At a write latency L above 2, an insert that succeeds,
-a delete of a rule in a bucket and a commit or discard take up to L - 2
-more cycles.
+a delete and a commit or discard take up to L - 2 more cycles.
 
 After reset the rule engine clears its rule directory, and its command
 ready rises 4,098 cycles after reset ends.

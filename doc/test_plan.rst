@@ -1205,10 +1205,12 @@ testbench makefile sets from ``ACL_LAT`` and which gives ``ACL_WR_LAT`` and
 ``ACL_RD_LAT`` that one value. No other build uses it. The cases are the same
 at every latency, and the expected command times follow the latency.
 
-A bucket write presented in cycle t lands at the end of cycle
-t + ``ACL_WR_LAT`` - 1. Besides the model checks, the testbench fails a run
+A bucket or stash write presented in cycle t lands at the end of cycle
+t + ``ACL_WR_LAT`` - 1. The testbench holds the classifier's stash module
+(``gr_acl_stash``), which the engine writes and reads as it does in the
+block. Besides the model checks, the testbench fails a run
 when a completion is first offered in a cycle at whose end the last bucket
-write has not landed, when a command is accepted in or before the cycle in
+or stash write has not landed, when a command is accepted in or before the cycle in
 which that write lands, and when the committed generation flips before every
 earlier write has landed. The
 rule engine's checker (``dv/chk/gr_aclupd_chk.sv``) asserts the same three

@@ -57,7 +57,11 @@ tables of ACL rules, their update engine and per-rule counters.
 - Route-ACL build: 32 tuple tables, each a two-way cuckoo table of 144
   four-slot buckets per way with a 16-entry stash, full rules with port
   ranges and wildcards, the highest rank winning across every table, and
-  permit, deny, next-hop redirect and traffic-class remark.
+  permit, deny, next-hop redirect and traffic-class remark. The stash
+  flip-flops sit in the classifier (gr_acl), where both lanes compare
+  them. The rule engine (gr_aclupd) writes them one entry at a time with
+  the bucket write latency, keeps only the state of each entry, and reads
+  a whole entry through a registered read port of gr_acl.
 - Rule inserts with a displacement path of at most 64 moves, each rule
   written to its new place before its old place is overwritten. Inserts and
   deletes are staged and made visible by one commit write, or dropped by a
@@ -157,11 +161,13 @@ Each figure names the make target whose run printed it.
   at 1.88 GB, and its table shape has 35,404 cells. Its timing was then
   stopped by the 60-minute limit of the run, 20 minutes into the
   pre-placement repair, after a buffer had been placed on each of its
-  219,366 input ports. Almost all of them carry the rule stash of
-  gr_aclupd, which gr_acl takes as flat ports, so gr_acl is still untimed.
-  The RTL of gr_alloc and gr_acl has not been restructured for them.
-- The rule stash and the control copy of gr_aclupd are read through
-  indexed selects, on which ABC spent most of the 45 minutes of each
+  219,366 input ports. Almost all of them carried the rule stash of
+  gr_aclupd, which gr_acl then took as flat ports, so gr_acl is still
+  untimed. The stash has since moved into gr_acl, and neither gr_acl nor
+  gr_aclupd has been synthesized since. The RTL of gr_alloc has not been
+  restructured.
+- The rule stash (then in gr_aclupd) and the control copy of gr_aclupd
+  are read through indexed selects, on which ABC spent most of the 45 minutes of each
   block-flow run (`make synth UNIT=gr_aclupd`). A version that read them
   through one-hot AND-OR trees was taken back, because its Verilator model
   of the tile-model testbench had one C++ file that compiled for more than
