@@ -218,9 +218,9 @@ Every unit above meets setup and hold. The worst setup paths of ``gr_lkfe``, ``g
    * - gr_nhop
      - Stopped by its 45-minute limit after 31 minutes in ABC technology mapping, at about 1.3 GB, with the buckets packed. Coarse synthesis, with its check passes, took 14 minutes. It now has a figure from the block flow (see "Whole block and sub-blocks" below)
    * - gr_acl
-     - The latest run (``make synth UNIT=gr_acl`` under ``timeout 60m``, 256 groups and 64 kept ``gr_acl_table`` instances in 2 shapes) was stopped by its 60-minute limit after 20 minutes of block timing, in ``repair_design -pre_placement``. Before the repair, ``buffer_ports`` had placed 219,366 input and 140 output buffers, because the unit takes the whole rule stash of ``gr_aclupd`` (216,576 bits) as ports. OpenROAD held 4.8 GB when it was sampled 11 minutes into the timing. Every step before it ended. The block synthesis took 34 min 34 s at a peak of 1.88 GB, and ABC took 24 minutes of it on 266 kept modules: about 5 minutes on the 64 copies of ``gr_acl_hash``, 5 minutes on the two lanes and their six reduce trees, 12 minutes on the 64 copies of ``gr_crc32`` and 2 minutes on the 129 RAM wrappers. The table shape has 35,404 cells, +1,667.2 ps on its worst internal path at WC (``stash_half_q`` to ``cand``, 18 cells) and +50.5 ps at BC. The bucket tile group (1 row of 27 tiles) has 8,059 cells, +1,310.9 ps at WC and -2.0 ps at BC, from a write data register straight into a tile data pin. Two earlier runs on flat arrays stopped in the SHARE pass of coarse synthesis, one ended by signal 9 after 20 minutes while the machine's memory was exhausted and one by the 45-minute limit at 4.4 GB. In the block flow, a run with 256 groups in one shape was ended by the out-of-memory killer at 10.5 GB, and a run with the tables kept as one shape was stopped after 18 min 43 s of ABC. The block has not been timed
+     - The latest run (``make synth UNIT=gr_acl`` under ``timeout 60m``, 256 groups and 64 kept ``gr_acl_table`` instances in 2 shapes) was stopped by its 60-minute limit after 20 minutes of block timing, in ``repair_design -pre_placement``. Before the repair, ``buffer_ports`` had placed 219,366 input and 140 output buffers, because the unit then took the whole rule stash of ``gr_aclupd`` (216,576 bits) as ports. The stash has since moved into ``gr_acl``, and neither unit has been synthesized since. OpenROAD held 4.8 GB when it was sampled 11 minutes into the timing. Every step before it ended. The block synthesis took 34 min 34 s at a peak of 1.88 GB, and ABC took 24 minutes of it on 266 kept modules: about 5 minutes on the 64 copies of ``gr_acl_hash``, 5 minutes on the two lanes and their six reduce trees, 12 minutes on the 64 copies of ``gr_crc32`` and 2 minutes on the 129 RAM wrappers. The table shape has 35,404 cells, +1,667.2 ps on its worst internal path at WC (``stash_half_q`` to ``cand``, 18 cells) and +50.5 ps at BC. The bucket tile group (1 row of 27 tiles) has 8,059 cells, +1,310.9 ps at WC and -2.0 ps at BC, from a write data register straight into a tile data pin. Two earlier runs on flat arrays stopped in the SHARE pass of coarse synthesis, one ended by signal 9 after 20 minutes while the machine's memory was exhausted and one by the 45-minute limit at 4.4 GB. In the block flow, a run with 256 groups in one shape was ended by the out-of-memory killer at 10.5 GB, and a run with the tables kept as one shape was stopped after 18 min 43 s of ABC. The block has not been timed
    * - gr_aclupd
-     - Stopped at the deadline after 20 minutes in ABC technology mapping. In the block flow, with the hierarchy kept, it was stopped by its 45-minute limit after 37 minutes in ABC, on the rule stash module (``gr_aclupd_stash``). A version that read the stash and the control copy through one-hot AND-OR trees instead of indexed selects was taken back, because the tile-model testbench could not be compiled in the time of ``make ci`` with it. Its block-flow run (64 groups in one shape) was also stopped by its 45-minute limit, at most 6 minutes after ABC had started on ``gr_aclupd_stash``. ABC had already mapped the top module and the control copy, hash, insert, normalization, path and staged-list modules. Reading the block took 3 minutes and coarse synthesis most of the rest. The machine ran at a load average of 14 to 17 on 8 cores, and the Yosys process got a fifth to a third of a core when sampled. The peak resident memory was 617 MB (``/usr/bin/time -v``). A second version split the stash into one module per rule table. It is not in the repository, because its rule engine tests were not run. In its block-flow run (``make synth UNIT=gr_aclupd``) ABC mapped the stash module in 3 minutes, and the run was then stopped after 40 minutes in ABC, on the 32-way read of 3,384 bits in the control copy
+     - Stopped at the deadline after 20 minutes in ABC technology mapping. In the block flow, with the hierarchy kept, it was stopped by its 45-minute limit after 37 minutes in ABC, on the rule stash module (``gr_aclupd_stash``), which then held the whole stash and now holds only the state of each entry. A version that read the stash and the control copy through one-hot AND-OR trees instead of indexed selects was taken back, because the tile-model testbench could not be compiled in the time of ``make ci`` with it. Its block-flow run (64 groups in one shape) was also stopped by its 45-minute limit, at most 6 minutes after ABC had started on ``gr_aclupd_stash``. ABC had already mapped the top module and the control copy, hash, insert, normalization, path and staged-list modules. Reading the block took 3 minutes and coarse synthesis most of the rest. The machine ran at a load average of 14 to 17 on 8 cores, and the Yosys process got a fifth to a third of a core when sampled. The peak resident memory was 617 MB (``/usr/bin/time -v``). A second version split the stash into one module per rule table. It is not in the repository, because its rule engine tests were not run. In its block-flow run (``make synth UNIT=gr_aclupd``) ABC mapped the stash module in 3 minutes, and the run was then stopped after 40 minutes in ABC, on the 32-way read of 3,384 bits in the control copy
    * - gr_alloc
      - Stopped by its 45-minute limit in the optimization after the generic technology mapping of step 1_2 (pass 4.5), before ABC, at about 3 GB. The SHARE pass of coarse synthesis took about 25 of the 45 minutes. In the block flow (112 groups in one shape) it was stopped by its 45-minute limit in the same place, the optimization after the generic synthesis (pass 8), before ABC
    * - gr_pool (LEVEL = 2)
