@@ -16,7 +16,8 @@ TOP_TESTS := registers smoke lookup route errors ecmp barrier reset random1 rand
 	blocks_v4 blocks_v6 blocks_cover ecmp_race hash_change ipv4_upper ready_valid init_time unsupported \
 	field_limits reset_values held_beats group_limits reset_command
 ACL_TOP_TESTS := smoke lookup random1 reset registers actions priority ranges tuple stash commit \
-	discard generation stage counters reset_traffic fill edges exact counter_ids limits order
+	discard generation stage counters reset_traffic fill edges exact counter_ids limits order \
+	stash_race stash_moves commit_race
 ALL_TESTS := $(UNIT_TESTS) $(addprefix top_,$(TOP_TESTS)) perf
 ACL_TOP_ALL := $(addprefix top_acl_,$(ACL_TOP_TESTS)) perf_acl
 ALL_TESTS += $(ACL_TOP_ALL)
@@ -370,6 +371,9 @@ ACL_TOP_ARGS_exact := +test=acl_exact +seed=1
 ACL_TOP_ARGS_counter_ids := +test=acl_counter_ids +seed=1
 ACL_TOP_ARGS_limits := +test=acl_limits +seed=1
 ACL_TOP_ARGS_order := +test=acl_order +seed=1
+ACL_TOP_ARGS_stash_race := +test=acl_stash_race +seed=1
+ACL_TOP_ARGS_stash_moves := +test=acl_stash_moves +seed=1
+ACL_TOP_ARGS_commit_race := +test=acl_commit_race +seed=1
 
 test-perf_acl: $(ACL_TOP_TB) $(TABLES)/done
 	$(call run_test,perf_acl,top_acl,$(call cover_run,$(RUN_ACL_TOP),$(ACL_TOP_DIR)/cov/perf_acl.dat) +test=perf_acl +seed=1 +table=$(TABLES)/small.routes +churn_file=$(TABLES)/small_churn.cmds)

@@ -1142,6 +1142,23 @@ Test                 What it checks                                        Stimu
                      withdrawn entries only. With the stage full, a
                      second delete of one identifier gets Not found and
                      a first delete of another gets Stage full
+``acl_stash_race``   An insert into a full bucket pair whose moves end in  Directed, two keys per clock
+                     the stash, with a key on a rule of the pair in each   on the ten rules of one key
+                     lane and cycle, so that keys meet every move and the
+                     stash write in their cycle and the next. Five rounds
+                     in fresh tables with one history shift the order of
+                     the keys by two rules each, so every rule is looked
+                     up in every cycle of the writes
+``acl_stash_moves``  16 inserts of one hashed key after its two buckets    Keys at two per clock on the
+                     are full, each ending a path of moves in the stash,   rules of the table
+                     beside 32 rules of other keys in the table. No key
+                     port bubble is allowed while they run
+``acl_commit_race``  A commit queued right behind staged deletes of rules  Eight rounds of 1 to 8
+                     in a full bucket pair and staged inserts that land    inserts, a key on each lane in
+                     in the stash, some on the hosts of the deleted        every cycle
+                     rules. A live rule of rank 1 covers every key, so a
+                     lookup that saw the deletes without the inserts
+                     returns it
 ===================  ====================================================  ==============================
 
 Measured targets of the route-ACL build
@@ -1168,9 +1185,10 @@ Not covered in the route-ACL build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * Counter wrap at 2^32 packets and 2^48 bytes.
-* A lookup that reads a rule while the displacement engine moves it is run
-  (``acl_stash`` streams keys during the moves), but nothing forces a key to
-  meet a moving rule.
+* The cycle of each move and of the stash write cannot be seen at the ports.
+  ``acl_stash_race`` looks up every rule in every cycle of the insert only if
+  the engine takes the same cycles in each of its rounds, which are run from
+  one history in fresh tables to make that so.
 * The 16-cycle bound on a counter read and the cycle bounds of the rule
   engine are not measured.
 

@@ -321,6 +321,7 @@ module gr_fib_tb;
   `include "gr_fib_acl_commit_tests.svh"
   `include "gr_fib_acl_field_tests.svh"
   `include "gr_fib_aclcov_tests.svh"
+  `include "gr_fib_acl_stash_tests.svh"
   `include "gr_fib_race_tests.svh"
 `ifdef GR_ASAP7_MACROS
 `ifdef GR_TREE_POOLS
