@@ -1161,6 +1161,14 @@ Test                 What it checks                                        Stimu
                      returns it
 ===================  ====================================================  ==============================
 
+The three stash tests passed on the RTL of the commit that added them, with
+one seed each (``make test-top_acl_<name>``). ``acl_stash_race`` checked
+4,470 keys and 72 commands (9,974 checks), ``acl_stash_moves`` 3,768 keys
+and 76 commands with no key port bubble (8,577 checks), and
+``acl_commit_race`` 10,200 keys and 149 commands (21,672 checks), of which
+2,916 returned the view before a commit and 807 the view after it where the
+two differ.
+
 Measured targets of the route-ACL build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
