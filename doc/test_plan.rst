@@ -1167,7 +1167,8 @@ one seed each (``make test-top_acl_<name>``). ``acl_stash_race`` checked
 and 76 commands with no key port bubble (8,577 checks), and
 ``acl_commit_race`` 10,200 keys and 149 commands (21,672 checks), of which
 2,916 returned the view before a commit and 807 the view after it where the
-two differ.
+two differ. The cover point ``path_to_stash`` counted 10, 16 and 36 paths in
+these runs, one for each insert that the tests send into a full bucket pair.
 
 Measured targets of the route-ACL build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
