@@ -460,7 +460,7 @@ test-build_model:
 	$(call run_test,build_model,build,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) -DGR_TB_ALLOC_MODEL --Mdir $(BUILD)/build/obj_model --top-module tb_build -Idv/unit/build -f dv/unit/build/tb_build.f -o tb_build && $(BUILD)/build/obj_model/tb_build +verilator+rand+reset+2)
 
 # RAM wrappers in the macro mapping, with behavioural tile models, and as flops
-RAM_SOURCES := rtl/lint.vlt rtl/pkg/gr_pkg.sv rtl/prim/gr_ram_or_tree.sv rtl/prim/gr_ram_rf_group.sv \
+RAM_SOURCES := rtl/lint.vlt rtl/pkg/gr_ram_pkg.sv rtl/prim/gr_ram_or_tree.sv rtl/prim/gr_ram_rf_group.sv \
 	rtl/prim/gr_ram_sp_group.sv rtl/prim/gr_ram_1r1w.sv rtl/prim/gr_ram_sp.sv rtl/prim/gr_ram_1r1w_pack.sv \
 	dv/unit/ram/*.sv
 RAM_BUILD = $(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) -fno-inline \
@@ -484,7 +484,7 @@ test-ram:
 
 # FIFO and skid buffer at the depths and widths of their instances
 # The testbench stops itself on a cycle watchdog.
-PRIM_SOURCES := rtl/lint.vlt rtl/pkg/gr_pkg.sv rtl/prim/gr_fifo.sv rtl/prim/gr_skid.sv dv/unit/prim/*.sv
+PRIM_SOURCES := rtl/lint.vlt rtl/pkg/gr_ram_pkg.sv rtl/pkg/gr_pkg.sv rtl/prim/gr_fifo.sv rtl/prim/gr_skid.sv dv/unit/prim/*.sv
 
 test-prim:
 	$(call run_test,prim,prim,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) \

@@ -653,7 +653,7 @@ Table RAMs
 ----------
 
 Each table RAM takes its write and read latencies from its size, as
-``ram_1r1w_lat``, ``ram_pack_lat`` and ``ram_sp_lat`` in ``gr_pkg`` work
+``ram_1r1w_lat``, ``ram_pack_lat`` and ``ram_sp_lat`` in ``gr_ram_pkg`` work
 them out.
 
 ==========================================  =============  ================

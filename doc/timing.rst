@@ -324,7 +324,7 @@ Each wrapper has two latency parameters.
      - Default
      - Meaning
    * - ``WR_LAT``
-     - 1 for a flop array or at most 32 tiles, 2 above (``ram_1r1w_lat``, ``ram_pack_lat`` and ``ram_sp_lat`` in ``gr_pkg``)
+     - 1 for a flop array or at most 32 tiles, 2 above (``ram_1r1w_lat``, ``ram_pack_lat`` and ``ram_sp_lat`` in ``gr_ram_pkg``)
      - A write presented in cycle t updates the array at the end of cycle t + WR_LAT - 1
    * - ``RD_LAT``
      - ``WR_LAT``

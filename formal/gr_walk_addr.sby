@@ -14,9 +14,9 @@ smtbmc yices
 
 [script]
 plugin -i slang
-level0: read_slang -DGR_FORMAL_CFG -DGR_FORMAL_LAT gr_pkg.sv gr_lookup_if.sv gr_pool_rd_if.sv gr_walk.sv gr_walk_addr_harness.sv --top gr_walk_addr_harness -G LEVEL=0
-level1: read_slang -DGR_FORMAL_CFG -DGR_FORMAL_LAT gr_pkg.sv gr_lookup_if.sv gr_pool_rd_if.sv gr_walk.sv gr_walk_addr_harness.sv --top gr_walk_addr_harness -G LEVEL=1
-cover: read_slang -DGR_FORMAL_CFG -DGR_FORMAL_LAT -DGR_COVER gr_pkg.sv gr_lookup_if.sv gr_pool_rd_if.sv gr_walk.sv gr_walk_addr_harness.sv --top gr_walk_addr_harness -G LEVEL=0
+level0: read_slang -DGR_FORMAL_CFG -DGR_FORMAL_LAT gr_ram_pkg.sv gr_pkg.sv gr_lookup_if.sv gr_pool_rd_if.sv gr_walk.sv gr_walk_addr_harness.sv --top gr_walk_addr_harness -G LEVEL=0
+level1: read_slang -DGR_FORMAL_CFG -DGR_FORMAL_LAT gr_ram_pkg.sv gr_pkg.sv gr_lookup_if.sv gr_pool_rd_if.sv gr_walk.sv gr_walk_addr_harness.sv --top gr_walk_addr_harness -G LEVEL=1
+cover: read_slang -DGR_FORMAL_CFG -DGR_FORMAL_LAT -DGR_COVER gr_ram_pkg.sv gr_pkg.sv gr_lookup_if.sv gr_pool_rd_if.sv gr_walk.sv gr_walk_addr_harness.sv --top gr_walk_addr_harness -G LEVEL=0
 prep -top gr_walk_addr_harness
 flatten
 opt -full
@@ -24,6 +24,7 @@ setundef -anyseq
 opt_clean
 
 [files]
+gr_ram_pkg.sv rtl/pkg/gr_ram_pkg.sv
 gr_pkg.sv rtl/pkg/gr_pkg.sv
 gr_lookup_if.sv rtl/if/gr_lookup_if.sv
 gr_pool_rd_if.sv rtl/if/gr_pool_rd_if.sv

@@ -1,3 +1,4 @@
+rtl/pkg/gr_ram_pkg.sv
 rtl/pkg/gr_pkg.sv
 rtl/build/gr_build_pkg.sv
 rtl/if/gr_acl_res_if.sv

@@ -5,6 +5,7 @@
 
 module gr_fib_tile_chk
   import gr_pkg::*;
+  import gr_ram_pkg::*;
 (
     input logic        clk,
     input logic        rst,

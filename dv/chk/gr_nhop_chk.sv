@@ -2,6 +2,7 @@
 
 module gr_nhop_chk
   import gr_pkg::*;
+  import gr_ram_pkg::*;
 #(
     parameter int unsigned BKT_WR_LAT = 1,
     parameter int unsigned BKT_RD_LAT = 1,

@@ -2,6 +2,7 @@
 
 module gr_acl
   import gr_pkg::*;
+  import gr_ram_pkg::*;
   import gr_acl_pkg::*;
 (
     input logic             clk,

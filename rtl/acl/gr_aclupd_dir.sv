@@ -2,6 +2,7 @@
 
 module gr_aclupd_dir
   import gr_pkg::*;
+  import gr_ram_pkg::*;
 #(
     parameter int unsigned WIDTH = 16
 ) (

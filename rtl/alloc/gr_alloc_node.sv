@@ -2,6 +2,7 @@
 
 module gr_alloc_node
   import gr_pkg::*;
+  import gr_ram_pkg::*;
 #(
     parameter int unsigned DEPTH    = 4096,
     parameter int unsigned RESERVE  = 4,

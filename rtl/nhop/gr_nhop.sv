@@ -2,6 +2,7 @@
 
 module gr_nhop
   import gr_pkg::*;
+  import gr_ram_pkg::*;
 (
     input  logic                                        clk,
     input  logic                                        rst,

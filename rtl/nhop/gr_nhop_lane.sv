@@ -2,6 +2,7 @@
 
 module gr_nhop_lane
   import gr_pkg::*;
+  import gr_ram_pkg::*;
 #(
     // Four buckets to a lane tile word, RUN_BANKS to a control row
     parameter int unsigned BKT_WR_LAT = max_lat(

@@ -2,6 +2,7 @@
 
 module gr_resq
   import gr_pkg::*;
+  import gr_ram_pkg::*;
 #(
     parameter int unsigned DEPTH   = RESULT_QUEUE_DEPTH,
     parameter int unsigned COUNT_W = $clog2(DEPTH + 1)

@@ -2,6 +2,8 @@
 
 package gr_pkg;
 
+  import gr_ram_pkg::*;
+
   // Configuration
   // GR_FORMAL_CFG selects the small parameter set used by the proofs.
 `ifdef GR_FORMAL_CFG
@@ -223,65 +225,6 @@ package gr_pkg;
   } root_ext_t;
 
   localparam int unsigned ROOT_EXT_W = $bits(root_ext_t);
-
-  // RAM tile geometry
-  // Arrays over RAM_MACRO_BITS map to tiles of the PDK. A wrapper whose
-  // tiles would put more than RAM_GROUP_TILES loads on one register is
-  // built as a tree of tile groups, each with its own input registers, so
-  // its writes and reads take one more cycle.
-  localparam int unsigned RAM_MACRO_BITS = 4096;
-  localparam int unsigned RAM_GROUP_TILES = 32;
-  localparam int unsigned RF_TILE_W = 64;
-  localparam int unsigned RF_TILE_D = 128;
-  localparam int unsigned SP_TILE_W = 39;
-  localparam int unsigned SP_TILE_D = 2048;
-
-  function automatic int unsigned ceil_div(input int unsigned value, input int unsigned unit);
-    return (value + unit - 1) / unit;
-  endfunction
-
-  function automatic int unsigned ram_lat_of_tiles(input int unsigned tiles);
-    return (tiles > RAM_GROUP_TILES) ? 2 : 1;
-  endfunction
-
-  function automatic int unsigned ram_1r1w_tiles(input int unsigned width, input int unsigned depth);
-    if (width * depth <= RAM_MACRO_BITS) begin
-      return 0;
-    end
-    return ceil_div(width, RF_TILE_W) * ceil_div(depth, RF_TILE_D);
-  endfunction
-
-  // Banks that share a tile row, or one wrapper per bank where they cannot
-  function automatic int unsigned ram_pack_tiles(input int unsigned width, input int unsigned depth,
-                                                 input int unsigned banks);
-    int unsigned per_tile;
-    per_tile = RF_TILE_W / width;
-    if ((width * depth <= RAM_MACRO_BITS) || (per_tile < 2)) begin
-      return ram_1r1w_tiles(width, depth);
-    end
-    return ceil_div(banks, per_tile) * ceil_div(depth, RF_TILE_D);
-  endfunction
-
-  function automatic int unsigned ram_sp_tiles(input int unsigned width, input int unsigned depth);
-    if (width * depth <= RAM_MACRO_BITS) begin
-      return 0;
-    end
-    return ceil_div(width, SP_TILE_W) * ceil_div(depth, SP_TILE_D);
-  endfunction
-
-  // Default wrapper latencies, derived from depth
-  function automatic int unsigned ram_1r1w_lat(input int unsigned width, input int unsigned depth);
-    return ram_lat_of_tiles(ram_1r1w_tiles(width, depth));
-  endfunction
-
-  function automatic int unsigned ram_pack_lat(input int unsigned width, input int unsigned depth,
-                                               input int unsigned banks);
-    return ram_lat_of_tiles(ram_pack_tiles(width, depth, banks));
-  endfunction
-
-  function automatic int unsigned ram_sp_lat(input int unsigned width, input int unsigned depth);
-    return ram_lat_of_tiles(ram_sp_tiles(width, depth));
-  endfunction
 
   function automatic int unsigned max_lat(input int unsigned first, input int unsigned second);
     return (first > second) ? first : second;

@@ -1,7 +1,7 @@
 // One-read one-write RAM wrapper
 
 module gr_ram_1r1w
-  import gr_pkg::*;
+  import gr_ram_pkg::*;
 #(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 64,
@@ -96,9 +96,8 @@ module gr_ram_1r1w
     localparam int unsigned COLS = ceil_div(WIDTH, RF_TILE_W);
     localparam int unsigned ROWS = ceil_div(DEPTH, RF_TILE_D);
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-    localparam int unsigned GROUP_FULL = (COLS < RAM_GROUP_TILES) ? RAM_GROUP_TILES / COLS : 1;
-    localparam int unsigned GROUP_ROWS = (GROUP_FULL < ROWS) ? GROUP_FULL : ROWS;
-    localparam int unsigned TILE_GROUPS = ceil_div(ROWS, GROUP_ROWS);
+    localparam int unsigned GROUP_ROWS = ram_group_rows(COLS, ROWS);
+    localparam int unsigned TILE_GROUPS = ram_groups(COLS, ROWS);
     localparam int unsigned DATA_W = COLS * RF_TILE_W;
     localparam bit TREE_REG = OUT_STAGES > 0;
     localparam int unsigned TAIL_STAGES = TREE_REG ? OUT_STAGES - 1 : 0;

@@ -1,7 +1,7 @@
 // Packed one-read one-write RAM banks
 
 module gr_ram_1r1w_pack
-  import gr_pkg::*;
+  import gr_ram_pkg::*;
 #(
     parameter int unsigned WIDTH = 26,
     parameter int unsigned DEPTH = 64,
@@ -132,9 +132,8 @@ module gr_ram_1r1w_pack
     end
 
     if (USE_TREE) begin : g_tree
-      localparam int unsigned GROUP_FULL = (COLS < RAM_GROUP_TILES) ? RAM_GROUP_TILES / COLS : 1;
-      localparam int unsigned GROUP_ROWS = (GROUP_FULL < ROWS) ? GROUP_FULL : ROWS;
-      localparam int unsigned TILE_GROUPS = (ROWS + GROUP_ROWS - 1) / GROUP_ROWS;
+      localparam int unsigned GROUP_ROWS = ram_group_rows(COLS, ROWS);
+      localparam int unsigned TILE_GROUPS = ram_groups(COLS, ROWS);
       localparam bit TREE_REG = OUT_STAGES > 0;
       localparam int unsigned TAIL_STAGES = TREE_REG ? OUT_STAGES - 1 : 0;
 

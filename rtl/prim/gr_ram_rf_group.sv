@@ -1,7 +1,7 @@
 // Register file tile group
 
 module gr_ram_rf_group
-  import gr_pkg::*;
+  import gr_ram_pkg::*;
 #(
     parameter int unsigned ROWS = 4,
     parameter int unsigned COLS = 1,

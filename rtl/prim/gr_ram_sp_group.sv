@@ -1,7 +1,7 @@
 // Single-port tile group
 
 module gr_ram_sp_group
-  import gr_pkg::*;
+  import gr_ram_pkg::*;
 #(
     parameter int unsigned ROWS = 4,
     parameter int unsigned COLS = 1,

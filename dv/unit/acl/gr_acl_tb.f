@@ -1,4 +1,5 @@
 dv/unit/acl/gr_acl_tb.vlt
+rtl/pkg/gr_ram_pkg.sv
 rtl/pkg/gr_pkg.sv
 rtl/acl/gr_acl_pkg.sv
 rtl/if/gr_acl_key_if.sv

@@ -4,7 +4,7 @@ ROOT  ?= $(abspath ../../..)
 BUILD ?= $(ROOT)/build/h_aclupd_tb
 JOBS  ?= 2
 
-RTL_FILES := rtl/pkg/gr_pkg.sv rtl/if/gr_cmd_if.sv rtl/if/gr_acl_tbl_if.sv rtl/if/gr_csr_if.sv \
+RTL_FILES := rtl/pkg/gr_ram_pkg.sv rtl/pkg/gr_pkg.sv rtl/if/gr_cmd_if.sv rtl/if/gr_acl_tbl_if.sv rtl/if/gr_csr_if.sv \
              rtl/prim/gr_ram_or_tree.sv rtl/prim/gr_ram_rf_group.sv rtl/prim/gr_ram_sp_group.sv \
              rtl/prim/gr_ram_sp.sv rtl/prim/gr_ram_1r1w.sv rtl/lkfe/gr_crc32.sv \
              rtl/acl/gr_acl_pkg.sv rtl/acl/gr_aclupd_pkg.sv rtl/if/gr_aclupd_req_if.sv \

@@ -1,4 +1,5 @@
 dv/unit/aclupd_smoke/gr_aclupd_smoke_tb.vlt
+rtl/pkg/gr_ram_pkg.sv
 rtl/pkg/gr_pkg.sv
 rtl/if/gr_cmd_if.sv
 rtl/if/gr_acl_tbl_if.sv

@@ -1,4 +1,5 @@
 dv/unit/alloc/gr_alloc_tb.vlt
+rtl/pkg/gr_ram_pkg.sv
 rtl/pkg/gr_pkg.sv
 rtl/if/gr_alloc_if.sv
 rtl/if/gr_epoch_if.sv

@@ -3,7 +3,9 @@
 // The shared package and interfaces carry fields of other units that this
 // testbench leaves idle.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/gr_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/gr_ram_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/gr_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/gr_ram_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gr_csr_if.sv"
 
 // The macro threshold is only used in the ASAP7 build

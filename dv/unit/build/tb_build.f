@@ -1,4 +1,5 @@
 dv/unit/build/tb_build.vlt
+rtl/pkg/gr_ram_pkg.sv
 rtl/pkg/gr_pkg.sv
 rtl/build/gr_build_pkg.sv
 rtl/if/gr_cmd_if.sv

@@ -5,7 +5,7 @@ BUILD ?= $(ROOT)/build/cmd
 JOBS  ?= 2
 
 RTL := \
-	$(ROOT)/rtl/pkg/gr_pkg.sv \
+	$(ROOT)/rtl/pkg/gr_ram_pkg.sv $(ROOT)/rtl/pkg/gr_pkg.sv \
 	$(ROOT)/rtl/if/gr_cmd_if.sv \
 	$(ROOT)/rtl/if/gr_csr_if.sv \
 	$(ROOT)/rtl/if/gr_epoch_if.sv \

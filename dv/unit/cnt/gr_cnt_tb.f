@@ -1,4 +1,5 @@
 dv/unit/cnt/gr_cnt_tb.vlt
+rtl/pkg/gr_ram_pkg.sv
 rtl/pkg/gr_pkg.sv
 rtl/if/gr_cmd_if.sv
 rtl/if/gr_cnt_if.sv

@@ -1,4 +1,5 @@
 dv/unit/csr/gr_csr_tb.vlt
+rtl/pkg/gr_ram_pkg.sv
 rtl/pkg/gr_pkg.sv
 rtl/if/gr_reg_if.sv
 rtl/if/gr_csr_if.sv

@@ -10,6 +10,7 @@ tests=${*:-tb_gr_lkfe tb_gr_nhop tb_gr_pool tb_gr_fib_lookup}
 # Take the interfaces of the route build only
 mapfile -t interfaces < <(grep '^rtl/if/' "$root/rtl/gr_fib_route.f" | sed "s|^|$root/|")
 common=(
+  "$root/rtl/pkg/gr_ram_pkg.sv"
   "$root/rtl/pkg/gr_pkg.sv"
   "${interfaces[@]}"
   "$root"/rtl/prim/*.sv

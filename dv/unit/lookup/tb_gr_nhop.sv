@@ -2,6 +2,7 @@
 
 module tb_gr_nhop;
   import gr_pkg::*;
+  import gr_ram_pkg::*;
 
   bit running = 1'b1;
 

@@ -5,7 +5,7 @@ BUILD ?= $(ROOT)/build/nhopupd
 SEED  ?= 1
 
 TB_FILES  := dv/unit/nhop_upd/gr_nhop_upd_tb.vlt -f dv/unit/nhop_upd/gr_nhop_upd_tb.f
-RTL_FILES := rtl/pkg/gr_pkg.sv rtl/if/gr_cmd_if.sv rtl/if/gr_nhop_wr_if.sv rtl/if/gr_csr_if.sv \
+RTL_FILES := rtl/pkg/gr_ram_pkg.sv rtl/pkg/gr_pkg.sv rtl/if/gr_cmd_if.sv rtl/if/gr_nhop_wr_if.sv rtl/if/gr_csr_if.sv \
              rtl/prim/gr_ram_or_tree.sv rtl/prim/gr_ram_rf_group.sv rtl/prim/gr_ram_sp_group.sv \
              rtl/prim/gr_ram_1r1w.sv rtl/prim/gr_ram_sp.sv \
              rtl/nhop/gr_nhop_upd_members.sv rtl/nhop/gr_nhop_upd.sv

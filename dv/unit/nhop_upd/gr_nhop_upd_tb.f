@@ -1,3 +1,4 @@
+rtl/pkg/gr_ram_pkg.sv
 rtl/pkg/gr_pkg.sv
 rtl/if/gr_cmd_if.sv
 rtl/if/gr_nhop_wr_if.sv

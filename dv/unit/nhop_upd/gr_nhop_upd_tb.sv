@@ -2,6 +2,7 @@
 
 module gr_nhop_upd_tb;
   import gr_pkg::*;
+  import gr_ram_pkg::*;
   import gr_nhop_upd_model_pkg::*;
 
   localparam int unsigned TRACKED = 4;

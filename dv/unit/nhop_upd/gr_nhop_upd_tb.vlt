@@ -2,8 +2,10 @@
 
 // The shared package and wrappers serve every unit, so this testbench uses a subset
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/gr_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/gr_ram_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/prim/*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/gr_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/gr_ram_pkg.sv"
 
 // Only the next-hop unit of the register interface exists here
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gr_csr_if.sv"

@@ -4,7 +4,7 @@ module tb_ram_sp_case #(
     parameter string NAME = "single-port",
     parameter int unsigned WIDTH = 50,
     parameter int unsigned DEPTH = 2500,
-    parameter int unsigned WR_LAT = gr_pkg::ram_sp_lat(WIDTH, DEPTH),
+    parameter int unsigned WR_LAT = gr_ram_pkg::ram_sp_lat(WIDTH, DEPTH),
     parameter int unsigned RD_LAT = WR_LAT,
     parameter int unsigned CYCLES = 4000
 ) (
@@ -16,7 +16,7 @@ module tb_ram_sp_case #(
 );
 
   localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-  localparam int unsigned TILE_D = gr_pkg::SP_TILE_D;
+  localparam int unsigned TILE_D = gr_ram_pkg::SP_TILE_D;
   localparam int unsigned ROWS = (DEPTH + TILE_D - 1) / TILE_D;
   localparam int unsigned SLOTS = 8;
   localparam int unsigned WORD_PARTS = (WIDTH + 31) / 32;

@@ -1,4 +1,5 @@
 dv/unit/walk/tb_walk.vlt
+rtl/pkg/gr_ram_pkg.sv
 rtl/pkg/gr_pkg.sv
 rtl/if/gr_lookup_if.sv
 rtl/if/gr_pool_rd_if.sv

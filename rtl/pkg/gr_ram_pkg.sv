@@ -1,0 +1,112 @@
+// RAM tile geometry and wrapper latencies
+
+package gr_ram_pkg;
+
+  // Tile sizes
+  // Arrays over RAM_MACRO_BITS map to tiles of the PDK. No register of a
+  // wrapper drives more than RAM_GROUP_TILES tiles, so a larger wrapper is
+  // built as a tree of tile groups, each with its own input registers.
+  localparam int unsigned RAM_MACRO_BITS = 4096;
+  localparam int unsigned RAM_GROUP_TILES = 32;
+  localparam int unsigned RF_TILE_W = 64;
+  localparam int unsigned RF_TILE_D = 128;
+  localparam int unsigned SP_TILE_W = 39;
+  localparam int unsigned SP_TILE_D = 2048;
+
+  function automatic int unsigned ceil_div(input int unsigned value, input int unsigned unit);
+    return (value + unit - 1) / unit;
+  endfunction
+
+  // Tile rows of one group, at least one
+  function automatic int unsigned ram_group_rows(input int unsigned cols, input int unsigned rows);
+    int unsigned full;
+    if (cols == 0) begin
+      return 0;
+    end
+    full = (cols < RAM_GROUP_TILES) ? RAM_GROUP_TILES / cols : 1;
+    return (full < rows) ? full : rows;
+  endfunction
+
+  function automatic int unsigned ram_groups(input int unsigned cols, input int unsigned rows);
+    if (cols * rows == 0) begin
+      return 0;
+    end
+    return ceil_div(rows, ram_group_rows(cols, rows));
+  endfunction
+
+  // Tiles behind the registers of the first group
+  function automatic int unsigned ram_group_tiles(input int unsigned cols, input int unsigned rows);
+    return cols * ram_group_rows(cols, rows);
+  endfunction
+
+  // Wrapper latency of a tile tree
+  // A tree of more than one group, or of one group of more than
+  // RAM_GROUP_TILES tiles, takes one cycle for its group registers. A
+  // wrapper of several clusters would take one more for its cluster
+  // registers. Flop arrays and small tile arrays read in one cycle.
+  function automatic int unsigned ram_tree_lat(input int unsigned group_tiles, input int unsigned groups,
+                                               input int unsigned clusters);
+    int unsigned lat;
+    lat = 1;
+    if ((groups > 1) || (group_tiles > RAM_GROUP_TILES)) begin
+      lat++;
+    end
+    if (clusters > 1) begin
+      lat++;
+    end
+    return lat;
+  endfunction
+
+  // Tile columns and rows of each wrapper, zero for a flop array
+  function automatic int unsigned ram_1r1w_cols(input int unsigned width, input int unsigned depth);
+    return (width * depth <= RAM_MACRO_BITS) ? 0 : ceil_div(width, RF_TILE_W);
+  endfunction
+
+  function automatic int unsigned ram_1r1w_rows(input int unsigned width, input int unsigned depth);
+    return (width * depth <= RAM_MACRO_BITS) ? 0 : ceil_div(depth, RF_TILE_D);
+  endfunction
+
+  // Banks that share a tile row, or one wrapper per bank where they cannot
+  function automatic bit ram_pack_shared(input int unsigned width, input int unsigned depth);
+    return (width * depth > RAM_MACRO_BITS) && (RF_TILE_W / width >= 2);
+  endfunction
+
+  function automatic int unsigned ram_pack_cols(input int unsigned width, input int unsigned depth,
+                                                input int unsigned banks);
+    if (!ram_pack_shared(width, depth)) begin
+      return ram_1r1w_cols(width, depth);
+    end
+    return ceil_div(banks, RF_TILE_W / width);
+  endfunction
+
+  function automatic int unsigned ram_pack_rows(input int unsigned width, input int unsigned depth);
+    return ram_1r1w_rows(width, depth);
+  endfunction
+
+  function automatic int unsigned ram_sp_cols(input int unsigned width, input int unsigned depth);
+    return (width * depth <= RAM_MACRO_BITS) ? 0 : ceil_div(width, SP_TILE_W);
+  endfunction
+
+  function automatic int unsigned ram_sp_rows(input int unsigned width, input int unsigned depth);
+    return (width * depth <= RAM_MACRO_BITS) ? 0 : ceil_div(depth, SP_TILE_D);
+  endfunction
+
+  function automatic int unsigned ram_lat_of_shape(input int unsigned cols, input int unsigned rows);
+    return ram_tree_lat(ram_group_tiles(cols, rows), ram_groups(cols, rows), 1);
+  endfunction
+
+  // Default wrapper latencies, derived from depth
+  function automatic int unsigned ram_1r1w_lat(input int unsigned width, input int unsigned depth);
+    return ram_lat_of_shape(ram_1r1w_cols(width, depth), ram_1r1w_rows(width, depth));
+  endfunction
+
+  function automatic int unsigned ram_pack_lat(input int unsigned width, input int unsigned depth,
+                                               input int unsigned banks);
+    return ram_lat_of_shape(ram_pack_cols(width, depth, banks), ram_pack_rows(width, depth));
+  endfunction
+
+  function automatic int unsigned ram_sp_lat(input int unsigned width, input int unsigned depth);
+    return ram_lat_of_shape(ram_sp_cols(width, depth), ram_sp_rows(width, depth));
+  endfunction
+
+endpackage
