@@ -462,7 +462,7 @@ test-build_model:
 # RAM wrappers in the macro mapping, with behavioural tile models, and as flops
 RAM_SOURCES := rtl/lint.vlt rtl/pkg/gr_ram_pkg.sv rtl/prim/gr_ram_or_tree.sv rtl/prim/gr_ram_rf_group.sv \
 	rtl/prim/gr_ram_sp_group.sv rtl/prim/gr_ram_1r1w.sv rtl/prim/gr_ram_sp.sv rtl/prim/gr_ram_1r1w_pack.sv \
-	dv/unit/ram/*.sv
+	dv/chk/gr_ram_sp_chk.sv dv/unit/ram/*.sv
 RAM_BUILD = $(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) -fno-inline \
 	--top-module tb_gr_ram $(RAM_SOURCES) -o tb_gr_ram
 

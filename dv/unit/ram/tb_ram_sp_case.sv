@@ -62,6 +62,11 @@ module tb_ram_sp_case #(
     return AW'(addresses[$urandom_range(addresses.size()-1)]);
   endfunction
 
+  // One of the filled words of tile row `row`
+  function automatic int unsigned row_word(input int unsigned row);
+    return addresses[row*4+$urandom_range(3)];
+  endfunction
+
   // Drop the enable and scramble the other inputs
   task automatic idle();
     en    = 1'b0;
@@ -142,6 +147,29 @@ module tb_ram_sp_case #(
       addr = address;
       tick();
     end
+
+    // Read another row, then the same word, two cycles after a write
+    // With the write pipe deeper than the read pipe, the read of another
+    // row would meet the write at the port, and the read of the same word
+    // would return the old data.
+    for (int trial = 0; trial < 64; trial++) begin
+      automatic int unsigned row = $urandom_range(ROWS - 1);
+      automatic int unsigned other_row = (row + 1) % ROWS;
+      automatic int unsigned written = row_word(row);
+      automatic int unsigned other_word = row_word(other_row);
+      for (int same = 0; same < 2; same++) begin
+        en   = 1'b1;
+        we   = 1'b1;
+        addr = AW'(written);
+        tick();
+        tick();
+        en   = 1'b1;
+        we   = 1'b0;
+        addr = AW'((same == 1) ? written : other_word);
+        tick();
+      end
+    end
+    repeat (RD_LAT + 2) tick();
 
     // Read back to back from the first and the last rows inward
     for (int index = 0; index < addresses.size(); index++) begin
