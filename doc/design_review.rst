@@ -7,16 +7,19 @@ work. The second came after the route build had missed its run-memory
 target, and it read the amendments for two-block run arrays, the per-order
 delete reserve, RAM tile timing and large route changes. The third came
 after full-size synthesis had shown that flat tile arrays cannot close at
-384 MHz, and it read the amendment for tile-group trees. The document
-"Design review of the architecture plan" numbers these findings DR-1 to
-DR-21.
+384 MHz, and it read the amendment for tile-group trees. A fourth round
+read the amendment for request trees, the rule stash inside the
+classifier and hierarchical timing. The document "Design review of the
+architecture plan" numbers these findings DR-1 to DR-27.
 
 The table below gives every finding with the case that fails, its
 severity, the fix that the sources carry and the test or run that covers
 it. The review number stands beside the ID of each row. Rows R-1 to R-6
 and R-9 have no review number. R-1 is the failure of the route build that
 led to the second round, and the others come from the project's own later
-readings of the plan. Each test is named by the target that you give to
+readings of the plan. Five findings of the fourth round (T-1 and T-3 to
+T-6) are not yet fixed in the sources, and their rows say what stands in
+their place. Each test is named by the target that you give to
 ``make`` (for example test-top_route), with a step or case of it in
 parentheses. Every target named here runs in ``make ci`` unless the row
 says that it runs outside CI.
@@ -413,3 +416,69 @@ Findings
        (formal-gr_alloc.prove, assertion grant_next_tag_clear, bounded at
        34 cycles), message model (``make model``, outside CI, its variant
        without the check fails liveness)
+   * - T-1 (DR-22)
+     - The level-2 run lane copy has at least 50 tile groups. Registering
+       the computed address once per cluster puts the group registers one
+       cycle later, and with the level-3 run read as well the fixed
+       latency reaches 88. Any third deep copy passes it.
+     - High
+     - Not fixed. The wrappers have no cluster level yet, so no cycle has
+       been added. Counted with one cluster register level per 32 groups,
+       the full-size latency table gives 90 cycles in both builds (levels
+       2 to 6 each gain one or two cycles), so the operand replication of
+       the fix is needed before the cluster level can go in.
+     - None yet. The figure of 90 cycles comes from the latency functions
+       of rtl/pkg/gr_ram_pkg.sv evaluated with a cluster count, outside CI.
+   * - T-2 (DR-23)
+     - The level-5 run control copy is written through four stages and
+       read through two. A row write at t and a read of another row at
+       t+2 reach the port together, and either the write or the read is
+       lost.
+     - High
+     - Every single-port wrapper passes reads and writes through one
+       request pipe of equal depth (gr_ram_sp and its groups), so the
+       port sees requests in the order they were presented. A bound
+       checker (dv/chk/gr_ram_sp_chk.sv) asserts that no cycle carries a
+       read and a write, at the inputs of every single-port tile group and
+       at its tile port.
+     - test-ram (single-port cases: a write followed two cycles later by a
+       read of another row and of the same row, 64 trials, in the
+       tile-model and flop builds), and the checker in every top-level
+       testbench
+   * - T-3 (DR-24)
+     - The load enable of an eight-word control run write cluster drives
+       about 235 flip-flops from one decode gate, and of an ACL slot write
+       about 470. Group registers that load the same value every cycle can
+       be merged back into one by synthesis.
+     - Medium
+     - Not fixed, because there is no cluster level yet (T-1). The group
+       registers load only on a hit, which keeps one copy per group.
+     - None yet
+   * - T-4 (DR-25)
+     - An IPv6 /32 add above a /32 with 256 level-5 nodes beneath it reads
+       each covered node from the control copies, and each request stage
+       of those reads costs about two cycles per node.
+     - Low
+     - Not fixed. No request stage has been added, so the churn figures
+       of make perf and make perf_loaded still hold for the sources.
+     - make perf and make perf_loaded, to be rerun when request stages
+       are added
+   * - T-5 (DR-26)
+     - Every group and cluster enable is reset, so the synchronous reset
+       has thousands of loads across the macro field. Distributed through
+       registers, it would release some logic later than the ports, and a
+       register write accepted in the first cycle after reset would be
+       lost.
+     - Medium
+     - Not fixed in this release. The reset still reaches every unit in
+       its own cycle, and the block timing still leaves the reset port
+       out with a false path. RESET_STAGES in rtl/pkg/gr_pkg.sv fixes the
+       depth of the tree that is to come (four stages).
+     - None yet
+   * - T-6 (DR-27)
+     - At stride 2 with two levels every wrapper has one group and one
+       cluster, so the cluster enables, stale requests in unloaded clusters
+       and the cluster select are in no proof.
+     - Low
+     - Not fixed, because there is no cluster level yet (T-1).
+     - None yet

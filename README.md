@@ -207,12 +207,23 @@ Each figure names the make target whose run printed it.
   tile group (one row of 27 tiles) misses hold by 2.0 ps at BC inside its
   own shape, from its write data register straight into a tile data pin,
   as found in the latest `make synth UNIT=gr_acl` run.
-- The allocator unit test checks the limbo fill count (`limbo_used`) only
-  when limbo is empty, so a fault in its count while blocks wait in limbo
-  would most likely pass it.
-- doc/interface.rst does not say whether Bad field or Not found comes
-  first for a rule delete of an identifier of 32,768 or more, and the
-  reference model accepts both.
+- The request side of each RAM wrapper is not yet a tree. One input
+  register, or the user's own register, still drives the request of every
+  tile group of a wrapper, up to 522 group inputs for the run write enable
+  of one level-3 bank at full size, and there is no cluster level. Counted
+  with one cluster register level per 32 groups, the latency functions
+  give a full-size fixed latency of 90 cycles in both builds, over the
+  limit of 88, so the cluster level waits for the replicated address
+  operands of the level stages (doc/design_review.rst, T-1 and T-3 to
+  T-6).
+- The synchronous reset still reaches every unit in one cycle from the
+  `rst` port, and the block timing leaves that port out with a false path
+  (syn/block_timing.tcl). The registered reset tree of RESET_STAGES (four)
+  stages, with every ready held low until its last stage has left reset,
+  is not in this release.
+- The rule stash now sits in gr_acl, one set of 16 entries per tuple
+  table, and no unit boundary carries it. Inside gr_acl each lane's
+  compare module (gr_acl_lane) still takes the whole stash as one port.
 - The tile-model testbench runs the lookup, random, rule-commit, churn,
   ECMP race and level-1 node group tests. Its churn with keys at two per
   clock runs `perf_acl` on a table of 320 routes with 30,000 keys, lighter
