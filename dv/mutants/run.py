@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import os
 import pathlib
+import select
 import shutil
 import signal
 import subprocess
@@ -52,6 +53,10 @@ class JobSlots:
     one token from the jobserver and writes it back when it ends. No more than
     the given count run at once either way, so that the mutants of one step
     leave tokens for the long tests that make starts after them.
+
+    A job that waits for a token also takes the implicit slot when it comes
+    free. With few make jobs the jobserver can stay empty until the step
+    ends, and a job blocked on it alone would wait for ever.
     """
 
     def __init__(self, jobs):
@@ -65,8 +70,9 @@ class JobSlots:
 
     def connect(self, auth):
         try:
+            # Read the fifo without blocking, because other jobs race for its tokens
             if auth.startswith("fifo:"):
-                self.read_fd = self.write_fd = os.open(auth[5:], os.O_RDWR)
+                self.read_fd = self.write_fd = os.open(auth[5:], os.O_RDWR | os.O_NONBLOCK)
             else:
                 read_fd, write_fd = (int(number) for number in auth.split(","))
                 os.fstat(read_fd)
@@ -83,11 +89,20 @@ class JobSlots:
         self.cap.acquire()
         if self.read_fd is None:
             return None
-        with self.lock:
-            if self.implicit_free:
-                self.implicit_free = False
-                return b""
-        return os.read(self.read_fd, 1)
+        while True:
+            with self.lock:
+                if self.implicit_free:
+                    self.implicit_free = False
+                    return b""
+            readable, _, _ = select.select([self.read_fd], [], [], 1.0)
+            if not readable:
+                continue
+            try:
+                token = os.read(self.read_fd, 1)
+            except BlockingIOError:
+                continue
+            if token:
+                return token
 
     def release(self, token):
         if token == b"":
