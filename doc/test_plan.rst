@@ -1568,7 +1568,7 @@ Continuous integration
 
 ``bash .ci/run`` installs what is missing and then runs ``make ci``. Every
 check is a make target of its own, and ``make ci`` runs all of them in one
-``make -k -j8``: lint, elab, every unit and top-level test, every SymbiYosys
+``make -k`` with ``CI_JOBS`` jobs: lint, elab, every unit and top-level test, every SymbiYosys
 task (``formal-<file>.<task>``, for example ``formal-gr_alloc.prove``), the
 mutants of each catching test (``mutants-<test>``, for example
 ``mutants-build``) and the coverage report. Make starts the goals in the
@@ -1576,7 +1576,11 @@ order given, so the longest chains are named first: the tile-model build
 with its ``lookup`` test, the two coverage testbench builds with their longest
 tests (``perf_acl`` and ``cover_v6``),
 the small-pool build, the rebuilder test with its mutants, and the allocator
-proofs. The coverage step comes last, because it only waits for the
+proofs. Note that make starts these builds first but not the tests that
+follow them: a goal whose prerequisites were still being built when make
+passed it is taken up only when make's scan of the goal list comes round
+to it again, so the long tests and the mutant steps start after the
+tile-model build has ended. The coverage step comes last, because it only waits for the
 top-level test steps and merges their data files. The mutant
 runner takes further jobs from the make jobserver as they come free. Without
 a jobserver it runs ``MUTANT_JOBS`` at a time.
@@ -1586,9 +1590,9 @@ models) is built once and shared by all of its tests. Every variant is
 built with coverage, so their test runs are also the coverage runs and no
 top-level test runs twice. A unit testbench is built once by its
 test target and reused by the seeds and parameter sets of that target. A
-mutant step starts when the test step of the same name has ended, and takes
-that result as its baseline, so no unit test runs twice on the unmodified
-sources. Each mutant runs the same make target in a copy of the sources, so
+mutant step starts when the steps of the tests that its rows run against
+(the table's run column) have ended, and takes their results as its
+baselines, so no unit test runs twice on the unmodified sources. Each mutant runs the same make target in a copy of the sources, so
 its build and run commands are exactly those of the baseline. Every mutant
 needs its own model build, because its RTL differs, but ccache serves every
 generated C++ file that the fault leaves unchanged. The cache is kept in
@@ -1654,12 +1658,161 @@ Variable             Default             Meaning
                                          fails
 ``FORMAL_TIMEOUT``   3600                Seconds before a proof is stopped and
                                          fails
-``MUTANTS_TIMEOUT``  3600                Seconds per mutant run (environment
-                                         variable)
-``MUTANT_JOBS``      3                   Mutants run at a time by one mutant
+``MUTANTS_TIMEOUT``  ``TEST_TIMEOUT``    Seconds per mutant, its wait for a
+                                         build slot included
+``MUTANT_JOBS``      ``CI_JOBS``         Mutants run at a time by one mutant
                                          step
 ===================  ==================  =====================================
 
 To rerun a single step, call its target, for example
 ``make formal-gr_order.lane0`` or ``make test-top_random1``. ``make formal``
 runs every proof, and ``make -j8 formal`` runs them in parallel.
+
+Run times
+~~~~~~~~~
+
+The table gives the wall and CPU seconds of every step and of the four
+top-level testbench builds (``build-<variant>``) from two clean-clone runs
+of ``bash .ci/run`` with an empty HOME on the same sources, one on eight
+cores with nothing else running and one held to two cores with ``taskset -c
+0,1``. ``make ci`` prints the columns of a run as its closing table. The
+two-core run was stopped after 1 h 47 min, when every mutant step waited
+for a make job that would not come (see the README's known issues), so its
+mutant steps, the ``tiles_churn`` test and the coverage step are marked
+stopped, and its total counts only the steps that ended. A unit test's
+time includes its own model build. The wall time of a step includes its
+wait for a Verilator build slot, and the CPU time counts only the
+processes of the step. Steps are sorted by their CPU time on eight cores.
+
+==============================  =============  =============  =============  =============
+Step                            Wall, 8 cores  CPU, 8 cores   Wall, 2 cores  CPU, 2 cores
+==============================  =============  =============  =============  =============
+``build-top_tiles``             1034           1231           1225           1233
+``build-top_acl``               729            781            805            800
+``build_model``                 480            596            570            565
+``build_lat``                   419            567            533            543
+``mutants-ram``                 459            546            stopped
+``build``                       526            540            601            603
+``mutants-build``               172            512            stopped
+``mutants-alloc``               534            451            stopped
+``build-top``                   410            423            414            413
+``top_cover_v6``                406            382            372            372
+``formal-gr_alloc.cover``       382            378            422            421
+``ram``                         374            369            370            366
+``formal-gr_alloc.prove``       322            319            356            355
+``build-top_pool``              321            317            335            332
+``perf_acl``                    337            313            279            279
+``acl``                         290            298            358            358
+``mutants-walk``                504            290            stopped
+``mutants-acl``                 126            259            stopped
+``top_cover_v4``                224            218            221            221
+``cmd``                         203            200            228            229
+``elab``                        168            196            176            190
+``aclupd_lat5``                 163            189            162            162
+``tiles_lookup``                184            167            129            129
+``mutants-cmd``                 82             161            stopped
+``lookup``                      157            160            169            169
+``top_cover_stall``             152            149            162            162
+``aclupd``                      142            143            187            187
+``aclupd_lat1``                 113            139            136            136
+``alloc``                       146            137            144            145
+``top_blocks_v6``               129            128            132            132
+``formal-gr_cuckoo.cover``      130            126            111            111
+``top_blocks_v4``               118            118            119            119
+``formal-gr_alloc_node.prove``  118            117            98             98
+``walk``                        157            110            120            120
+``mutants-aclupd``              466            109            stopped
+``perf``                        109            105            113            113
+``mutants-lookup``              470            104            stopped
+``top_acl_lookup``              87             86             83             83
+``tiles_churn``                 85             85             stopped
+``aclupd_smoke``                68             70             79             78
+``tiles_acl_commit``            52             52             50             50
+``formal-gr_cuckoo.moves``      49             49             42             42
+``top_blocks_cover``            46             47             46             46
+``mutants-prim``                312            40             stopped
+``tiles_node_group``            38             38             40             39
+``top_acl_random1``             35             35             28             29
+``lint``                        34             34             30             30
+``top_cover_reset``             34             34             37             36
+``top_acl_fill``                31             31             31             31
+``top_acl_commit``              30             30             24             24
+``top_group_limits``            29             30             31             32
+``formal-gr_overlap.cover``     29             29             23             23
+``nhop_upd``                    84             29             31             30
+``top_lookup``                  27             27             25             25
+``top_pool_drain_level2``       28             27             27             26
+``mutants-nhop_upd``            421            26             stopped
+``formal-gr_cuckoo.prove``      25             25             22             21
+``top_acl_counters``            24             24             23             23
+``cnt``                         76             23             25             25
+``tiles_random``                23             23             20             20
+``top_pool_drain``              23             22             24             25
+``formal-gr_overlap.prove``     21             21             20             20
+``top_route``                   21             21             19             19
+``prim``                        19             20             20             20
+``top_dense``                   20             20             17             16
+``top_pool_split32``            18             18             19             19
+``formal-gr_order.lane0``       16             16             15             15
+``formal-gr_order.lane1``       17             16             15             15
+``tiles_ecmp_race``             16             16             17             18
+``top_acl_commit_race``         15             15             14             14
+``top_acl_generation``          15             15             14             15
+``top_acl_limits``              15             15             13             14
+``top_acl_reset``               15             15             14             13
+``top_acl_reset_traffic``       14             14             15             15
+``top_errors``                  13             13             13             13
+``top_fill``                    12             13             14             14
+``top_pool_churn``              14             13             12             12
+``formal-gr_epoch``             12             12             13             12
+``top_acl_exact``               11             12             12             12
+``top_acl_stage``               11             12             10             10
+``top_random3``                 11             12             13             12
+``top_random2``                 10             11             11             11
+``top_reset_command``           11             11             12             12
+``top_acl_stash_moves``         10             10             9              9
+``top_acl_stash_race``          10             10             9              10
+``top_pool_refill``             10             10             11             10
+``top_random1``                 10             10             11             10
+``mutants-cnt``                 7              9              stopped
+``top_acl_stash``               9              9              9              9
+``top_acl_order``               8              8              8              7
+``top_acl_ranges``              8              8              7              7
+``top_acl_actions``             7              7              6              6
+``top_acl_priority``            7              7              7              7
+``top_acl_counter_ids``         6              6              7              6
+``top_acl_edges``               6              6              6              6
+``top_acl_smoke``               6              6              6              6
+``formal-gr_alloc_node.cover``  5              5              5              5
+``top_acl_discard``             5              5              6              6
+``top_acl_tuple``               5              5              5              5
+``top_barrier``                 5              5              4              5
+``top_hash_change``             5              5              6              6
+``top_ipv4_upper``              6              5              5              5
+``top_reset``                   4              5              5              5
+``csr``                         4              4              3              3
+``top_acl_registers``           4              4              4              4
+``top_ecmp``                    5              4              4              4
+``top_pool_exhaust``            4              4              4              4
+``top_reset_values``            4              4              4              5
+``coverage``                    3              3              stopped
+``formal-gr_order.cover``       3              3              2              2
+``top_ecmp_race``               3              3              3              3
+``top_fanout``                  2              3              2              3
+``top_held_beats``              3              3              3              3
+``top_init_time``               3              3              3              3
+``top_pool_limbo``              3              3              2              2
+``top_pool_v6_path``            3              3              3              3
+``top_ready_valid``             3              3              3              3
+``top_field_limits``            2              2              2              2
+``top_registers``               2              2              2              1
+``top_smoke``                   2              2              2              2
+``top_unsupported``             2              2              2              2
+``formal-gr_credit.lane0``      1              1              1              1
+``formal-gr_credit.lane1``      1              1              1              1
+``formal-gr_credit.ready``      1              1              1              1
+``formal-gr_walk_addr.cover``   1              1              1              1
+``formal-gr_walk_addr.level0``  2              1              1              1
+``formal-gr_walk_addr.level1``  1              1              2              1
+Total                           13474          12797          10297          10307
+==============================  =============  =============  =============  =============
