@@ -100,25 +100,43 @@ endef
 # Every step runs, and the run fails if any step failed
 # Tests, proofs and mutants share one job pool. A step that cannot start
 # because what it needs failed to build has no status and counts as failed.
-# Make starts the goals in the order given, so the longest chains come
-# first: the tile-model build with its longest test, the two coverage
-# testbench builds with their longest tests, the small-pool build, the
-# rebuilder test with its mutants, and the allocator proofs. The short
-# steps fill the cores that remain, and the coverage step only merges the
-# data of the test steps, so it comes last.
-CI_FIRST = test-tiles_lookup test-perf_acl test-top_cover_v6 test-top_acl_counters test-top_acl_commit test-top_acl_random1 \
-	test-top_pool_churn mutants-build formal-gr_alloc.prove formal-gr_alloc.cover \
-	$(filter-out mutants-build,$(MUTANT_STEPS)) test-build_model elab test-top_cover_v4 test-top_cover_stall test-perf
-CI_STEPS = $(CI_FIRST) $(filter-out $(CI_FIRST),$(addprefix test-,$(ALL_TESTS)) $(FORMAL_STEPS)) lint ci-coverage
+#
+# Each model with its tests, and each unit test with its mutants, is one
+# chain, run by a make of its own on the shared job server. A single make
+# would pass over a step whose build is still running and come back to it
+# only after it had started every later goal, so a long test or a mutant
+# step could start last. The chains start longest first, the short steps
+# fill the cores that remain, and the coverage step only merges the data
+# of the test steps, so it runs once every chain has ended.
+longest_first = $(1) $(filter-out $(1),$(2))
+CI_CHAIN_top_tiles = $(addprefix test-tiles_,$(call longest_first,lookup churn acl_commit,$(TILE_TOP_TESTS)))
+CI_CHAIN_top_acl = test-perf_acl $(addprefix test-top_acl_,$(call longest_first,lookup random1 fill commit counters,$(ACL_TOP_TESTS)))
+CI_CHAIN_top = $(addprefix test-top_,$(COVER_TOP_TESTS) blocks_v6 blocks_v4) test-perf \
+	$(addprefix test-top_,$(filter-out blocks_v6 blocks_v4,$(TOP_TESTS)))
+CI_CHAIN_top_pool = $(addprefix test-top_pool_,$(call longest_first,churn drain_level2 drain split32,$(POOL_TOP_TESTS)))
+ci_chain = $(if $(filter unit_%,$(1)),$(call mutant_baselines,$(1:unit_%=%)) mutants-$(1:unit_%=%),$(CI_CHAIN_$(1)))
+CI_UNIT_CHAINS = $(addprefix unit_,build ram alloc walk acl cmd lookup aclupd prim nhop_upd cnt)
+CI_CHAINS = top_tiles top_acl top $(CI_UNIT_CHAINS) top_pool
+CI_CHAINED = $(foreach chain,$(CI_CHAINS),$(call ci_chain,$(chain)))
+CI_LONG = $(addprefix ci-chain-,top_tiles top_acl top unit_build) test-build_model test-build_lat \
+	formal-gr_alloc.cover formal-gr_alloc.prove
+CI_GOALS = $(CI_LONG) $(filter-out $(CI_LONG),$(addprefix ci-chain-,$(CI_CHAINS))) elab \
+	$(filter-out $(CI_LONG) $(CI_CHAINED),$(addprefix test-,$(ALL_TESTS)) $(FORMAL_STEPS)) lint
 CI_NAMES = lint elab $(ALL_TESTS) $(FORMAL_STEPS) $(MUTANT_STEPS) coverage
 
 ci:
 	@mkdir -p $(RESULTS)
 	@rm -f $(RESULTS)/*.status $(RESULTS)/*.time
 	@echo "ci: $(words $(CI_NAMES)) steps, $(CI_JOBS) jobs, $(VERILATOR_SLOTS) Verilator builds at a time ($(CI_CORES) cores, $(CI_MEM_GB) GB available)"
-	@start=$$(date +%s); $(MAKE) --no-print-directory -k -j$(CI_JOBS) TOP_JOBS=$(CI_TOP_JOBS) $(CI_STEPS) || true; \
+	@$(MAKE) --no-print-directory $(TABLES)/done $(TILE_TABLES)/done > /dev/null
+	@start=$$(date +%s); VERILATOR_PRUNE=1 $(MAKE) --no-print-directory -k -j$(CI_JOBS) TOP_JOBS=$(CI_TOP_JOBS) \
+	  $(CI_GOALS) || true; $(MAKE) --no-print-directory ci-coverage || true; \
 	  echo "ci: all steps ended after $$(( $$(date +%s) - start )) s"
 	@python3 dv/summary.py --title ci --times $(RESULTS) dv/known_failures.txt $(CI_NAMES)
+
+# One chain of make ci
+ci-chain-%:
+	+@$(MAKE) --no-print-directory -k $(call ci_chain,$*)
 
 # Verilator -Wall and slang on each shipped build
 LINT_COMMANDS = \
@@ -744,6 +762,6 @@ coverage_acl:
 	@$(MAKE) --no-print-directory -k $(addprefix test-,$(ACL_COV_TESTS)) || true
 	$(COV_REPORT) $(COV_ACL)
 
-# Coverage as one step of make ci, after the test steps that give its data
-ci-coverage: $(addprefix test-,$(COV_TESTS) $(ACL_COV_TESTS) $(POOL_COV_TESTS) $(TILE_COV_TESTS) ram)
+# Coverage as one step of make ci, run once the test steps that give its data have ended
+ci-coverage:
 	$(call run_step,coverage,$(COV_REPORT) $(COV_ROUTE) $(COV_ACL) $(COV_POOL) $(COV_TILES) $(COV_RAM))

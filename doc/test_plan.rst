@@ -1567,23 +1567,28 @@ Continuous integration
 ----------------------
 
 ``bash .ci/run`` installs what is missing and then runs ``make ci``. Every
-check is a make target of its own, and ``make ci`` runs all of them in one
-``make -k`` with ``CI_JOBS`` jobs: lint, elab, every unit and top-level test, every SymbiYosys
-task (``formal-<file>.<task>``, for example ``formal-gr_alloc.prove``), the
-mutants of each catching test (``mutants-<test>``, for example
-``mutants-build``) and the coverage report. Make starts the goals in the
-order given, so the longest chains are named first: the tile-model build
-with its ``lookup`` test, the two coverage testbench builds with their longest
-tests (``perf_acl`` and ``cover_v6``),
-the small-pool build, the rebuilder test with its mutants, and the allocator
-proofs. Note that make starts these builds first but not the tests that
-follow them: a goal whose prerequisites were still being built when make
-passed it is taken up only when make's scan of the goal list comes round
-to it again, so the long tests and the mutant steps start after the
-tile-model build has ended. The coverage step comes last, because it only waits for the
-top-level test steps and merges their data files. The mutant
-runner takes further jobs from the make jobserver as they come free. Without
-a jobserver it runs ``MUTANT_JOBS`` at a time.
+check is a make target of its own: lint, elab, every unit and top-level
+test, every SymbiYosys task (``formal-<file>.<task>``, for example
+``formal-gr_alloc.prove``), the mutants of each catching test
+(``mutants-<test>``, for example ``mutants-build``) and the coverage report.
+``make ci`` runs them with ``CI_JOBS`` jobs on one make jobserver.
+
+The steps form chains. Each top-level testbench variant with its tests is
+one chain (``ci-chain-top_tiles``, ``ci-chain-top_acl``, ``ci-chain-top``,
+``ci-chain-top_pool``), and so is each catching unit test with its mutant
+step (``ci-chain-unit_build``, for example). Every chain runs in a make of
+its own, so a test starts as soon as its testbench is built and a mutant
+step as soon as its baseline test has ended. A single make would pass over
+a goal whose prerequisites were still being built and take it up only when
+its scan of the goal list came round to it again, after it had started
+every later goal. The chains start longest first: the tile-model,
+route-ACL and route chains, the rebuilder chain, the other two rebuilder
+tests and the allocator proofs. The other chains and the short steps fill
+the cores that remain. Before the chains start, ``make ci`` generates the
+route tables that several chains read. The coverage step runs once every
+chain has ended, because it only merges the data files of the test steps.
+The mutant runner takes further jobs from the make jobserver as they come
+free. Without a jobserver it runs ``MUTANT_JOBS`` at a time.
 
 Each top-level testbench variant (route, route-ACL, small pools and tile
 models) is built once and shared by all of its tests. Every variant is
@@ -1627,7 +1632,10 @@ testbench compiles about twice as fast but runs several times slower, so
 once, at the start of a run (``OPT_SLOW``), at ``-O0``. A recipe that names
 its own levels must keep ``OPT_SLOW`` different from ``OPT_FAST``, because
 the two precompiled headers would otherwise share one ccache entry and a
-mutant would miss on every object. The wrapper also passes
+mutant would miss on every object. In ``make ci`` the wrapper deletes the
+object files and precompiled headers of each model once it is linked
+(``VERILATOR_PRUNE``), because a run would otherwise leave several GB of
+them and nothing links them again. The wrapper also passes
 ``--output-groups 0``. Without it Verilator concatenates the generated C++ into one file per
 build job, which leaves one compiler busy with most of a large testbench and
 defeats the compiler cache.
