@@ -131,7 +131,7 @@ ci:
 	@$(MAKE) --no-print-directory $(TABLES)/done $(TILE_TABLES)/done > /dev/null
 	@start=$$(date +%s); VERILATOR_PRUNE=1 $(MAKE) --no-print-directory -k -j$(CI_JOBS) TOP_JOBS=$(CI_TOP_JOBS) \
 	  $(CI_GOALS) || true; $(MAKE) --no-print-directory ci-coverage || true; \
-	  echo "ci: all steps ended after $$(( $$(date +%s) - start )) s"
+	  echo "ci: all steps ended after $$(( $$(date +%s) - start )) s, $$(du -sh $(BUILD) | cut -f 1) in $(BUILD)"
 	@python3 dv/summary.py --title ci --times $(RESULTS) dv/known_failures.txt $(CI_NAMES)
 
 # One chain of make ci
