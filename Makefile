@@ -571,8 +571,8 @@ FORMAL_JOBS := gr_order:lane0 gr_order:lane1 gr_order:cover gr_credit:lane0 \
 
 # Time limit of each proof
 # The limit is set for make ci on two cores, where a proof can get as little
-# as a third of a core while the testbenches compile. The allocator cover
-# task used 367 CPU seconds in a shared eight-core CI run.
+# as a third of a core while the testbenches compile. The allocator proof
+# task used 319 CPU seconds in a shared eight-core CI run.
 FORMAL_TIMEOUT ?= 3600
 FORMAL_STEPS = $(foreach job,$(FORMAL_JOBS),formal-$(subst :,.,$(patsubst %:,%,$(job))))
 

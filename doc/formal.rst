@@ -52,9 +52,9 @@ gr_credit.sby      lane1       As lane0, on lane 1                   smtbmc yice
 gr_credit.sby      ready       Key ready only with intake room       smtbmc yices, k-induction 6    PASS, unbounded    1 s
 gr_epoch.sby       (none)      Epoch counters match the tags         smtbmc yices, k-induction 6    PASS, unbounded    12 s
 gr_alloc.sby       prove       Publish rule and block ownership      smtbmc bitwuzla, BMC 34        PASS, 34 cycles    316 s
-gr_alloc.sby       cover       Block reclaimed and handed out again  smtbmc bitwuzla, cover 40      PASS               371 s
+gr_alloc.sby       cover       Block reclaimed and handed out again  smtbmc yices, cover 40         PASS               32 s
 gr_alloc_node.sby  prove       Free list grants, counts and waits    smtbmc bitwuzla, BMC 36        PASS, 36 cycles    105 s
-gr_alloc_node.sby  cover       Node granted back through the RAM     smtbmc bitwuzla, cover 40      PASS               5 s
+gr_alloc_node.sby  cover       Node granted back through the RAM     smtbmc yices, cover 40         PASS               9 s
 gr_overlap.sby     prove       Old or new longest match              smtbmc yices, BMC 32           PASS, 32 cycles    21 s
 gr_overlap.sby     cover       Both answers seen across the write    smtbmc yices, cover 32         PASS               28 s
 gr_cuckoo.sby      prove       Rules stay reachable, from reset      smtbmc yices, BMC 20           PASS, 20 cycles    36 s
@@ -69,8 +69,12 @@ The run times are those of the formal steps of one clean-clone run of
 ``make ci`` (``bash .ci/run``) on the current sources, on 8 cores, where
 each step shared the machine with the other steps of ``make ci``. Each time
 is the wall time of one step in whole seconds, from reading the sources to
-the result. Every task of ``gr_order``, ``gr_credit``, ``gr_epoch``,
-``gr_overlap`` and ``gr_walk_addr`` also passes without ``GR_FORMAL_LAT``,
+the result. The two allocator cover tasks were timed with ``make
+formal-<file>.<task>`` alone, on a machine shared with other builds, after
+they moved from bitwuzla to yices. With bitwuzla the allocator cover task
+reached its first cover statement after 13 s and then spent about seven
+minutes reading back the values of its trace. Every task of ``gr_order``,
+``gr_credit``, ``gr_epoch``, ``gr_overlap`` and ``gr_walk_addr`` also passes without ``GR_FORMAL_LAT``,
 as shown by running sby by hand on copies of their ``.sby`` files with the
 define removed. These runs are not part of ``make formal``. A k-induction
 proof holds for every reachable state. A BMC result holds only for the

@@ -9,7 +9,8 @@ cover: mode cover
 cover: depth 40
 
 [engines]
-smtbmc bitwuzla
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 plugin -i slang
