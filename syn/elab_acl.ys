@@ -6,4 +6,3 @@ flatten
 opt_clean
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
 check -assert
-stat
