@@ -379,7 +379,7 @@ cover    As moves                             150    A committed rule leaves a b
 =======  ===================================  =====  =======================================
 
 You can follow the moves in the trace that the cover task writes for
-``live_rule_moved`` (``engine_0/trace2.vcd`` in its folder).
+``live_rule_moved`` (``engine_0/trace3.vcd`` in its folder).
 
 The proof leaves out resets after the first cycle, which the unit
 testbench covers, the contents of the rules apart from their identifiers,
