@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import difflib
 import os
 import pathlib
 import select
@@ -18,6 +19,7 @@ TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 BUILD = ROOT / "build" / "mutants"
 COLUMNS = ["id", "file", "line", "old", "new", "operator", "class", "test", "run", "status"]
 COPIED = ["rtl", "dv", "sw", "formal", "Makefile"]
+KEPT = {"test.log", "step.log", "mutant.diff", "verdict"}
 TIMEOUT = int(os.environ.get("MUTANTS_TIMEOUT", "5400"))
 
 # Each catching test runs through the make target of its own CI step, so that
@@ -174,9 +176,25 @@ def apply(folder, row):
         number = matches[0]
         note = f" (moved to line {number + 1})"
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
+    before = list(lines)
     lines[number] = indent + row["new"]
     path.write_text("\n".join(lines))
+
+    # Keep the change beside the logs, because the copy is deleted after the verdict
+    diff = difflib.unified_diff(before, lines, "a/" + row["file"], "b/" + row["file"], lineterm="")
+    (folder / "mutant.diff").write_text("\n".join(diff) + "\n")
     return note
+
+
+def clean(folder):
+    """Delete the copy and its model builds, keeping the logs, the diff and the verdict."""
+    for path in folder.iterdir():
+        if path.name in KEPT:
+            continue
+        if path.is_dir() and not path.is_symlink():
+            shutil.rmtree(path, ignore_errors=True)
+        else:
+            path.unlink()
 
 
 def environment():
@@ -268,6 +286,8 @@ def baseline(test, results):
     start = time.time()
     outcome = run_test(folder, test, folder / "test.log")
     seconds = time.time() - start
+    (folder / "verdict").write_text(f"{outcome} in {seconds:.0f} s\n")
+    clean(folder)
     say(f"baseline {test}: {outcome} in {seconds:.0f} s")
     return test, outcome, seconds
 
@@ -283,8 +303,11 @@ def mutant(row):
         outcome = run_test(folder, row["run"], folder / "test.log")
         outcome = {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
     seconds = time.time() - start
-    say(f"{row['id']} {unit_of(row):6} {row['operator']:16} {row['file']}:{row['line']}: "
-        f"{outcome} by {row['run']} in {seconds:.0f} s{note or ''}")
+    verdict = (f"{row['id']} {unit_of(row):6} {row['operator']:16} {row['file']}:{row['line']}: "
+               f"{outcome} by {row['run']} in {seconds:.0f} s{note or ''}")
+    (folder / "verdict").write_text(verdict + "\n")
+    clean(folder)
+    say(verdict)
     return row, outcome, seconds
 
 
@@ -351,6 +374,7 @@ def main():
             for row in own:
                 say(f"{row['id']} {unit_of(row):6} not run, {test} did not pass on the unmodified RTL")
         results_list = [future.result() for future in futures]
+    shutil.rmtree(BUILD / "source", ignore_errors=True)
     runnable = [row for row, _, _ in results_list]
     results_list.sort(key=lambda result: selected.index(result[0]))
 
