@@ -1375,7 +1375,11 @@ and a status of active, waived or gone. Ten rows are gone, because their
 line has gone or the fault does not build, so 49 rows are run.
 ``make mutants-<test>`` applies each active row of that catching test to a
 copy of the RTL under ``build/mutants`` and runs the make target of the
-row's run test in the copy. A new row starts with its catching test as
+row's run test in the copy. Once a mutant has its verdict, its copy of the
+sources and its model builds are deleted. Its folder keeps the test logs
+(``test.log`` and ``step.log``), the change as a patch (``mutant.diff``)
+and the verdict line (``verdict``), so the mutant steps need disk only for
+the mutants in flight. A new row starts with its catching test as
 its run test. The run test may be changed to a shorter unit test once that
 test has been seen to kill the row on its own. The step starts
 after the steps of its run tests, whose results on the unmodified RTL are
