@@ -1406,6 +1406,13 @@ way. Their two files give 19 candidate lines, and only one of them is
 datapath, so five of the six rows are control. To draw for some units only,
 name them, for example ``python3 dv/mutants/draw.py buffer``.
 
+The trie level rows (``rtl/walk/gr_walk.sv``) run against the default
+parameter set of the walk test alone (run test ``walk/default``, which sets
+``WALK_SETS=default``). The whole test builds all three parameter sets
+before it runs any of them, and in a run against the whole test each of the
+six rows was killed by the first run of the default set (seed 1). The
+``walk`` step of CI still builds and runs all three sets.
+
 The wrapper rows are caught by the RAM test, and ``make mutants-ram`` runs
 each of them through ``make test-ram``, so every fault meets both the
 tile-model build and the flop build. The test drives a fixed number of

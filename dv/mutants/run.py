@@ -25,12 +25,16 @@ TIMEOUT = int(os.environ.get("MUTANTS_TIMEOUT", "5400"))
 # Each catching test runs through the make target of its own CI step, so that
 # the mutant and the step build and run the same model with the same
 # arguments, apart from the compile jobs. The lookup step runs four
-# testbenches, and a mutant runs only the one it needs.
+# testbenches, and a mutant runs only the one it needs. A trie level
+# mutant runs only the parameter set that kills it (WALK_SETS).
 TESTS = {
     "lookup/tb_gr_lkfe": ("lookup", "LOOKUP_TESTS=tb_gr_lkfe"),
     "lookup/tb_gr_nhop": ("lookup", "LOOKUP_TESTS=tb_gr_nhop"),
     "lookup/tb_gr_pool": ("lookup", "LOOKUP_TESTS=tb_gr_pool"),
     "walk": ("walk", ""),
+    "walk/default": ("walk", "WALK_SETS=default"),
+    "walk/formal": ("walk", "WALK_SETS=formal"),
+    "walk/formal_lat": ("walk", "WALK_SETS=formal_lat"),
     "cmd": ("cmd", ""),
     "nhop_upd": ("nhop_upd", ""),
     "alloc": ("alloc", ""),

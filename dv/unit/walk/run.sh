@@ -4,6 +4,7 @@ set -e
 cd "$(dirname "$0")/../../.."
 BUILD=${BUILD_DIR:-build/walk}
 SEEDS=${SEEDS:-"1 2 3"}
+SETS=${WALK_SETS:-"default formal formal_lat"}
 
 build() {
   echo "run.sh: building $1"
@@ -12,16 +13,28 @@ build() {
     >"$BUILD/$1.build.log" 2>&1 || { cat "$BUILD/$1.build.log"; exit 1; }
 }
 
+# Select the parameter sets, all three unless WALK_SETS names some
+selected() {
+  case " $SETS " in *" $1 "*) return 0 ;; esac
+  return 1
+}
+
 mkdir -p "$BUILD"
-build obj ""
-build obj_formal "-DGR_FORMAL_CFG"
-build obj_formal_lat "-DGR_FORMAL_CFG -DGR_FORMAL_LAT"
+if selected default; then build obj ""; fi
+if selected formal; then build obj_formal "-DGR_FORMAL_CFG"; fi
+if selected formal_lat; then build obj_formal_lat "-DGR_FORMAL_CFG -DGR_FORMAL_LAT"; fi
 
 for seed in $SEEDS; do
-  echo "run.sh: default parameters, seed $seed"
-  "$BUILD/obj/Vtb_walk" +verilator+rand+reset+2 +seed=$seed
-  echo "run.sh: formal parameters, seed $seed"
-  "$BUILD/obj_formal/Vtb_walk" +verilator+rand+reset+2 +seed=$seed
-  echo "run.sh: formal parameters with unequal pool latencies, seed $seed"
-  "$BUILD/obj_formal_lat/Vtb_walk" +verilator+rand+reset+2 +seed=$seed
+  if selected default; then
+    echo "run.sh: default parameters, seed $seed"
+    "$BUILD/obj/Vtb_walk" +verilator+rand+reset+2 +seed=$seed
+  fi
+  if selected formal; then
+    echo "run.sh: formal parameters, seed $seed"
+    "$BUILD/obj_formal/Vtb_walk" +verilator+rand+reset+2 +seed=$seed
+  fi
+  if selected formal_lat; then
+    echo "run.sh: formal parameters with unequal pool latencies, seed $seed"
+    "$BUILD/obj_formal_lat/Vtb_walk" +verilator+rand+reset+2 +seed=$seed
+  fi
 done
