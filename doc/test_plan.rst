@@ -1414,8 +1414,11 @@ six rows was killed by the first run of the default set (seed 1). The
 ``walk`` step of CI still builds and runs all three sets.
 
 The wrapper rows are caught by the RAM test, and ``make mutants-ram`` runs
-each of them through ``make test-ram``, so every fault meets both the
-tile-model build and the flop build. The test drives a fixed number of
+each of them through ``make test-ram``. The test stops at its tile-model
+half when that half fails, so each of the six kills built and ran that half
+only. Every row changes tile-group code, which the flop build does not
+elaborate (``USE_MACRO`` is 0 without ``GR_ASAP7_MACROS``), so a run of the
+flop half alone could not kill them. The test drives a fixed number of
 cycles in every case and never waits on the wrapper, so a fault cannot hang
 it. The six rows were drawn while the test had 38 cases.
 
