@@ -1379,7 +1379,11 @@ row's run test in the copy. Once a mutant has its verdict, its copy of the
 sources and its model builds are deleted. Its folder keeps the test logs
 (``test.log`` and ``step.log``), the change as a patch (``mutant.diff``)
 and the verdict line (``verdict``), so the mutant steps need disk only for
-the mutants in flight. A new row starts with its catching test as
+the mutants in flight. In a run of ``make mutants-walk mutants-ram`` with
+two mutants at a time and one build slot, ``build/mutants`` peaked at 270 MB
+and ended at 30 MB. Before the clean-up, and with the walk rows still run
+against all three parameter sets, the same run peaked at 4.5 GB, the size
+it ended at. A new row starts with its catching test as
 its run test. The run test may be changed to a shorter unit test once that
 test has been seen to kill the row on its own. The step starts
 after the steps of its run tests, whose results on the unmodified RTL are
