@@ -1375,7 +1375,15 @@ and a status of active, waived or gone. Ten rows are gone, because their
 line has gone or the fault does not build, so 49 rows are run.
 ``make mutants-<test>`` applies each active row of that catching test to a
 copy of the RTL under ``build/mutants`` and runs the make target of the
-row's run test in the copy. A new row starts with its catching test as
+row's run test in the copy. Once a mutant has its verdict, its copy of the
+sources and its model builds are deleted. Its folder keeps the test logs
+(``test.log`` and ``step.log``), the change as a patch (``mutant.diff``)
+and the verdict line (``verdict``), so the mutant steps need disk only for
+the mutants in flight. In a run of ``make mutants-walk mutants-ram`` with
+two mutants at a time and one build slot, ``build/mutants`` peaked at 270 MB
+and ended at 30 MB. Before the clean-up, and with the walk rows still run
+against all three parameter sets, the same run peaked at 4.5 GB, the size
+it ended at. A new row starts with its catching test as
 its run test. The run test may be changed to a shorter unit test once that
 test has been seen to kill the row on its own. The step starts
 after the steps of its run tests, whose results on the unmodified RTL are
@@ -1383,8 +1391,8 @@ its baselines, so a row is only run against a test that has passed.
 
 A step runs one mutant per core by default (``MUTANT_JOBS``), and inside
 ``make ci`` it takes these jobs from the make job pool. A mutant build that
-waits for a Verilator build slot hands its job back to the pool until it
-holds the slot. Each mutant is stopped after ``MUTANTS_TIMEOUT`` seconds
+waits for a Verilator build slot hands its job back to the pool while it
+waits. Each mutant is stopped after ``MUTANTS_TIMEOUT`` seconds
 (5,400, as for a test step), and a time-out fails the step and is never
 counted as a kill. A kill is a failed check or a testbench watchdog. A
 build error fails the step too.
@@ -1402,9 +1410,19 @@ way. Their two files give 19 candidate lines, and only one of them is
 datapath, so five of the six rows are control. To draw for some units only,
 name them, for example ``python3 dv/mutants/draw.py buffer``.
 
+The trie level rows (``rtl/walk/gr_walk.sv``) run against the default
+parameter set of the walk test alone (run test ``walk/default``, which sets
+``WALK_SETS=default``). The whole test builds all three parameter sets
+before it runs any of them, and in a run against the whole test each of the
+six rows was killed by the first run of the default set (seed 1). The
+``walk`` step of CI still builds and runs all three sets.
+
 The wrapper rows are caught by the RAM test, and ``make mutants-ram`` runs
-each of them through ``make test-ram``, so every fault meets both the
-tile-model build and the flop build. The test drives a fixed number of
+each of them through ``make test-ram``. The test stops at its tile-model
+half when that half fails, so each of the six kills built and ran that half
+only. Every row changes tile-group code, which the flop build does not
+elaborate (``USE_MACRO`` is 0 without ``GR_ASAP7_MACROS``), so a run of the
+flop half alone could not kill them. The test drives a fixed number of
 cycles in every case and never waits on the wrapper, so a fault cannot hang
 it. The six rows were drawn while the test had 38 cases.
 
@@ -1624,8 +1642,11 @@ Verilator builds are the largest users of memory. The wrapper
 ``VERILATOR_SLOTS`` builds run at a time and holds the slot until the C++
 build of the model is done. One top-level model built with ``-j 2`` needs
 2.5 GB at its peak. A build that waits for a slot hands its make job back to
-the jobserver of the calling make, so that another step runs meanwhile, and
-takes a job again once it holds the slot. The wrapper builds the model code
+the jobserver of the calling make, so that another step runs meanwhile. It
+takes a job back before it tries the slots again, and lends it again when
+none is free, so no build holds a slot while it waits for a job. Make may
+give the lent job to a long step, and a build that held a slot through that
+wait would hold back every other build. The wrapper builds the model code
 at ``-O1`` unless the recipe names its own level. At ``-O0`` the rebuilder
 testbench compiles about twice as fast but runs several times slower, so
 ``-O1`` is kept. The top-level testbenches compile the code that runs only
