@@ -1623,11 +1623,14 @@ the jobserver of the calling make, so that another step runs meanwhile, and
 takes a job again once it holds the slot. The wrapper builds the model code
 at ``-O1`` unless the recipe names its own level. At ``-O0`` the rebuilder
 testbench compiles about twice as fast but runs several times slower, so
-``-O1`` is kept. The top-level testbenches compile the code that runs only
-once, at the start of a run (``OPT_SLOW``), at ``-O0``. A recipe that names
-its own levels must keep ``OPT_SLOW`` different from ``OPT_FAST``, because
-the two precompiled headers would otherwise share one ccache entry and a
-mutant would miss on every object. The wrapper also passes
+``-O1`` is kept. The rebuilder testbench is verilated with
+``-fno-inline-funcs-eager`` instead, which cuts its generated C++ from
+129 MB to 75 MB and its compile time by about a third. The top-level
+testbenches compile the code that runs only once, at the start of a run
+(``OPT_SLOW``), at ``-O0``. A recipe that names its own levels must keep
+``OPT_SLOW`` different from ``OPT_FAST``, because the two precompiled headers
+would otherwise share one ccache entry and a mutant would miss on every
+object. The wrapper also passes
 ``--output-groups 0``. Without it Verilator concatenates the generated C++ into one file per
 build job, which leaves one compiler busy with most of a large testbench and
 defeats the compiler cache.
