@@ -1391,8 +1391,8 @@ its baselines, so a row is only run against a test that has passed.
 
 A step runs one mutant per core by default (``MUTANT_JOBS``), and inside
 ``make ci`` it takes these jobs from the make job pool. A mutant build that
-waits for a Verilator build slot hands its job back to the pool while it
-waits. Each mutant is stopped after ``MUTANTS_TIMEOUT`` seconds
+waits for a Verilator build slot hands its job back to the pool until it
+holds the slot. Each mutant is stopped after ``MUTANTS_TIMEOUT`` seconds
 (5,400, as for a test step), and a time-out fails the step and is never
 counted as a kill. A kill is a failed check or a testbench watchdog. A
 build error fails the step too.
@@ -1637,11 +1637,8 @@ Verilator builds are the largest users of memory. The wrapper
 ``VERILATOR_SLOTS`` builds run at a time and holds the slot until the C++
 build of the model is done. One top-level model built with ``-j 2`` needs
 2.5 GB at its peak. A build that waits for a slot hands its make job back to
-the jobserver of the calling make, so that another step runs meanwhile. It
-takes a job back before it tries the slots again, and lends it again when
-none is free, so no build holds a slot while it waits for a job. Make may
-give the lent job to a long step, and a build that held a slot through that
-wait would hold back every other build. The wrapper builds the model code
+the jobserver of the calling make, so that another step runs meanwhile, and
+takes a job again once it holds the slot. The wrapper builds the model code
 at ``-O1`` unless the recipe names its own level. At ``-O0`` the rebuilder
 testbench compiles about twice as fast but runs several times slower, so
 ``-O1`` is kept. The top-level testbenches compile the code that runs only
