@@ -9,7 +9,7 @@ cover: mode cover
 cover: depth 40
 
 [engines]
-prove: smtbmc bitwuzla
+prove: smtbmc bitwuzla --abstraction=false
 cover: smtbmc yices
 
 [script]
