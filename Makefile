@@ -447,13 +447,18 @@ TILE_TOP_TB := $(TILE_TOP_DIR)/obj/Vgr_fib_tb
 TILE_MODELS := dv/unit/ram/fakeregfile_128x64.sv dv/unit/ram/fakeram7_2048x39.sv
 RUN_TILE_TOP = $(TILE_TOP_TB) +verilator+rand+reset+2
 
+# Build the model code at -Og and in files of up to 100,000 statements
+# The tile trees give about 375 MB of C++, and each file also loads a
+# precompiled header of about 190 MB. With both options the build takes about
+# 210 CPU seconds less and the six tests about 110 more than at -O1 with the
+# default file size, for the same results and coverage.
 $(TILE_TOP_TB): $(TB_DEPENDS) $(TILE_MODELS)
 	@mkdir -p $(TILE_TOP_DIR) $(RESULTS)
 	@echo "top: building the route-ACL testbench on the tile models with coverage"
 	@start=$$(date +%s); \
-	  VERILATOR_OPT_FAST=-O1 $(VERILATOR) --binary --timing --timescale 1ns/1ps --assert \
+	  VERILATOR_OPT_FAST=-Og $(VERILATOR) --binary --timing --timescale 1ns/1ps --assert \
 	  --x-assign unique --x-initial unique $(COVERAGE_FLAGS) -j $(TOP_JOBS) --output-groups 0 \
-	  -MAKEFLAGS "OPT_SLOW=-O0" -Wno-fatal -DGR_TB_ACL -DGR_ASAP7_MACROS -DGR_TREE_POOLS \
+	  --output-split 100000 -MAKEFLAGS "OPT_SLOW=-O0" -Wno-fatal -DGR_TB_ACL -DGR_ASAP7_MACROS -DGR_TREE_POOLS \
 	  rtl/lint.vlt +incdir+dv/tests --top-module gr_fib_tb --Mdir $(TILE_TOP_DIR)/obj \
 	  $(TILE_MODELS) $(ACL_TOP_SOURCES) $(ROUTE_COVERS) $(ACL_COVERS) \
 	  > $(TILE_TOP_DIR)/build.log 2>&1 || { tail -n 40 $(TILE_TOP_DIR)/build.log; exit 1; }; \
