@@ -1623,7 +1623,10 @@ the jobserver of the calling make, so that another step runs meanwhile, and
 takes a job again once it holds the slot. The wrapper builds the model code
 at ``-O1`` unless the recipe names its own level. At ``-O0`` the rebuilder
 testbench compiles about twice as fast but runs several times slower, so
-``-O1`` is kept. The top-level testbenches compile the code that runs only
+``-O1`` is kept. The tile-model testbench is the exception. It is built at
+``-Og`` and with ``--output-split 100000``, which saves more compile time than
+its tests lose, because the build of its 375 MB of model C++ takes most of
+its CPU time. The top-level testbenches compile the code that runs only
 once, at the start of a run (``OPT_SLOW``), at ``-O0``. A recipe that names
 its own levels must keep ``OPT_SLOW`` different from ``OPT_FAST``, because
 the two precompiled headers would otherwise share one ccache entry and a
