@@ -448,10 +448,10 @@ TILE_MODELS := dv/unit/ram/fakeregfile_128x64.sv dv/unit/ram/fakeram7_2048x39.sv
 RUN_TILE_TOP = $(TILE_TOP_TB) +verilator+rand+reset+2
 
 # Build the model code at -Og and in files of up to 100,000 statements
-# The tile trees give about 375 MB of C++, and each file also loads a
-# precompiled header of about 190 MB. With both options the build takes about
-# 210 CPU seconds less and the six tests about 110 more than at -O1 with the
-# default file size, for the same results and coverage.
+# The tile trees give about 375 MB of C++. With both options the build took
+# about 210 CPU seconds less and the six tests about 110 more than at -O1 with
+# the default file size, for the same results and coverage. The larger files
+# alone, at -O1, made the build slower.
 $(TILE_TOP_TB): $(TB_DEPENDS) $(TILE_MODELS)
 	@mkdir -p $(TILE_TOP_DIR) $(RESULTS)
 	@echo "top: building the route-ACL testbench on the tile models with coverage"
