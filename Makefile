@@ -499,8 +499,10 @@ test-build_model:
 RAM_SOURCES := rtl/lint.vlt rtl/pkg/gr_ram_pkg.sv rtl/prim/gr_ram_or_tree.sv rtl/prim/gr_ram_rf_group.sv \
 	rtl/prim/gr_ram_sp_group.sv rtl/prim/gr_ram_1r1w.sv rtl/prim/gr_ram_sp.sv rtl/prim/gr_ram_1r1w_pack.sv \
 	dv/chk/gr_ram_sp_chk.sv dv/unit/ram/*.sv
+# Build both models without C++ optimization. Each run takes about two
+# seconds, so the compile time is nearly all of the test.
 RAM_BUILD = $(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) -fno-inline \
-	--top-module tb_gr_ram $(RAM_SOURCES) -o tb_gr_ram
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_GLOBAL=-O0" --top-module tb_gr_ram $(RAM_SOURCES) -o tb_gr_ram
 
 # Both runs count lines, because only this test reaches the input stages of
 # the flop arrays and the reads that miss a single-port tile group. The two
