@@ -20,6 +20,7 @@ rtl/prim/gr_ram_1r1w.sv
 rtl/prim/gr_ram_1r1w_pack.sv
 rtl/prim/gr_ram_sp.sv
 rtl/prim/gr_skid.sv
+rtl/prim/gr_reset_tree.sv
 rtl/lkfe/gr_crc32.sv
 rtl/lkfe/gr_lkfe.sv
 rtl/walk/gr_walk.sv

@@ -107,6 +107,36 @@ module gr_fib_chk #(
       !(s_axil_wvalid && s_axil_wready) && !(s_axil_arvalid && s_axil_arready))
   else fail("transfer while rst is high");
 
+  // Ports closed while the reset tree drains
+  // Every ready and valid is low while rst is high and in the first
+  // RESET_STAGES cycles after it falls, and the register port accepts in the
+  // cycle after that. Nothing is checked before the first reset.
+  bit reset_seen = 0;
+  int unsigned since_fall = 0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1;
+      since_fall <= 0;
+    end else if (since_fall <= gr_pkg::RESET_STAGES) begin
+      since_fall <= since_fall + 1;
+    end
+  end
+
+  wire ports_quiet = !key0_tready && !key1_tready && !cmd_tready && !res0_tvalid &&
+      !res1_tvalid && !cpl_tvalid && !s_axil_awready && !s_axil_wready && !s_axil_arready &&
+      !s_axil_bvalid && !s_axil_rvalid;
+
+  reset_closed :
+  assert property (@(posedge clk) reset_seen && (rst || since_fall < gr_pkg::RESET_STAGES)
+      |-> ports_quiet)
+  else fail($sformatf("ready or valid high %0d cycles after rst fell", since_fall));
+
+  reset_open :
+  assert property (@(posedge clk) reset_seen && !rst && since_fall == gr_pkg::RESET_STAGES
+      |-> s_axil_awready && s_axil_wready && s_axil_arready)
+  else fail($sformatf("register port not ready %0d cycles after rst fell", since_fall));
+
   // Key and command ports stay closed during initialization. A transfer
   // followed by a STATUS read that still shows initialization running is an
   // error, and so is any transfer in the first cycles after reset.

@@ -75,15 +75,83 @@ module gr_fib
   gr_pool_ctl_if ctl_if[LEVELS] ();
   logic [LEVELS-1:0] pool_init_done;
 
+  // Reset tree leaves
+  localparam int unsigned LEAF_LKFE = 0;
+  localparam int unsigned LEAF_NHOP = 1;
+  localparam int unsigned LEAF_CMD = 2;
+  localparam int unsigned LEAF_BUILD = 3;
+  localparam int unsigned LEAF_ALLOC = 4;
+  localparam int unsigned LEAF_LEVEL = 5;
+  localparam int unsigned LEAF_ACL = LEAF_LEVEL + 3 * LEVELS;
+  localparam int unsigned RESET_LEAVES = LEAF_ACL + (ACL_EN ? 3 : 0);
+
+  logic [RESET_LEAVES-1:0] leaf_rst;
+  logic                    port_open;
+
+  gr_reset_tree #(
+      .LEAVES(RESET_LEAVES),
+      .STAGES(RESET_STAGES)
+  ) u_reset_tree (
+      .clk      (clk),
+      .rst      (rst),
+      .leaf_rst (leaf_rst),
+      .port_open(port_open)
+  );
+
+  // Close the ports until the units have left reset
+  // Both sides of every handshake are gated, so that a unit takes or gives
+  // nothing that the port did not show.
+  logic [1:0] key_valid;
+  logic [1:0] key_ready;
+  logic [1:0] res_valid;
+  logic [1:0] res_ready;
+  logic       cmd_valid;
+  logic       cmd_ready;
+  logic       cpl_valid;
+  logic       cpl_ready;
+  logic       aw_valid;
+  logic       aw_ready;
+  logic       w_valid;
+  logic       w_ready;
+  logic       b_valid;
+  logic       b_ready;
+  logic       ar_valid;
+  logic       ar_ready;
+  logic       r_valid;
+  logic       r_ready;
+  logic       irq_raw;
+
+  assign key_valid = {key1_tvalid, key0_tvalid} & {2{port_open}};
+  assign key0_tready = key_ready[0] && port_open;
+  assign key1_tready = key_ready[1] && port_open;
+  assign res0_tvalid = res_valid[0] && port_open;
+  assign res1_tvalid = res_valid[1] && port_open;
+  assign res_ready = {res1_tready, res0_tready} & {2{port_open}};
+  assign cmd_valid = cmd_tvalid && port_open;
+  assign cmd_tready = cmd_ready && port_open;
+  assign cpl_tvalid = cpl_valid && port_open;
+  assign cpl_ready = cpl_tready && port_open;
+  assign aw_valid = s_axil_awvalid && port_open;
+  assign s_axil_awready = aw_ready && port_open;
+  assign w_valid = s_axil_wvalid && port_open;
+  assign s_axil_wready = w_ready && port_open;
+  assign s_axil_bvalid = b_valid && port_open;
+  assign b_ready = s_axil_bready && port_open;
+  assign ar_valid = s_axil_arvalid && port_open;
+  assign s_axil_arready = ar_ready && port_open;
+  assign s_axil_rvalid = r_valid && port_open;
+  assign r_ready = s_axil_rready && port_open;
+  assign irq = irq_raw && port_open;
+
   // Intake
   gr_lkfe u_lkfe (
       .clk        (clk),
-      .rst        (rst),
-      .key0_tvalid(key0_tvalid),
-      .key0_tready(key0_tready),
+      .rst        (leaf_rst[LEAF_LKFE]),
+      .key0_tvalid(key_valid[0]),
+      .key0_tready(key_ready[0]),
       .key0_tdata (key0_tdata),
-      .key1_tvalid(key1_tvalid),
-      .key1_tready(key1_tready),
+      .key1_tvalid(key_valid[1]),
+      .key1_tready(key_ready[1]),
       .key1_tdata (key1_tdata),
       .csr        (csr_if.lkfe),
       .epoch      (epoch_if.lkfe),
@@ -99,7 +167,7 @@ module gr_fib
         .LEVEL(level)
     ) u_walk0 (
         .clk(clk),
-        .rst(rst),
+        .rst(leaf_rst[LEAF_LEVEL+3*level]),
         .in (lane0_if[level]),
         .out(lane0_if[level+1]),
         .rd (rd0_if[level])
@@ -109,7 +177,7 @@ module gr_fib
         .LEVEL(level)
     ) u_walk1 (
         .clk(clk),
-        .rst(rst),
+        .rst(leaf_rst[LEAF_LEVEL+3*level+1]),
         .in (lane1_if[level]),
         .out(lane1_if[level+1]),
         .rd (rd1_if[level])
@@ -119,7 +187,7 @@ module gr_fib
         .LEVEL(level)
     ) u_pool (
         .clk      (clk),
-        .rst      (rst),
+        .rst      (leaf_rst[LEAF_LEVEL+3*level+2]),
         .rd0      (rd0_if[level]),
         .rd1      (rd1_if[level]),
         .ctl      (ctl_if[level]),
@@ -136,7 +204,7 @@ module gr_fib
 
     gr_acl u_acl (
         .clk(clk),
-        .rst(rst),
+        .rst(leaf_rst[LEAF_ACL]),
         .key(acl_key_if.acl),
         .tbl(tbl_if.acl),
         .res(acl_if.acl),
@@ -145,7 +213,7 @@ module gr_fib
 
     gr_aclupd u_aclupd (
         .clk(clk),
-        .rst(rst),
+        .rst(leaf_rst[LEAF_ACL+1]),
         .cmd(acl_cmd_if.engine),
         .tbl(tbl_if.upd),
         .csr(csr_if.aclupd)
@@ -153,7 +221,7 @@ module gr_fib
 
     gr_cnt u_cnt (
         .clk(clk),
-        .rst(rst),
+        .rst(leaf_rst[LEAF_ACL+2]),
         .cmd(cnt_cmd_if.engine),
         .inc(cnt_if.cnt),
         .csr(csr_if.cnt)
@@ -185,7 +253,7 @@ module gr_fib
   // Resolve and result queues
   gr_nhop u_nhop (
       .clk      (clk),
-      .rst      (rst),
+      .rst      (leaf_rst[LEAF_NHOP]),
       .in0      (lane0_if[LEVELS]),
       .in1      (lane1_if[LEVELS]),
       .acl      (acl_if.nhop),
@@ -193,8 +261,8 @@ module gr_fib
       .credit   (credit_if.nhop),
       .cmd      (nhop_cmd_if.engine),
       .csr      (csr_if.nhop),
-      .res_valid({res1_tvalid, res0_tvalid}),
-      .res_ready({res1_tready, res0_tready}),
+      .res_valid(res_valid),
+      .res_ready(res_ready),
       .res_data ({res1_tdata, res0_tdata})
   );
 
@@ -203,32 +271,32 @@ module gr_fib
       .ACL_EN(ACL_EN)
   ) u_cmd (
       .clk           (clk),
-      .rst           (rst),
-      .cmd_tvalid    (cmd_tvalid),
-      .cmd_tready    (cmd_tready),
+      .rst           (leaf_rst[LEAF_CMD]),
+      .cmd_tvalid    (cmd_valid),
+      .cmd_tready    (cmd_ready),
       .cmd_tdata     (cmd_tdata),
       .cmd_tlast     (cmd_tlast),
-      .cpl_tvalid    (cpl_tvalid),
-      .cpl_tready    (cpl_tready),
+      .cpl_tvalid    (cpl_valid),
+      .cpl_tready    (cpl_ready),
       .cpl_tdata     (cpl_tdata),
-      .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
+      .s_axil_awvalid(aw_valid),
+      .s_axil_awready(aw_ready),
       .s_axil_awaddr (s_axil_awaddr),
-      .s_axil_wvalid (s_axil_wvalid),
-      .s_axil_wready (s_axil_wready),
+      .s_axil_wvalid (w_valid),
+      .s_axil_wready (w_ready),
       .s_axil_wdata  (s_axil_wdata),
       .s_axil_wstrb  (s_axil_wstrb),
-      .s_axil_bvalid (s_axil_bvalid),
-      .s_axil_bready (s_axil_bready),
+      .s_axil_bvalid (b_valid),
+      .s_axil_bready (b_ready),
       .s_axil_bresp  (s_axil_bresp),
-      .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
+      .s_axil_arvalid(ar_valid),
+      .s_axil_arready(ar_ready),
       .s_axil_araddr (s_axil_araddr),
-      .s_axil_rvalid (s_axil_rvalid),
-      .s_axil_rready (s_axil_rready),
+      .s_axil_rvalid (r_valid),
+      .s_axil_rready (r_ready),
       .s_axil_rdata  (s_axil_rdata),
       .s_axil_rresp  (s_axil_rresp),
-      .irq           (irq),
+      .irq           (irq_raw),
       .route         (route_cmd_if.cmd),
       .nhop          (nhop_cmd_if.cmd),
       .acl           (acl_cmd_if.cmd),
@@ -240,7 +308,7 @@ module gr_fib
   // Route rebuilder and allocator
   gr_build u_build (
       .clk  (clk),
-      .rst  (rst),
+      .rst  (leaf_rst[LEAF_BUILD]),
       .cmd  (route_cmd_if.engine),
       .ctl  (ctl_if),
       .alloc(alloc_if.build),
@@ -249,7 +317,7 @@ module gr_fib
 
   gr_alloc u_alloc (
       .clk  (clk),
-      .rst  (rst),
+      .rst  (leaf_rst[LEAF_ALLOC]),
       .alloc(alloc_if.alloc),
       .epoch(epoch_if.alloc),
       .csr  (csr_if.alloc)
