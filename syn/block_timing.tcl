@@ -38,12 +38,6 @@ link_design $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
 source $::env(PLATFORM_DIR)/setRC.tcl
 
-# Leave the reset port out of the timing before placement
-# The synchronous reset reaches every control register of the block from one
-# port, and its buffer tree is built in placement. Before that the unbuffered
-# net would hide every other path.
-set_false_path -from [get_ports rst]
-
 # Buffer the ports and build the buffer trees before timing
 # The nets that cross the kept hierarchy (a write enable of one bank reaches
 # every group of both lane copies) are left unbuffered by synthesis, which
