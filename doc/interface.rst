@@ -203,15 +203,40 @@ Reset and initialization
 ------------------------
 
 Reset discards every lookup, command and completion in flight. It does not
-clear the route tables. After reset ends, the block clears the VRF root
-table and the ECMP member counts and initializes its allocator, and in the
-route-ACL build it also clears every ACL slot, stash entry and rule counter.
-This takes 4,104 cycles with the shipped pool sizes, in both builds, and
-never more than 6,500. Until then ``key0_tready``, ``key1_tready`` and
-``cmd_tready`` stay low, and ``res*_tvalid`` and ``cpl_tvalid`` stay low.
-STATUS bit 0 goes high when initialization is done. The AXI4-Lite port
-answers from the first cycle after reset, also during initialization.
-While ``rst`` is high, no port accepts a transfer.
+clear the route tables. The ``rst`` port reaches the units through a
+registered tree of ``RESET_STAGES`` = 4 stages (package ``gr_pkg``), so
+the units follow ``rst`` 4 cycles late. Cycle 0 is the first rising edge
+of ``clk`` at which ``rst`` is sampled low. The units are held in reset
+through cycle 3 and run from cycle 4. A ``rst`` pulse of one cycle resets
+the whole block.
+
+While ``rst`` is high and in cycles 0 to 3 every ready and valid of the
+block is low: ``key0_tready``, ``key1_tready``, ``cmd_tready``,
+``res0_tvalid``, ``res1_tvalid``, ``cpl_tvalid`` and the AXI4-Lite
+``awready``, ``wready``, ``arready``, ``bvalid`` and ``rvalid``. No port
+accepts or presents a transfer in these cycles, and ``irq`` is low as
+well. The ports close in the first cycle in which ``rst`` is high, before
+the units see the reset.
+
+=============  ===========  ===========  ==============================
+Cycle          ``rst``      Units        Ports
+=============  ===========  ===========  ==============================
+Before 0       high         reset 4      closed
+                            cycles later
+0 to 3         low          in reset     closed
+4 on           low          initialize   AXI4-Lite open, keys and
+                                         commands once initialized
+=============  ===========  ===========  ==============================
+
+The AXI4-Lite port accepts a transfer from cycle 4, also during
+initialization. Initialization starts in cycle 4, when the units leave
+reset. The block clears the VRF root table and the ECMP member counts and
+initializes its allocator, and in the route-ACL build it also clears every
+ACL slot, stash entry and rule counter. With the shipped pool sizes it
+ends in cycle 4,108, in both builds, and never later than cycle 6,500.
+Until then ``key0_tready``, ``key1_tready`` and ``cmd_tready`` stay low,
+and ``res*_tvalid`` and ``cpl_tvalid`` stay low. STATUS bit 0 goes high
+when initialization is done.
 
 After initialization every VRF is empty (every lookup is a miss), no ECMP
 group has members and the next-hop table holds unknown data. In the
@@ -596,7 +621,7 @@ a delete of a rule in a bucket and a commit or discard take up to L - 2
 more cycles.
 
 After reset the rule engine clears its rule directory, and its command
-ready rises 4,098 cycles after reset ends.
+ready rises in cycle 4,102.
 
 What a lookup sees during an update
 -----------------------------------

@@ -679,9 +679,8 @@ Not covered
   only in the small-pool build, and only at levels 1 and 2 of IPv4 routes.
 * Codes 7, 8 and 9 belong to the route-ACL build.
 * The initialization time is checked against the bound of 6,500 cycles
-  only. The 4,104 cycles that the specification gives for the shipped pool
-  sizes are printed, because it does not say from which cycle to which they
-  count.
+  only. The test prints the cycle in which each ready rises, which the
+  specification gives as cycle 4,108 for the shipped pool sizes.
 * A backdoor-loaded table takes no route commands, so the route tests build
   their tables by command.
 
