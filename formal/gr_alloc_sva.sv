@@ -57,6 +57,15 @@ module gr_alloc_sva
   logic next_epoch_busy_q;
   logic next_tag_waiting_q;
 
+  // Check nothing before the first reset
+  // The unit's reset comes from a registered tree, so in the first cycles of
+  // a run it is unknown and the unit holds random state.
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   function automatic logic blocks_overlap(input blk_t first, input blk_t second);
     logic [ORDER_W-1:0] order;
     if ((first.kind != second.kind) || (first.level != second.level)) begin
@@ -189,19 +198,19 @@ module gr_alloc_sva
   /* verilator lint_on BLKSEQ */
 
   grant_next_epoch_idle :
-  assert property (@(posedge clk) disable iff (rst) !next_epoch_busy_q);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !next_epoch_busy_q);
 
   grant_next_tag_clear :
-  assert property (@(posedge clk) disable iff (rst) !next_tag_waiting_q);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !next_tag_waiting_q);
 
   block_unowned_on_grant :
-  assert property (@(posedge clk) disable iff (rst) !grant_conflict_q);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !grant_conflict_q);
 
   block_not_live_on_free :
-  assert property (@(posedge clk) disable iff (rst) !free_live_q);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !free_live_q);
 
   block_drained_on_free :
-  assert property (@(posedge clk) disable iff (rst) !free_undrained_q);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !free_undrained_q);
 
 endmodule
 

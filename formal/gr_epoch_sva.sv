@@ -16,6 +16,15 @@ module gr_epoch_sva
 
   localparam int unsigned SUM_W = CNT_W + 2;
 
+  // Check nothing before the first reset
+  // The unit's reset comes from a registered tree, so in the first cycles of
+  // a run it is unknown and the unit holds random state.
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   for (genvar tag = 0; tag < EPOCHS; tag++) begin : g_tag
     logic [SUM_W-1:0] admitted;
     logic [SUM_W-1:0] released;
@@ -35,11 +44,11 @@ module gr_epoch_sva
     end
 
     inflight_never_underflows :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         (SUM_W'(inflight[tag]) + admitted) >= released);
 
     inflight_never_overflows :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         (SUM_W'(inflight[tag]) + admitted) <= SUM_W'((1 << CNT_W) - 1));
   end
 

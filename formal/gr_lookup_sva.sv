@@ -104,9 +104,11 @@ module gr_lookup_sva
 
 endmodule
 
+// The counters follow the units, so they take the reset of the intake and
+// not the rst port, which runs RESET_STAGES cycles ahead of it.
 bind gr_fib gr_lookup_sva u_lookup_sva (
     .clk         (clk),
-    .rst         (rst),
+    .rst         (u_lkfe.rst),
     .key_tvalid  ({key1_tvalid, key0_tvalid}),
     .key_tready  ({key1_tready, key0_tready}),
     .key_tdata   ({key1_tdata, key0_tdata}),

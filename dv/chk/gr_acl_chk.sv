@@ -18,6 +18,15 @@ module gr_acl_chk
     input logic        [     LANES-1:0][          15:0]      inc_bytes
 );
 
+  // Check nothing before the first reset
+  // The unit's reset comes from a registered tree, so in the first cycles of
+  // a run it is unknown and the unit holds random state.
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   localparam int unsigned SAMPLE = ACL_SAMPLE_CYCLES;
   localparam int unsigned DATA = ACL_DATA_CYCLES;
   localparam int unsigned SKEW = DATA - SAMPLE;
@@ -74,7 +83,7 @@ module gr_acl_chk
 
   // Track the lookups and their keys
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst || !reset_seen) begin
       valid_q <= '0;
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
@@ -132,25 +141,25 @@ module gr_acl_chk
 
     // A lookup without a visible matching rule never hits
     a_miss :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         valid_q[lane][LAST] && !expect_q[LAST].hit |-> !res[lane].hit);
 
     // A hit returns the best rule exactly at the resolve stage
     a_hit :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         valid_q[lane][LAST] && expect_q[LAST].hit |-> res[lane] == expect_q[LAST]);
 
     // The winner stage carries exactly the admitted lookups
     a_win_valid :
-    assert property (@(posedge clk) disable iff (rst) win_valid[lane] == valid_q[lane][WIN]);
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) win_valid[lane] == valid_q[lane][WIN]);
 
     // Count every hit once, with the winner and the packet length
     a_count :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         inc_valid[lane] == (valid_q[lane][WIN] && expect_q[WIN].hit));
 
     a_count_rule :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         inc_valid[lane] |-> inc_id[lane] == expect_q[WIN].rule_id &&
         inc_bytes[lane] == bytes_q[lane][WIN]);
   end

@@ -27,6 +27,15 @@ module gr_aclupd_chk
     input logic                                 move_dst_occupied
 );
 
+  // Check nothing before the first reset
+  // The unit's reset comes from a registered tree, so in the first cycles of
+  // a run it is unknown and the unit holds random state.
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   // Give each staged or moved write the bucket latency beyond the shipped 2
   // cycles, so that the command bounds also hold in the unit runs at other
   // latencies.
@@ -82,7 +91,7 @@ module gr_aclupd_chk
 
   // Track the command in flight
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst || !reset_seen) begin
       outstanding <= 1'b0;
     end else begin
       if (cpl_valid && cpl_ready) begin
@@ -123,7 +132,7 @@ module gr_aclupd_chk
   // Count the cycles until the last bucket write lands
   // A write presented in cycle t lands at the end of cycle t + ACL_WR_LAT - 1.
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst || !reset_seen) begin
       write_wait <= '0;
     end else if (ctl_wr_en) begin
       write_wait <= WAIT_W'(ACL_WR_LAT - 1);
@@ -146,79 +155,79 @@ module gr_aclupd_chk
 
   // Command handshake
   a_cmd_stable :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       cmd_valid && !cmd_ready |=> cmd_valid && $stable(
       cmd_data
   ));
 
   a_cmd_after_sweep :
-  assert property (@(posedge clk) disable iff (rst) !init_done |-> !cmd_ready);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !init_done |-> !cmd_ready);
 
   a_cmd_one_at_a_time :
-  assert property (@(posedge clk) disable iff (rst) cmd_ready |-> !outstanding);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) cmd_ready |-> !outstanding);
 
   // One completion per command
   a_cpl_stable :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       cpl_valid && !cpl_ready |=> cpl_valid && $stable(
       cpl_data
   ));
 
   a_cpl_has_command :
-  assert property (@(posedge clk) disable iff (rst) cpl_valid |-> outstanding);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) cpl_valid |-> outstanding);
 
   a_cpl_matches_command :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       cpl_valid |-> cpl_data.tag == outstanding_tag && cpl_data.opcode == outstanding_opcode);
 
   a_cpl_fields :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       cpl_valid |-> cpl_data.level == '0 && cpl_data.data == '0 && cpl_data.reserved == '0);
 
   a_insert_in_time :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       outstanding && outstanding_opcode == OP_ACL_INSERT |-> age < AGE_W'(INSERT_CYCLES));
 
   a_other_in_time :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       outstanding && outstanding_opcode != OP_ACL_INSERT |-> age < AGE_W'(OTHER_CYCLES));
 
   // Bucket writes land before the completion, the next command and the generation flip
   a_cpl_after_writes :
-  assert property (@(posedge clk) disable iff (rst) cpl_valid |-> landed);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) cpl_valid |-> landed);
 
   a_cmd_after_writes :
-  assert property (@(posedge clk) disable iff (rst) cmd_ready |-> write_wait == '0);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) cmd_ready |-> write_wait == '0);
 
   a_flip_after_writes :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       !reset_q && committed_gen != gen_q |-> landed_q);
 
   // Single-port RAMs
   a_ctl_single_port :
-  assert property (@(posedge clk) disable iff (rst) !(ctl_wr_en && ctl_rd_en != '0));
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !(ctl_wr_en && ctl_rd_en != '0));
 
   a_dir_single_port :
-  assert property (@(posedge clk) disable iff (rst) !(dir_wr_en && dir_rd_en));
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !(dir_wr_en && dir_rd_en));
 
   // Staged list bound
   a_staged_bound :
-  assert property (@(posedge clk) disable iff (rst) 32'(staged) <= ACL_STAGE_DEPTH);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) 32'(staged) <= ACL_STAGE_DEPTH);
 
   // Executed path
   a_path_slot_once :
-  assert property (@(posedge clk) disable iff (rst) move_valid |-> !written[dst_number]);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) move_valid |-> !written[dst_number]);
 
   a_path_new_place_first :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       move_valid && move_dst_occupied |-> vacated[dst_number]);
 
   a_path_one_table :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       move_valid && move_src_valid |-> src_table == dst_table);
 
   a_path_bound :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       move_valid && move_src_valid |-> moves < MOVE_W'(ACL_MAX_MOVES));
 
 endmodule

@@ -44,6 +44,15 @@ module gr_alloc_chk
     input logic [ LEVELS-1:0][     NODE_AW:0] node_used
 );
 
+  // Check nothing before the first reset
+  // The unit's reset comes from a registered tree, so in the first cycles of
+  // a run it is unknown and the unit holds random state.
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   localparam int unsigned LARGEST = 1 << MAX_ORDER;
   localparam int unsigned NODE_BIT_W = $clog2(TRACK_NODES);
   localparam int unsigned WORD_BIT_W = $clog2(TRACK_WORDS);
@@ -79,60 +88,60 @@ module gr_alloc_chk
   end
 
   // Handshakes
-  assert property (@(posedge clk) disable iff (rst) node_ack |-> node_req)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) node_ack |-> node_req)
   else begin
     property_failures++;
     $error("node ack without a request");
   end
-  assert property (@(posedge clk) disable iff (rst) node_ack |=> !node_ack)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) node_ack |=> !node_ack)
   else begin
     property_failures++;
     $error("two node acks for one request");
   end
-  assert property (@(posedge clk) disable iff (rst) run_ack |-> run_req)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) run_ack |-> run_req)
   else begin
     property_failures++;
     $error("run ack without a request");
   end
-  assert property (@(posedge clk) disable iff (rst) run_ack |=> !run_ack)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) run_ack |=> !run_ack)
   else begin
     property_failures++;
     $error("two run acks for one request");
   end
-  assert property (@(posedge clk) disable iff (rst) publish_grant |-> publish_req)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) publish_grant |-> publish_req)
   else begin
     property_failures++;
     $error("grant without a publish request");
   end
-  assert property (@(posedge clk) disable iff (rst) publish_grant |=> !publish_grant)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) publish_grant |=> !publish_grant)
   else begin
     property_failures++;
     $error("two grants for one publish");
   end
-  assert property (@(posedge clk) disable iff (rst) abort_done |-> abort)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) abort_done |-> abort)
   else begin
     property_failures++;
     $error("abort done without an abort");
   end
-  assert property (@(posedge clk) disable iff (rst) abort_done |=> !abort_done)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) abort_done |=> !abort_done)
   else begin
     property_failures++;
     $error("two abort dones for one abort");
   end
 
   // Epoch rules
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       publish_grant |-> (inflight[EPOCH_W'(epoch + 1'b1)] == '0))
   else begin
     property_failures++;
     $error("grant while the next epoch has lookups in flight");
   end
-  assert property (@(posedge clk) disable iff (rst) publish_grant |-> !tag_conflict)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) publish_grant |-> !tag_conflict)
   else begin
     property_failures++;
     $error("grant while limbo holds the next epoch's tag");
   end
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       reclaim_issue |-> (reclaim_tag != epoch) && (inflight[reclaim_tag] == '0) &&
       (EPOCH_W'(reclaim_tag - oldest) > EPOCH_W'(epoch - oldest)))
   else begin
@@ -141,13 +150,13 @@ module gr_alloc_chk
   end
 
   // Results in range
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       node_ack && node_ok |-> (node_level != '0) && (32'(node_index) < NODE_DEPTH[node_level]))
   else begin
     property_failures++;
     $error("node index out of range");
   end
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       run_ack && run_ok |-> (32'(run_order) <= MAX_ORDER) &&
       ((32'(run_base) & ((32'(1) << run_order) - 1)) == 0) &&
       (32'(run_base) + (32'(1) << run_order) <= RUN_DEPTH[run_level]))
@@ -158,7 +167,7 @@ module gr_alloc_chk
 
   // Count lookups per epoch without underflow or overflow
   always @(posedge clk) begin
-    if (!rst) begin
+    if (!rst && reset_seen) begin
       for (int tag = 0; tag < EPOCHS; tag++) begin
         int releases;
         int admits;
@@ -191,7 +200,7 @@ module gr_alloc_chk
   // them out of the simulator's delayed-assignment queue.
   /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst || !reset_seen) begin
       node_owned = '{default: 1'b0};
       word_owned = '{default: 1'b0};
     end else begin
@@ -246,7 +255,7 @@ module gr_alloc_chk
   // A count is compared after the grants of its cycle and before the
   // returns, because a return reaches node_used one cycle later than a grant.
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst || !reset_seen) begin
       for (int level = 0; level < LEVELS; level++) begin
         for (int node = 0; node < int'(NODE_DEPTH[level]); node++) list_taken[level][node] = 1'b0;
         list_used[level] = 0;
@@ -292,7 +301,7 @@ module gr_alloc_chk
   /* verilator lint_on BLKSEQ */
 
   // The prefetch keeps up with requests, so a node request never waits
-  assert property (@(posedge clk) disable iff (rst) list_wait == '0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) list_wait == '0)
   else begin
     property_failures++;
     $error("node request waited for the free list refill");

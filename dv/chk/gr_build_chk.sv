@@ -36,6 +36,15 @@ module gr_build_chk
     input logic                  retire_full
 );
 
+  // Check nothing before the first reset
+  // The unit's reset comes from a registered tree, so in the first cycles of
+  // a run it is unknown and the unit holds random state.
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   logic         node_write;
   logic         run_write;
   logic         any_read;
@@ -73,51 +82,51 @@ module gr_build_chk
 
   // Command and completion handshakes hold until taken
   a_cmd_stable :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
                    cmd_valid && !cmd_ready |=> cmd_valid && $stable(
       cmd_data
   ));
 
   a_cpl_stable :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
                    cpl_valid && !cpl_ready |=> cpl_valid && $stable(
       cpl_data
   ));
 
   // One completion per command
   a_cpl_owed :
-  assert property (@(posedge clk) disable iff (rst) cpl_valid |-> outstanding == 2'd1);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) cpl_valid |-> outstanding == 2'd1);
 
   a_one_cmd :
-  assert property (@(posedge clk) disable iff (rst) cmd_accept |-> outstanding == 2'd0);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) cmd_accept |-> outstanding == 2'd0);
 
   // Publish handshake
   a_grant_requested :
-  assert property (@(posedge clk) disable iff (rst) publish_grant |-> publish_req);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) publish_grant |-> publish_req);
 
   a_req_held :
-  assert property (@(posedge clk) disable iff (rst) publish_req && !publish_grant |=> publish_req);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) publish_req && !publish_grant |=> publish_req);
 
   // The replaced blocks of one copied path fit in the list
   a_retire_room :
-  assert property (@(posedge clk) disable iff (rst) retire_valid |-> !retire_full);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) retire_valid |-> !retire_full);
 
   // No control read and write on one level in one cycle
   a_read_write :
-  assert property (@(posedge clk) disable iff (rst) !(any_read && (node_write || run_write)));
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !(any_read && (node_write || run_write)));
 
   // Nothing is written before initialization
   a_write_init :
-  assert property (@(posedge clk) disable iff (rst) (node_write || run_write) |-> init_done);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) (node_write || run_write) |-> init_done);
 
   a_cmd_init :
-  assert property (@(posedge clk) disable iff (rst) cmd_ready |-> init_done);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) cmd_ready |-> init_done);
 
   // Track the command, the blocks it owns and its live writes
   always_ff @(posedge clk) begin
     cycle <= cycle + 1;
     cpl_valid_q <= cpl_valid;
-    if (rst) begin
+    if (rst || !reset_seen) begin
       outstanding <= '0;
       live_writes <= 0;
       last_update <= cycle;

@@ -76,10 +76,19 @@ module gr_cmd_chk
     input logic [4:0] cpl_request
 );
 
+  // Check nothing before the first reset
+  // The unit's reset comes from a registered tree, so in the first cycles of
+  // a run it is unknown and the unit holds random state.
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (rst);
+  default disable iff (rst || !reset_seen);
 
   // Stream handshakes: valid is held and the payload is stable until ready
   a_cmd_hold :
@@ -165,7 +174,7 @@ module gr_cmd_chk
   logic        in_frame;
 
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst || !reset_seen) begin
       commands <= '0;
       completions <= '0;
       route_dispatched <= '0;

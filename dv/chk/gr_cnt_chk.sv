@@ -19,6 +19,15 @@ module gr_cnt_chk
     input cpl_t cpl_data
 );
 
+  // Check nothing before the first reset
+  // The unit's reset comes from a registered tree, so in the first cycles of
+  // a run it is unknown and the unit holds random state.
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   // A read completes within 8 cycles of dispatch, which leaves room in the
   // 16-cycle bound for the completion queue. The sweep fits in the
   // initialization bound.
@@ -28,7 +37,7 @@ module gr_cnt_chk
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (rst);
+  default disable iff (rst || !reset_seen);
 
   // Handshakes
   a_cpl_hold :
@@ -49,7 +58,7 @@ module gr_cnt_chk
   logic [     12:0] since_reset;
 
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst || !reset_seen) begin
       busy <= 1'b0;
       age  <= '0;
     end else if (cmd_valid && cmd_ready) begin
@@ -69,7 +78,7 @@ module gr_cnt_chk
   end
 
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst || !reset_seen) begin
       since_reset <= '0;
     end else if (since_reset != '1) begin
       since_reset <= since_reset + 1'b1;

@@ -17,20 +17,29 @@ module gr_lkfe_chk
     input logic    [  LANES-1:0][$clog2(RESULT_QUEUE_DEPTH+1)-1:0] credits
 );
 
+  // Check nothing before the first reset
+  // The unit's reset comes from a registered tree, so in the first cycles of
+  // a run it is unknown and the unit holds random state.
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   localparam int unsigned CREDIT_W = $clog2(RESULT_QUEUE_DEPTH + 1);
 
   // Initialization stays done until the next reset
   a_init_done_held :
-  assert property (@(posedge clk) disable iff (rst) init_done |=> init_done || rst);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) init_done |=> init_done || rst);
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     // Source holds a beat until it is taken
     a_key_valid_held :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         key_tvalid[lane] && !key_tready[lane] |=> key_tvalid[lane]);
 
     a_key_data_stable :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         key_tvalid[lane] && !key_tready[lane] |=> $stable(
         key_tdata[lane]
     ));
@@ -44,11 +53,11 @@ module gr_lkfe_chk
 
     // Credits stay within the queue depth
     a_credit_max :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         credits[lane] <= CREDIT_W'(RESULT_QUEUE_DEPTH));
 
     a_credit_no_wrap :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         credit_in[lane] && !admit[lane] |-> credits[lane] != CREDIT_W'(RESULT_QUEUE_DEPTH));
 
     a_credit_needed :
@@ -62,11 +71,11 @@ module gr_lkfe_chk
     assert property (@(posedge clk) rst |-> !admit[lane]);
 
     a_token_epoch :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         token_valid[lane] |-> token[lane].epoch == epoch);
 
     a_token_clean :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         token_valid[lane] |-> !token[lane].done && (token[lane].run == '0) &&
         !token[lane].dflt_valid && (token[lane].dflt_target == '0));
   end

@@ -25,6 +25,15 @@ module gr_nhop_chk
     input logic                                                  bkt_we
 );
 
+  // Check nothing before the first reset
+  // The unit's reset comes from a registered tree, so in the first cycles of
+  // a run it is unknown and the unit holds random state.
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   localparam int unsigned COUNT_W = $clog2(RESULT_QUEUE_DEPTH + 1);
   // The next hop is presented two cycles after arrival and sampled
   // NH_WR_LAT - 1 cycles later, which is where the epoch is released.
@@ -49,7 +58,7 @@ module gr_nhop_chk
 
   // Ignore releases of tokens that entered before the last reset
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst || !reset_seen) begin
       release_armed   <= '0;
       release_armed_q <= '0;
     end else begin
@@ -60,16 +69,16 @@ module gr_nhop_chk
 
   // The control copy is read or written, never both in one cycle
   a_bucket_port :
-  assert property (@(posedge clk) disable iff (rst) !(bkt_re && bkt_we));
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !(bkt_re && bkt_we));
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     // Result source holds a beat until it is taken
     a_res_valid_held :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         res_valid[lane] && !res_ready[lane] |=> res_valid[lane]);
 
     a_res_data_stable :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         res_valid[lane] && !res_ready[lane] |=> $stable(
         res_data[lane]
     ));
@@ -83,23 +92,23 @@ module gr_nhop_chk
 
     // The credit scheme keeps the queue from overflowing
     a_queue_depth :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         occupancy[lane] <= COUNT_W'(RESULT_QUEUE_DEPTH));
 
     a_queue_ram_full :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         ram_write[lane] |-> ram_count[lane] < COUNT_W'(RESULT_QUEUE_DEPTH));
 
     // One epoch release per token, at its next-hop sample
     a_release_follows :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         in_valid[lane] |-> ##RELEASE_DELAY release_valid[lane] &&
         release_epoch[lane] == $past(
         in_token[lane].epoch, RELEASE_DELAY
     ));
 
     a_release_cause :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         release_valid[lane] && release_armed_q[lane] |-> $past(
         in_valid[lane], RELEASE_DELAY
     ));

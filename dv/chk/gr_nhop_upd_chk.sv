@@ -27,6 +27,15 @@ module gr_nhop_upd_chk
     input logic [ BUCKET_W:0] count_wdata
 );
 
+  // Check nothing before the first reset
+  // The unit's reset comes from a registered tree, so in the first cycles of
+  // a run it is unknown and the unit holds random state.
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   // Longest command, a member add with two passes after the scan
   localparam int unsigned MAX_CYCLES =
       3 * BUCKETS + 8 + COUNT_LAT + ROW_LAT + BKT_WR_LAT + 2 * (SLOT_LAT - 1);
@@ -51,7 +60,7 @@ module gr_nhop_upd_chk
 
   // Track the command in flight
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst || !reset_seen) begin
       outstanding <= 1'b0;
     end else begin
       if (cpl_valid && cpl_ready) begin
@@ -76,7 +85,7 @@ module gr_nhop_upd_chk
 
   // Remember the last count write outside the sweep
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst || !reset_seen) begin
       live_check <= 1'b0;
     end else begin
       live_check <= count_we && init_done;
@@ -92,7 +101,7 @@ module gr_nhop_upd_chk
   assign nh_age  = nh_we ? '0 : ((nh_age_q == WRITE_AGE_MAX) ? nh_age_q : nh_age_q + 1'b1);
 
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst || !reset_seen) begin
       bkt_age_q    <= WRITE_AGE_MAX;
       nh_age_q     <= WRITE_AGE_MAX;
       live_watch   <= 1'b0;
@@ -120,65 +129,65 @@ module gr_nhop_upd_chk
 
   // Command handshake
   a_cmd_stable :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       cmd_valid && !cmd_ready |=> cmd_valid && $stable(
       cmd_data
   ));
 
   a_cmd_after_init :
-  assert property (@(posedge clk) disable iff (rst) cmd_ready |-> init_done);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) cmd_ready |-> init_done);
 
   a_cmd_one_at_a_time :
-  assert property (@(posedge clk) disable iff (rst) cmd_ready |-> !outstanding);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) cmd_ready |-> !outstanding);
 
   // Completion handshake
   a_cpl_stable :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       cpl_valid && !cpl_ready |=> cpl_valid && $stable(
       cpl_data
   ));
 
   a_cpl_has_command :
-  assert property (@(posedge clk) disable iff (rst) cpl_valid |-> outstanding);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) cpl_valid |-> outstanding);
 
   a_cpl_matches_command :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       cpl_valid |-> cpl_data.tag == outstanding_tag && cpl_data.opcode == outstanding_opcode);
 
   a_cpl_in_time :
-  assert property (@(posedge clk) disable iff (rst) outstanding |-> age < AGE_W'(MAX_CYCLES));
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) outstanding |-> age < AGE_W'(MAX_CYCLES));
 
   a_cpl_fields :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       cpl_valid |-> cpl_data.level == '0 && cpl_data.data == '0 && cpl_data.reserved == '0);
 
   // Table ports
   a_control_single_port :
-  assert property (@(posedge clk) disable iff (rst) !(bkt_re && bkt_we));
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !(bkt_re && bkt_we));
 
   a_quiet_during_init :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       !init_done |-> !bkt_we && !bkt_re && !nh_we && !cpl_valid);
 
   a_live_clear_during_init :
-  assert property (@(posedge clk) disable iff (rst) !init_done |-> group_live == '0);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !init_done |-> group_live == '0);
 
   a_live_follows_count :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       live_check |-> group_live[live_group] == live_expected);
 
   // Guards change only after the bucket writes they cover are in the arrays
   a_count_after_buckets :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       count_we && init_done |-> bkt_age >= WRITE_AGE_W'(BKT_WR_LAT - 1));
 
   a_live_after_buckets :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       live_watch && (group_live != group_live_q) |-> bkt_age_q >= WRITE_AGE_W'(BKT_WR_LAT - 1));
 
   // A completion comes only after the last table write is in its array
   a_cpl_after_writes :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       cpl_valid |-> bkt_age >= WRITE_AGE_W'(BKT_WR_LAT - 1) && nh_age >= WRITE_AGE_W'(NH_WR_LAT - 1));
 
 endmodule

@@ -8,19 +8,28 @@ module gr_pool_chk (
     input logic run_write
 );
 
+  // Check nothing before the first reset
+  // The unit's reset comes from a registered tree, so in the first cycles of
+  // a run it is unknown and the unit holds random state.
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   // Initialization stays done until the next reset
   a_init_done_held :
-  assert property (@(posedge clk) disable iff (rst) init_done |=> init_done);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) init_done |=> init_done);
 
   a_init_reset :
   assert property (@(posedge clk) rst |=> !init_done);
 
   // The builder writes only after initialization
   a_node_write_init :
-  assert property (@(posedge clk) disable iff (rst) node_write |-> init_done);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) node_write |-> init_done);
 
   a_run_write_init :
-  assert property (@(posedge clk) disable iff (rst) run_write |-> init_done);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) run_write |-> init_done);
 
 endmodule
 

@@ -26,6 +26,15 @@ module gr_walk_chk
     input logic    [SPARSE_CNT_W-1:0] sparse_index
 );
 
+  // Check nothing before the first reset
+  // The unit's reset comes from a registered tree, so in the first cycles of
+  // a run it is unknown and the unit holds random state.
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   localparam int unsigned CYCLES = level_cycles(LEVEL);
   localparam int unsigned HISTORY_W = $clog2(CYCLES + 1);
   // Cycles from the node read to the run read, and from the node data to the run read
@@ -50,7 +59,7 @@ module gr_walk_chk
 
   // Count cycles since reset, saturating at the stage depth
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst || !reset_seen) begin
       history <= '0;
     end else if (history != HISTORY_W'(CYCLES)) begin
       history <= history + 1'b1;
@@ -91,79 +100,79 @@ module gr_walk_chk
 
   // Fixed delay
   a_out_delay :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       history == HISTORY_W'(CYCLES) |-> out_valid == past_valid);
 
   a_out_idle_after_reset :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       history != HISTORY_W'(CYCLES) |-> !out_valid);
 
   // Next token, one cycle ahead on both sides
   a_out_ahead_valid :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       history != '0 |-> out_valid == $past(out_ahead_valid));
 
   a_out_ahead_token :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       history != '0 && out_valid |-> out_token == $past(out_ahead_token));
 
   a_in_ahead_valid :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       history != '0 && LEVEL != 0 |-> in_valid == $past(in_ahead_valid));
 
   a_in_ahead_token :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       history != '0 && LEVEL != 0 && in_valid |-> in_token == $past(in_ahead_token));
 
   // Node reads, presented one cycle early below level 0
   a_node_read :
-  assert property (@(posedge clk) disable iff (rst) node_en == expect_read);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) node_en == expect_read);
 
   a_node_addr :
-  assert property (@(posedge clk) disable iff (rst) node_en |-> node_addr == expect_addr);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) node_en |-> node_addr == expect_addr);
 
   // Run reads follow a node read of a dense, valid node
   a_run_read :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       history >= HISTORY_W'(RUN_READ_CYCLES)
       |-> run_en == (node_en_delay[RUN_READ_CYCLES-1] && fetch_delay[FETCH_CYCLES-1]));
 
   a_run_idle_after_reset :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       history < HISTORY_W'(RUN_READ_CYCLES) |-> !run_en);
 
   // Sparse selection
   a_sparse_index :
-  assert property (@(posedge clk) disable iff (rst) sparse_valid && sparse_walk && node_is_sparse(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) sparse_valid && sparse_walk && node_is_sparse(
       sparse_node
   ) |-> sparse_index <= sparse_limit);
 
   // Outgoing token
   a_out_fields :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       history == HISTORY_W'(CYCLES) && out_valid
       |-> out_token.dst == past_token.dst && out_token.vrf == past_token.vrf
       && out_token.family == past_token.family && out_token.prio == past_token.prio
       && out_token.bucket == past_token.bucket && out_token.epoch == past_token.epoch);
 
   a_out_default :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       history == HISTORY_W'(CYCLES) && out_valid && LEVEL != 0
       |-> out_token.dflt_valid == past_token.dflt_valid
       && out_token.dflt_target == past_token.dflt_target);
 
   a_out_early_hit :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       history == HISTORY_W'(CYCLES) && out_valid && LEVEL != 0 && past_token.done
       |-> out_token.done && out_token.run == past_token.run);
 
   a_out_expire :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       history == HISTORY_W'(CYCLES) && out_valid && expire_delay[CYCLES-1]
       |-> out_token.done && out_token.run == '0);
 
   a_out_child :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       out_valid && !out_token.done |-> out_token.run.child && !expect_last);
 
 endmodule
