@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import os
 import pathlib
+import select
 import shutil
 import signal
 import subprocess
@@ -15,9 +16,9 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 BUILD = ROOT / "build" / "mutants"
-COLUMNS = ["id", "file", "line", "old", "new", "operator", "class", "test", "status"]
+COLUMNS = ["id", "file", "line", "old", "new", "operator", "class", "test", "run", "status"]
 COPIED = ["rtl", "dv", "sw", "formal", "Makefile"]
-TIMEOUT = int(os.environ.get("MUTANTS_TIMEOUT", "2400"))
+TIMEOUT = int(os.environ.get("MUTANTS_TIMEOUT", "5400"))
 
 # Each catching test runs through the make target of its own CI step, so that
 # the mutant and the step build and run the same model with the same
@@ -32,6 +33,8 @@ TESTS = {
     "nhop_upd": ("nhop_upd", ""),
     "alloc": ("alloc", ""),
     "build": ("build", ""),
+    "build_model": ("build_model", ""),
+    "build_lat": ("build_lat", ""),
     "acl": ("acl", ""),
     "aclupd": ("aclupd", ""),
     "aclupd_smoke": ("aclupd_smoke", ""),
@@ -50,6 +53,10 @@ class JobSlots:
     one token from the jobserver and writes it back when it ends. No more than
     the given count run at once either way, so that the mutants of one step
     leave tokens for the long tests that make starts after them.
+
+    A job that waits for a token also takes the implicit slot when it comes
+    free. With few make jobs the jobserver can stay empty until the step
+    ends, and a job blocked on it alone would wait for ever.
     """
 
     def __init__(self, jobs):
@@ -63,8 +70,9 @@ class JobSlots:
 
     def connect(self, auth):
         try:
+            # Read the fifo without blocking, because other jobs race for its tokens
             if auth.startswith("fifo:"):
-                self.read_fd = self.write_fd = os.open(auth[5:], os.O_RDWR)
+                self.read_fd = self.write_fd = os.open(auth[5:], os.O_RDWR | os.O_NONBLOCK)
             else:
                 read_fd, write_fd = (int(number) for number in auth.split(","))
                 os.fstat(read_fd)
@@ -81,11 +89,20 @@ class JobSlots:
         self.cap.acquire()
         if self.read_fd is None:
             return None
-        with self.lock:
-            if self.implicit_free:
-                self.implicit_free = False
-                return b""
-        return os.read(self.read_fd, 1)
+        while True:
+            with self.lock:
+                if self.implicit_free:
+                    self.implicit_free = False
+                    return b""
+            readable, _, _ = select.select([self.read_fd], [], [], 1.0)
+            if not readable:
+                continue
+            try:
+                token = os.read(self.read_fd, 1)
+            except BlockingIOError:
+                continue
+            if token:
+                return token
 
     def release(self, token):
         if token == b"":
@@ -170,6 +187,11 @@ def environment():
     hidden |= {word.split("=", 1)[0] for word in overrides.split() if "=" in word}
     result = {name: value for name, value in os.environ.items() if name not in hidden}
 
+    # Name the job server, so that a build waiting for a slot can lend its job
+    for flag in os.environ.get("MAKEFLAGS", "").split():
+        if flag.startswith("--jobserver-auth=fifo:"):
+            result["CI_JOBSERVER"] = flag.split(":", 1)[1]
+
     # Keep the build slot wrapper of this checkout first on the path
     wrapper = str(ROOT / ".ci" / "bin")
     path = [entry for entry in result.get("PATH", "").split(":") if entry and entry != wrapper]
@@ -229,7 +251,7 @@ def step_result(results, test):
     time_file = results / f"{step}.time"
     if not status_file.exists():
         return None, None
-    seconds = int(time_file.read_text().strip()) if time_file.exists() else None
+    seconds = int(time_file.read_text().split()[0]) if time_file.exists() else None
     return status_file.read_text().strip(), seconds
 
 
@@ -258,11 +280,11 @@ def mutant(row):
     if note is None:
         outcome = "line gone"
     else:
-        outcome = run_test(folder, row["test"], folder / "test.log")
+        outcome = run_test(folder, row["run"], folder / "test.log")
         outcome = {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
     seconds = time.time() - start
     say(f"{row['id']} {unit_of(row):6} {row['operator']:16} {row['file']}:{row['line']}: "
-        f"{outcome} in {seconds:.0f} s{note or ''}")
+        f"{outcome} by {row['run']} in {seconds:.0f} s{note or ''}")
     return row, outcome, seconds
 
 
@@ -270,7 +292,8 @@ def main():
     global BUILD, slots
     parser = argparse.ArgumentParser(description="Run the mutation table")
     parser.add_argument("--build", type=pathlib.Path, default=BUILD)
-    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                        help="mutants at a time (default one per core)")
     parser.add_argument("--results", type=pathlib.Path,
                         help="results folder of make test, whose steps serve as the baselines")
     parser.add_argument("--test", action="append", default=[],
@@ -294,7 +317,7 @@ def main():
     if not selected:
         print(f"mutants: no rows for units {' '.join(units)} {' '.join(arguments.test)}")
         return 1
-    tests = sorted({row["test"] for row in selected})
+    tests = sorted({row["run"] for row in selected})
     print(f"mutants: {len(selected)} rows of {' '.join(tests)}, {slots.describe(arguments.jobs)}, "
           f"{TIMEOUT} s limit each", flush=True)
 
@@ -321,7 +344,7 @@ def main():
                            key=lambda future: -future.result()[2])
         for future in order:
             test, outcome, _ = future.result()
-            own = [row for row in selected if row["test"] == test]
+            own = [row for row in selected if row["run"] == test]
             if outcome == "passed":
                 futures += [pool.submit(in_slot, mutant, row) for row in own]
                 continue
@@ -334,7 +357,7 @@ def main():
     # Report per unit and in total
     with open(BUILD / "results.tsv", "w") as handle:
         for row, outcome, seconds in results_list:
-            handle.write(f"{row['id']}\t{unit_of(row)}\t{row['test']}\t{outcome}\t{seconds:.0f}\n")
+            handle.write(f"{row['id']}\t{unit_of(row)}\t{row['run']}\t{outcome}\t{seconds:.0f}\n")
     for unit in units:
         own = [(outcome, seconds) for row, outcome, seconds in results_list if unit_of(row) == unit]
         if not own:

@@ -57,7 +57,11 @@ tables of ACL rules, their update engine and per-rule counters.
 - Route-ACL build: 32 tuple tables, each a two-way cuckoo table of 144
   four-slot buckets per way with a 16-entry stash, full rules with port
   ranges and wildcards, the highest rank winning across every table, and
-  permit, deny, next-hop redirect and traffic-class remark.
+  permit, deny, next-hop redirect and traffic-class remark. The stash
+  flip-flops sit in the classifier (gr_acl), where both lanes compare
+  them. The rule engine (gr_aclupd) writes them one entry at a time with
+  the bucket write latency, keeps only the state of each entry, and reads
+  a whole entry through a registered read port of gr_acl.
 - Rule inserts with a displacement path of at most 64 moves, each rule
   written to its new place before its old place is overwritten. Inserts and
   deletes are staged and made visible by one commit write, or dropped by a
@@ -82,7 +86,7 @@ and encoding model in `doc/table_model.rst`, the verification plan in
 | Command | What it runs |
 |---|---|
 | `bash .ci/run` | The test command: installs what is missing, then `make ci` |
-| `make ci` | Every step of `lint`, `elab`, `test`, `formal`, `mutants` and `coverage` in one parallel make (8 jobs), longest chains first, with one line per step and a closing summary line. Each test runs once, and the coverage step merges the data files that the top-level test steps wrote |
+| `make ci` | Every step of `lint`, `elab`, `test`, `formal`, `mutants` and `coverage` in one parallel make, with the longest chains named first in its goal list, with one line per step, a table of the wall and CPU seconds of every step and testbench build, and a closing summary line. It runs one job per core (`nproc`), one Verilator build per 3 GB of MemAvailable, at most one per core, and compiles each top-level testbench with half the cores, at least two. A build that waits for its slot lends its make job to another step. The time limits of the tests and proofs are set for a run on two cores. `CI_CORES`, `CI_MEM_GB`, `CI_JOBS`, `CI_TOP_JOBS` and `VERILATOR_SLOTS` override them. Each test runs once, and the coverage step merges the data files that the top-level test steps wrote |
 | `make lint` | Verilator `-Wall` and slang on both builds, and slang on both builds at the formal parameter set (`GR_FORMAL_CFG`) |
 | `make elab` | Yosys reads both builds through read_slang and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | Every unit and top-level test and both performance runs, with a summary line. The route and route-ACL top-level tests run on testbenches built with coverage, which also give `make coverage` its data |
@@ -92,7 +96,7 @@ and encoding model in `doc/table_model.rst`, the verification plan in
 | `make coverage` | The route, route-ACL, small-pool and tile-model top-level tests on their coverage builds and the RAM unit test, merged per file, against 90% of lines and of branches over the RTL and in each of rtl/pkg and rtl/prim after the exclusions in `dv/coverage_exclusions.txt`, `dv/coverage_acl_exclusions.txt` and `dv/coverage_ram_exclusions.txt`, with every cover point of both builds hit. Each other unit folder's figure is printed beside it |
 | `make coverage_acl` | The same for the route-ACL build alone |
 | `make formal` | The SymbiYosys proofs at the small parameter set (doc/formal.rst); `make formal-<file>.<task>` runs one |
-| `make mutants` | The mutation table's one-line faults, one step per catching test (`make mutants-build` runs the rebuilder's), each after its unit test, whose result is the baseline |
+| `make mutants` | The mutation table's one-line faults, one step per catching test (`make mutants-build` runs the rebuilder's). Each row runs against the shortest unit test that kills it (the table's run column), and each step starts after those tests, whose results are the baselines. `MUTANT_JOBS` mutants run at a time, one per core by default |
 | `make acl_load` | Inserts by command into every tuple table up to 90% load (outside CI) |
 | `make model` | The Murphi models of the update protocol (needs rumur, outside CI) |
 | `make encoding` | The run-memory budget of the generated full-size table (outside CI) |
@@ -129,6 +133,7 @@ Each figure names the make target whose run printed it.
 | Clock | 384 MHz on ASAP7 | Met after synthesis, before placement, by gr_walk, gr_crc32, gr_lkfe, gr_nhop_lane, gr_cmd_decode, gr_cmd, gr_alloc_buddy, gr_cnt and gr_build (on the sources before the RAM latencies), and by one lane copy of the level-8 node pool as a tile-group tree (+1,334.3 ps setup, +7.5 ps hold). gr_nhop at full size, with its tile trees: 293,263 cells and 3,334 macros, setup +759.8 ps, hold -1.6 ps (a register straight into a result queue tile). Its two paths between tables meet: a bucket tile to the next-hop group registers +1,558.3 ps setup and +361.1 ps hold, a next-hop tile to the result queue +1,887.7 ps and +243.7 ps. Levels 2 and 3 of both lanes (gr_levels, the deepest run pool and the deepest node pool, 2,387,830 cells, 30,896 macros) meet with buffer trees built before placement: setup +539.1 ps, hold +34.0 ps, and the path from a level-2 run tile to the level-3 node group registers +1,327.3 ps setup and +387.6 ps hold. The whole block has no figure. See doc/timing.rst | `make synth UNIT=...` |
 | Layout | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 384 MHz, minimum and maximum delays on every port; the whole block at a reduced size, the units below 40,000 cells at full size | gr_cmd_decode met on a copy of its sources from before its two latest changes (see Known issues): 4,641 of 4,641 nets routed, 0 DRC, setup +415.2 ps (WC), hold +25.2 ps (WC) and +26.5 ps (BC), 919 of 919 ports with both delays. The route build at the small parameter set reached detailed routing three times (after global route: setup +0.3 ps, hold +20.4 ps) and has no routed result. gr_nhop_lane (best after global route: setup +822.8 ps, hold +20.4 ps) and gr_lkfe (best after global route with the port clock latency: setup +205.0 ps, hold +37.0 ps) were stopped in detailed routing, gr_acl_table (after clock tree synthesis: setup +9.1 ps, hold +20.0 ps, with 48,655 hold buffers) was stopped in global route, gr_cmd was not started, and the route-ACL build at the small parameter set (96,441 cells) is not laid out. See doc/timing.rst | `make pnr` (its flow call, on a copy of the sources) |
 | Gate-level test | The synthesized netlist passes one top-level test and, from X in Icarus, leaves reset with every control output known | Both builds at the small parameter set pass on netlists synthesized from the current sources: the route build 7,519 checks and the route-ACL build 11,480, with 0 errors. Every control output is known from the first cycle after reset, ID is read in that cycle, and lookups on both lanes are checked after next-hop and route commands, through ECMP groups after member adds, a member remove, a member replace, bucket writes and new hash settings, after route deletes, across 300 cycles of refused results on one lane, after a reset in the middle of traffic and after a reset with a register write and read waiting for their responses. In the route-ACL build rules of every action are checked through tuple, insert, commit, discard, delete and counter commands, and inserts and a delete are refused with stage full and table full. Failing commands are checked against their codes, ERR_LOG, ERR_COUNT, IRQ_STATUS and `irq`. Pool full and group full are not reached. The counts are from one `make gates` run on the current sources. The gate-level testbench has since been split into three files by a move of lines, checked line by line, and has not been run again | `make gates` |
+| CI run time | 30 minutes on eight cores, 100 minutes on two, passing | 1,946 s on eight cores (all 123 steps passed); on two cores the run did not end (stopped after 1 h 47 min with 110 steps passed, see Known issues) | `bash .ci/run` (`make ci`), clean clone, empty HOME |
 | Code coverage | 90% of lines and branches | Merged over the route, route-ACL, small-pool and tile-model builds and the RAM unit test: 99.3% of lines (1,889 of 1,903) and 99.4% of branches (969 of 975) after the listed exclusions, every cover point of both builds hit, every test passed. The shared folders, which the gate also holds at 90%, have rtl/pkg 100% of lines and branches and rtl/prim 93.9% of lines and 100% of branches. Every unit folder is at 90% or more | `make coverage` (in `make ci`) |
 
 ## Known issues
@@ -157,11 +162,13 @@ Each figure names the make target whose run printed it.
   at 1.88 GB, and its table shape has 35,404 cells. Its timing was then
   stopped by the 60-minute limit of the run, 20 minutes into the
   pre-placement repair, after a buffer had been placed on each of its
-  219,366 input ports. Almost all of them carry the rule stash of
-  gr_aclupd, which gr_acl takes as flat ports, so gr_acl is still untimed.
-  The RTL of gr_alloc and gr_acl has not been restructured for them.
-- The rule stash and the control copy of gr_aclupd are read through
-  indexed selects, on which ABC spent most of the 45 minutes of each
+  219,366 input ports. Almost all of them carried the rule stash of
+  gr_aclupd, which gr_acl then took as flat ports, so gr_acl is still
+  untimed. The stash has since moved into gr_acl, and neither gr_acl nor
+  gr_aclupd has been synthesized since. The RTL of gr_alloc has not been
+  restructured.
+- The rule stash (then in gr_aclupd) and the control copy of gr_aclupd
+  are read through indexed selects, on which ABC spent most of the 45 minutes of each
   block-flow run (`make synth UNIT=gr_aclupd`). A version that read them
   through one-hot AND-OR trees was taken back, because its Verilator model
   of the tile-model testbench had one C++ file that compiled for more than
@@ -201,12 +208,23 @@ Each figure names the make target whose run printed it.
   tile group (one row of 27 tiles) misses hold by 2.0 ps at BC inside its
   own shape, from its write data register straight into a tile data pin,
   as found in the latest `make synth UNIT=gr_acl` run.
-- The allocator unit test checks the limbo fill count (`limbo_used`) only
-  when limbo is empty, so a fault in its count while blocks wait in limbo
-  would most likely pass it.
-- doc/interface.rst does not say whether Bad field or Not found comes
-  first for a rule delete of an identifier of 32,768 or more, and the
-  reference model accepts both.
+- The request side of each RAM wrapper is not yet a tree. One input
+  register, or the user's own register, still drives the request of every
+  tile group of a wrapper, up to 522 group inputs for the run write enable
+  of one level-3 bank at full size, and there is no cluster level. Counted
+  with one cluster register level per 32 groups, the latency functions
+  give a full-size fixed latency of 90 cycles in both builds, over the
+  limit of 88, so the cluster level waits for the replicated address
+  operands of the level stages (doc/design_review.rst, T-1 and T-3 to
+  T-6).
+- The synchronous reset still reaches every unit in one cycle from the
+  `rst` port, and the block timing leaves that port out with a false path
+  (syn/block_timing.tcl). The registered reset tree of RESET_STAGES (four)
+  stages, with every ready held low until its last stage has left reset,
+  is not in this release.
+- The rule stash now sits in gr_acl, one set of 16 entries per tuple
+  table, and no unit boundary carries it. Inside gr_acl each lane's
+  compare module (gr_acl_lane) still takes the whole stash as one port.
 - The tile-model testbench runs the lookup, random, rule-commit, churn,
   ECMP race and level-1 node group tests. Its churn with keys at two per
   clock runs `perf_acl` on a table of 320 routes with 30,000 keys, lighter
@@ -284,10 +302,23 @@ Each figure names the make target whose run printed it.
   rtl/prim have six rows of their own (M54 to M59), which
   `make mutants-prim` runs through their unit test (`make test-prim`),
   and all six were killed.
-- `make ci` misses its 30-minute aim. A clean-clone `bash .ci/run` with
-  an empty HOME on this machine's 8 cores and 24 GB, with nothing else
-  running, took 2,553 s (`make ci` reported 2,552 s for its steps), and
-  all 120 steps passed. Its longest build is the tile-model testbench
-  (1,297 s), which its six tests follow. Unit
-  tests that wait for one of the five Verilator build slots hold jobs of
-  the make pool, so the long top-level tests start late.
+- `make ci` misses both of its time aims: 30 minutes on eight cores and
+  100 minutes on two. On the same sources, a clean-clone `bash .ci/run`
+  with an empty HOME passed all 123 steps in 1,947 s on this machine's 8
+  cores and 24 GB with nothing else running (`make ci` reported 1,946 s
+  for its steps). The same run held to two cores (`taskset -c 0,1`) did
+  not end. After 1 h 47 min, 110 of the 123 steps had passed, and the
+  mutant steps had stopped: each mutant runner's last job waited for a
+  token of the make job server, which stays empty when make runs only two
+  jobs, while the runner's own job slot was free. The run was stopped
+  there. The runner now also takes its own slot while it waits. Runs of
+  `make -j2` with two mutant steps at once (mutants-cmd with mutants-cnt,
+  and with mutants-prim) end with this change, but they also ended
+  without it, so the stop has not been reproduced outside the CI run, and
+  no full two-core run has been made since. On eight cores the steps used
+  about 12,800 CPU seconds in all, so two cores need at least 107
+  minutes however the steps are ordered. GNU make also takes up a goal whose testbench has just been
+  built only when its scan of the goal list comes round to it again, so the
+  longest top-level tests and the mutant steps start after the tile-model
+  build, and on eight cores the mutant steps end about 600 s after the last
+  test. doc/test_plan.rst ("Run times") gives the time of every step.
