@@ -90,13 +90,45 @@ module gr_cmd_chk
 
   default disable iff (rst || !reset_seen);
 
+  // Track the beats that the block ports present
+  // In the block the ports close as soon as rst rises, and this unit's own
+  // reset follows RESET_STAGES cycles later, so a waiting command beat or
+  // register request can vanish in that window. A withdrawn or changed beat
+  // therefore fails only when no reset reaches the unit within RESET_STAGES
+  // cycles.
+  localparam int unsigned SOURCES = 4;
+
+  logic [SOURCES-1:0]                     source_valid;
+  logic [SOURCES-1:0]                     source_ready;
+  logic [SOURCES-1:0][CMD_W:0]            source_data;
+  logic [SOURCES-1:0]                     waiting_q;
+  logic [SOURCES-1:0][CMD_W:0]            data_q;
+  logic [SOURCES-1:0][RESET_STAGES-1:0]   withdrawn_q;
+
+  assign source_valid = {s_axil_arvalid, s_axil_wvalid, s_axil_awvalid, cmd_tvalid};
+  assign source_ready = {s_axil_arready, s_axil_wready, s_axil_awready, cmd_tready};
+  assign source_data[0] = {cmd_tlast, cmd_tdata};
+  assign source_data[1] = (CMD_W + 1)'(s_axil_awaddr);
+  assign source_data[2] = (CMD_W + 1)'({s_axil_wstrb, s_axil_wdata});
+  assign source_data[3] = (CMD_W + 1)'(s_axil_araddr);
+
+  always_ff @(posedge clk) begin
+    if (rst || !reset_seen) begin
+      waiting_q   <= '0;
+      withdrawn_q <= '0;
+    end else begin
+      for (int source = 0; source < SOURCES; source++) begin
+        waiting_q[source] <= source_valid[source] && !source_ready[source];
+        data_q[source] <= source_data[source];
+        withdrawn_q[source] <= {withdrawn_q[source][RESET_STAGES-2:0],
+            waiting_q[source] && (!source_valid[source] || source_data[source] != data_q[source])};
+      end
+    end
+  end
+
   // Stream handshakes: valid is held and the payload is stable until ready
   a_cmd_hold :
-  assert property (cmd_tvalid && !cmd_tready |=> cmd_tvalid && $stable(
-      cmd_tdata
-  ) && $stable(
-      cmd_tlast
-  ));
+  assert property (!withdrawn_q[0][RESET_STAGES-1]);
   a_cpl_hold :
   assert property (cpl_tvalid && !cpl_tready |=> cpl_tvalid && $stable(cpl_tdata));
   a_route_cmd_hold :
@@ -122,17 +154,13 @@ module gr_cmd_chk
 
   // AXI4-Lite channels
   a_aw_hold :
-  assert property (s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(s_axil_awaddr));
+  assert property (!withdrawn_q[1][RESET_STAGES-1]);
   a_w_hold :
-  assert property (s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
-      s_axil_wdata
-  ) && $stable(
-      s_axil_wstrb
-  ));
+  assert property (!withdrawn_q[2][RESET_STAGES-1]);
   a_b_hold :
   assert property (s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
   a_ar_hold :
-  assert property (s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(s_axil_araddr));
+  assert property (!withdrawn_q[3][RESET_STAGES-1]);
   a_r_hold :
   assert property (s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
       s_axil_rdata

@@ -34,15 +34,35 @@ module gr_lkfe_chk
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     // Source holds a beat until it is taken
+    // In the block the key ports close as soon as rst rises, and this unit's
+    // own reset follows RESET_STAGES cycles later, so a waiting key can vanish
+    // in that window. A withdrawn or changed key therefore fails only when no
+    // reset reaches the unit within RESET_STAGES cycles.
+    logic                    waiting_q;
+    key_t                    data_q;
+    logic [RESET_STAGES-1:0] withdrawn_q;
+    logic [RESET_STAGES-1:0] changed_q;
+
+    always_ff @(posedge clk) begin
+      if (rst || !reset_seen) begin
+        waiting_q   <= 1'b0;
+        withdrawn_q <= '0;
+        changed_q   <= '0;
+      end else begin
+        waiting_q   <= key_tvalid[lane] && !key_tready[lane];
+        data_q      <= key_tdata[lane];
+        withdrawn_q <= {withdrawn_q[RESET_STAGES-2:0], waiting_q && !key_tvalid[lane]};
+        changed_q   <= {changed_q[RESET_STAGES-2:0], waiting_q && key_tdata[lane] != data_q};
+      end
+    end
+
     a_key_valid_held :
     assert property (@(posedge clk) disable iff (rst || !reset_seen)
-        key_tvalid[lane] && !key_tready[lane] |=> key_tvalid[lane]);
+        !withdrawn_q[RESET_STAGES-1]);
 
     a_key_data_stable :
     assert property (@(posedge clk) disable iff (rst || !reset_seen)
-        key_tvalid[lane] && !key_tready[lane] |=> $stable(
-        key_tdata[lane]
-    ));
+        !changed_q[RESET_STAGES-1]);
 
     // No beat is taken in reset or before initialization
     a_key_ready_reset :
