@@ -993,7 +993,7 @@ The top-level testbench (``dv/tb``) cannot run on a netlist. It is built by Veri
 The testbench computes every expected value itself, from the field layout of the small parameter set, a longest-prefix search over its own route list, its own copy of the ECMP buckets and the flow hash of the specification, its own copy of the ACL rules and their staged changes, and its own copy of the error and interrupt registers. Every command must complete with the tag, opcode, code and data that the testbench expects, and a completion that no command is waiting for is an error. It prints the checks and errors of each part as it goes. It checks the following:
 
 * From the first cycle after reset to the end, every control output is known: both key ready signals, both result valid signals, command ready, completion valid, the ready and valid signals of the five AXI4-Lite channels and ``irq``. A result, completion or read response that is valid has no unknown bit, and a result that the sink refuses is still offered, unchanged, in the next cycle.
-* A read of ID is offered in the first cycle after reset and must return 0x47524642 with OKAY. A key offered on each lane in the same cycle must not be taken then, must be taken once initialization is done, and must return a miss with the key's traffic class.
+* A read of ID and a key on each lane are offered from the first cycle after reset. No port may take or present a transfer in cycles 0 to 3 after reset, which the reset tree holds closed (see "Reset and initialization" in the interface specification). The read must be taken in cycle 4 and return 0x47524642 with OKAY. The keys must not be taken then, must be taken once initialization is done, and must return a miss with the key's traffic class.
 * STATUS bit 0 rises, and ID, VERSION, BUILD and SIZES read the values of the small parameter set (BUILD 0x01020200 in the route build and 0x01020201 in the route-ACL build, SIZES 0x02010102).
 * Four next-hop writes, a barrier and eight route adds (IPv4 and IPv6, both VRFs, defaults and prefixes of every level) each complete with their tag, opcode and code 0. Every command after them must complete as the testbench expects as well.
 * Every destination address of both VRFs and both families is looked up on both lanes, 64 keys per lane, IPv4 keys with nonzero upper address bits. Every result must equal the expected result in every bit. The whole table is looked up again after each of the later changes.
@@ -1010,8 +1010,8 @@ The testbench computes every expected value itself, from the field layout of the
 * In the route-ACL build rules 4 and 6 are deleted, so that seven identifiers are free, and four IPv6 rules of VRF 0 are staged into table 1. At the small parameter set at most four changes can be staged, and a table has two buckets of two slots for each set of hashed fields and a stash of two entries. The four rules give the same hashed fields (source 1/1, destination 01/2, protocol 6), so they share one pair of buckets. With four changes staged, an insert must fail with code 9 (stage full), and so must the delete of rule 5. After the commit two more rules of that pair must still be taken, which fills the stash, and a third must fail with code 8 (table full). ERR_COUNT and ERR_LOG are read after each of these errors, and ACL_STATE must show neither refused change. No lookup may change before a commit. The refused identifier must then be taken by table 0. Each of the eight identifiers must decide at least one lookup, and its counter must return the lookups it decided.
 * ERR_COUNT, ERR_LOG, IRQ_STATUS and IRQ_ENABLE must match the testbench's copies, which every error completion and every completion update, and ``irq`` must equal the OR of the enabled status bits two cycles after each change. The errors sent are a bad opcode (0x7F), three bad frames (a barrier in two beats and route adds in one and in three beats) and three bad fields (IPv4 and IPv6 route adds of length 200 and a route delete whose covering length equals its length). A barrier after the bad frames must succeed. Writing 1 to one IRQ_STATUS bit must clear that bit only, and both registers are read back after every write. An unmapped address (0x01C) must read 0 with SLVERR and answer a write with SLVERR, and a write to ID must answer OKAY and change nothing. The whole table is then looked up again.
 * LOOKUPS0, LOOKUPS1 and COMMANDS must equal the keys and completions that the testbench counted.
-* Last, keys are offered on both lanes in every cycle for 40 cycles while the completion sink is stalled and a route add and a next-hop write that repeat installed values are sent. Reset is then held for 4 cycles with a key on each lane, a barrier and an ID read offered, and no transfer may be taken while it is high. Results that leave before the reset must be correct, and no result or completion of the earlier traffic may appear after it. In the first cycle after reset the ID read must be taken and the keys and the barrier must not. Once initialization is done the barrier and the keys must go in, the keys must miss and STATUS must read 0x6F. ERR_COUNT, ERR_LOG, IRQ_STATUS (only the barrier's completion bit), IRQ_ENABLE, HASH_SEED, HASH_ROTATE, ACL_STATE and ACL_TUPLE must read their reset values, every lookup must miss, and in the route-ACL build the counters of rules 5 and 6 must read 0. The next hops and the first eight routes are then installed again and looked up, and LOOKUPS0, LOOKUPS1 and COMMANDS must count from the reset.
-* A register write to HASH_SEED and an ID read are then left with their responses waiting (``s_axil_bready`` and ``s_axil_rready`` low), and a write address of HASH_ROTATE without data and a read of STATUS are offered behind them. Reset is asserted for 4 cycles with every request dropped. Both response valid signals must be low after the first reset edge. In the first cycle after reset, write data offered alone must be taken, and no response may come in the next 8 cycles. A write address of HASH_SEED then completes the write with OKAY. ID, HASH_SEED (the new data) and HASH_ROTATE (0) are read back, the error and interrupt registers must read their reset values, every lookup must miss, and LOOKUPS0, LOOKUPS1 and COMMANDS must count from this reset.
+* Last, keys are offered on both lanes in every cycle for 40 cycles while the completion sink is stalled and a route add and a next-hop write that repeat installed values are sent. Reset is then held for 4 cycles with a key on each lane, a barrier and an ID read offered, and no transfer may be taken while it is high. Results that leave before the reset must be correct, and no result or completion of the earlier traffic may appear after it. After reset no transfer may be taken in cycles 0 to 3. In cycle 4 the ID read must be taken and the keys and the barrier must not. Once initialization is done the barrier and the keys must go in, the keys must miss and STATUS must read 0x6F. ERR_COUNT, ERR_LOG, IRQ_STATUS (only the barrier's completion bit), IRQ_ENABLE, HASH_SEED, HASH_ROTATE, ACL_STATE and ACL_TUPLE must read their reset values, every lookup must miss, and in the route-ACL build the counters of rules 5 and 6 must read 0. The next hops and the first eight routes are then installed again and looked up, and LOOKUPS0, LOOKUPS1 and COMMANDS must count from the reset.
+* A register write to HASH_SEED and an ID read are then left with their responses waiting (``s_axil_bready`` and ``s_axil_rready`` low), and a write address of HASH_ROTATE without data and a read of STATUS are offered behind them. Reset is asserted for 4 cycles with every request dropped. Both response valid signals must be low after the first reset edge. Write data offered alone from the first cycle after reset must not be taken in cycles 0 to 3 and must be taken in cycle 4, and no response may come in the next 8 cycles. A write address of HASH_SEED then completes the write with OKAY. ID, HASH_SEED (the new data) and HASH_ROTATE (0) are read back, the error and interrupt registers must read their reset values, every lookup must miss, and LOOKUPS0, LOOKUPS1 and COMMANDS must count from this reset.
 
 Pool full and group full are not reached. When a pool runs out depends on how the allocator and the delete reserve share the small pools (``NODE_DEPTH`` and ``RUN_DEPTH`` in ``gr_pkg``), and the interface specification gives no command at which it must happen, so a check could only compare with the netlist. Group full needs a fifth member in a group of four buckets, but the small parameter set has only four next hops, and the add of a next hop that is already a member completes with the no-change bit set. The rules use ranks 1 to 3 only. On the route-ACL netlist, inserts at ranks 4, 5 and 7 complete with code 3 (bad field), while ranks 1 to 3 are taken. This is expected, because the rank field of the small parameter set is 2 bits wide (``RULE_PRIO_W`` in ``gr_pkg``), and a rank that does not fit the field is a bad field.
 
@@ -1022,13 +1022,13 @@ Pool full and group full are not reached. When a pool runs out depends on how th
      - Cells
      - ``make gates``
    * - Route build, ``GR_FORMAL_CFG``
-     - 35,444, of which 26 are macros and 6,301 are registers
-     - PASS, 7,519 checks and 0 errors in 4,187 cycles
-   * - Route-ACL build, ``GR_FORMAL_CFG``
+     - 35,573, of which 26 are macros and 6,316 are registers
+     - PASS, 7,543 checks and 0 errors in 4,199 cycles
+   * - Route-ACL build, ``GR_FORMAL_CFG``, before the reset tree
      - 96,441, of which 26 are macros and 19,090 are registers
      - PASS, 11,480 checks and 0 errors in 6,521 cycles
 
-Both netlists were synthesized from the current RTL, with the route delete decode change (commit d476d0d), by one ``make gates`` run in an empty build folder, and the testbench of that run has the stage-full, table-full and register-reset checks. The run took 23 min 38 s at a peak of 0.99 GB. In every run ID is answered in the first cycle after reset, and initialization is done by cycle 24. An earlier run on the RTL before the route delete decode change gave the same check counts with the extended testbench (35,733 and 96,477 cells). All of these runs shared the machine with other jobs (load average about 11 to 19 on 8 cores).
+The route-build netlist was synthesized from the RTL with the registered reset tree, and its testbench expects the ports closed in cycles 0 to 3 after reset. It was run with ``make gates UNIT=gr_fib_formal``. Its 15 added registers are the reset tree. ID is answered in cycle 4 after the first reset, which is cycle 16 of the run (after 8 cycles of reset), and initialization is done by cycle 28. The route-ACL figures are from an earlier run on the RTL before the reset tree, with the route delete decode change (commit d476d0d) and the testbench of that time, which expected ID in the first cycle after reset. That run took 23 min 38 s at a peak of 0.99 GB for both builds, and an earlier run before the route delete decode change gave the same check counts (35,733 and 96,477 cells). The route-ACL netlist has not been run with the reset tree. All of these runs shared the machine with other jobs (load average about 11 to 19 on 8 cores).
 
 An earlier route-build netlist failed this test. Bit 1 of the rebuilder's node count (``u_build.u_stream.u_collect.count``) was cleared only at the start of a command, and the gates of that clear kept the unknown value of the bit at time zero, which then reached completion valid and both key ready outputs after the first route add (222 checks, 50 errors). The node count and the rest of the collected node are now cleared at reset as well.
 

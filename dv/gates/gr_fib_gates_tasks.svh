@@ -80,6 +80,21 @@
     end
   endtask
 
+  // Step through the cycles in which the reset tree holds the ports closed
+  task automatic step_closed(input string what);
+    for (int cycle = 0; cycle < RESET_STAGES; cycle++) begin
+      step();
+      checks++;
+      if (key_fire[0] || key_fire[1] || res_fire[0] || res_fire[1] || cmd_fire || cpl_fire ||
+          aw_fire || w_fire || b_fire || ar_fire || r_fire) begin
+        fail($sformatf(
+             "%s: transfer in cycle %0d after reset: keys %b %b, results %b %b, command %b, completion %b, AXI4-Lite %b%b%b%b%b",
+             what, cycle, key_fire[0], key_fire[1], res_fire[0], res_fire[1], cmd_fire, cpl_fire,
+             aw_fire, w_fire, b_fire, ar_fire, r_fire));
+      end
+    end
+  endtask
+
   // Send one command of up to four beats and check its completion
   // The expected completion bits above the code are given in upper.
   task automatic send_command(input logic [511:0] beats, input int count, input logic [15:0] tag,

@@ -90,6 +90,7 @@ module gr_fib_gates_tb;
   // Reset during traffic
   localparam int TRAFFIC_CYCLES = 40;
   localparam int RESET_CYCLES = 4;
+  localparam int RESET_STAGES = 4;
   localparam int IDLE_CYCLES = 8;
   localparam logic [31:0] STALE_SEED = 32'h1234_5678;
   localparam logic [31:0] FRESH_SEED = 32'h0000_0015;
@@ -205,7 +206,7 @@ module gr_fib_gates_tb;
     repeat (8) step();
 
     // Release reset with a register read and a key on each lane pending
-    $display("gates: register read and keys in the first cycle after reset");
+    $display("gates: register read and keys offered from the first cycle after reset");
     rst = 1'b0;
     checking_x = 1'b1;
     key_tdata[0] = make_key(0, 0, 3, 1, 5);
@@ -215,15 +216,20 @@ module gr_fib_gates_tb;
     queue_expected(1, key_tdata[1]);
     araddr  = 12'h000;
     arvalid = 1'b1;
+    step_closed("first reset");
     step();
     checks++;
-    if (key_fire[0] || key_fire[1] || cmd_fire) begin
-      fail("key or command taken in the first cycle after reset");
+    if (key_fire[0] || key_fire[1] || cmd_fire || !ar_fire) begin
+      fail($sformatf(
+           "cycle %0d after reset: keys %b %b, command %b taken, read %b taken",
+           RESET_STAGES,
+           key_fire[0],
+           key_fire[1],
+           cmd_fire,
+           ar_fire
+           ));
     end
-    if (!ar_fire) begin
-      $display("gates: register read not taken in the first cycle after reset");
-    end
-    while (!ar_fire) begin
+    while (!ar_fire && cycle_count < 64) begin
       step();
     end
     arvalid = 1'b0;
@@ -668,14 +674,16 @@ module gr_fib_gates_tb;
       queue_expected(lane, key_tdata[lane]);
     end
 
-    // First cycle after reset
+    // Release reset and expect the read once the reset tree has drained
     rst = 1'b0;
     cpl_tready = 1'b1;
+    step_closed("reset in traffic");
     step();
     checks++;
     if (key_fire[0] || key_fire[1] || cmd_fire || !ar_fire) begin
       fail($sformatf(
-           "first cycle after reset: keys %b %b, command %b taken, read %b taken",
+           "cycle %0d after reset: keys %b %b, command %b taken, read %b taken",
+           RESET_STAGES,
            key_fire[0],
            key_fire[1],
            cmd_fire,
@@ -801,18 +809,23 @@ module gr_fib_gates_tb;
     end
     reset_model();
 
-    // Offer write data alone in the first cycle after reset
+    // Offer write data alone from the first cycle after reset
     rst = 1'b0;
     bready = 1'b1;
     rready = 1'b1;
     wdata = FRESH_SEED;
     wstrb = 4'hF;
     wvalid = 1'b1;
+    step_closed("reset with responses waiting");
     step();
     checks++;
     if (!w_fire || b_fire || r_fire) begin
       fail($sformatf(
-           "first cycle after reset: write data taken %b, responses %b %b", w_fire, b_fire, r_fire
+           "cycle %0d after reset: write data taken %b, responses %b %b",
+           RESET_STAGES,
+           w_fire,
+           b_fire,
+           r_fire
            ));
     end
     wvalid = 1'b0;
