@@ -470,11 +470,15 @@ Findings
        register write accepted in the first cycle after reset would be
        lost.
      - Medium
-     - Not fixed in this release. The reset still reaches every unit in
-       its own cycle, and the block timing still leaves the reset port
-       out with a false path. RESET_STAGES in rtl/pkg/gr_pkg.sv fixes the
-       depth of the tree that is to come (four stages).
-     - None yet
+     - Partly fixed. The reset passes a registered tree of RESET_STAGES
+       = 4 stages (gr_reset_tree) to every unit, every ready and valid of
+       the block is low until the leaves have left reset, and the block
+       timing has no exception on the reset port. Within a unit a leaf
+       still drives every reset register of that unit, up to 308 cell
+       inputs in the route build at the small parameter set, so the rule
+       of about 32 loads holds inside the tree but not at its leaves.
+     - The top-level reset, init_time, ready_valid and register tests,
+       the route-ACL reset tests and make gates for the route build
    * - T-6 (DR-27)
      - At stride 2 with two levels every wrapper has one group and one
        cluster, so the cluster enables, stale requests in unloaded clusters

@@ -232,11 +232,14 @@ The AXI4-Lite port accepts a transfer from cycle 4, also during
 initialization. Initialization starts in cycle 4, when the units leave
 reset. The block clears the VRF root table and the ECMP member counts and
 initializes its allocator, and in the route-ACL build it also clears every
-ACL slot, stash entry and rule counter. With the shipped pool sizes it
-ends in cycle 4,108, in both builds, and never later than cycle 6,500.
-Until then ``key0_tready``, ``key1_tready`` and ``cmd_tready`` stay low,
-and ``res*_tvalid`` and ``cpl_tvalid`` stay low. STATUS bit 0 goes high
-when initialization is done.
+ACL slot, stash entry and rule counter. Until it ends ``key0_tready``,
+``key1_tready`` and ``cmd_tready`` stay low, and ``res*_tvalid`` and
+``cpl_tvalid`` stay low. STATUS bit 0 goes high when initialization is
+done. In the route build with the shipped pool sizes ``cmd_tready`` is
+first high at the rising edge of cycle 4,101 and ``key0_tready`` and
+``key1_tready`` at that of cycle 4,102, counted from cycle 0 above, so the
+first command beat and the first keys can be taken in these cycles.
+Initialization never ends later than cycle 6,500.
 
 After initialization every VRF is empty (every lookup is a miss), no ECMP
 group has members and the next-hop table holds unknown data. In the

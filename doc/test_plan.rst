@@ -679,8 +679,10 @@ Not covered
   only in the small-pool build, and only at levels 1 and 2 of IPv4 routes.
 * Codes 7, 8 and 9 belong to the route-ACL build.
 * The initialization time is checked against the bound of 6,500 cycles
-  only. The test prints the cycle in which each ready rises, which the
-  specification gives as cycle 4,108 for the shipped pool sizes.
+  only. The test prints the cycle in which each ready is first high,
+  counted from the first rising edge at which ``rst`` is sampled low. The
+  specification gives cycle 4,102 for the key ports and 4,101 for the
+  command port at the shipped pool sizes.
 * A backdoor-loaded table takes no route commands, so the route tests build
   their tables by command.
 

@@ -244,7 +244,7 @@ The buffer trees are needed because synthesis maps each kept module on its own, 
 
 A model holds the paths from the group's input pins to its registers and tiles and from its clock to its read data, so every path that crosses a group boundary is timed as before, and the paths inside a group are given by its shape line (``shape <name> internal``). A kept module is timed the same way. The cell and macro counts of the report include the groups and the kept modules. The block synthesis marks a kept module as kept hierarchy, because its hierarchy pass needs a cost for every black box, and the gates of a kept module then count toward no parent. The models were added because the two adjacent levels of ``gr_levels`` (2,364,343 cells) were ended by the out-of-memory killer at 15.8 GB when OpenROAD read every group as a netlist. With the models the same timing took 4 min 33 s at a peak of 1.8 GB, plus about a minute for the sixteen models.
 
-The reset port is timed like any other input, with no timing exception. In the whole block it drives only the root stage of the registered reset tree (``gr_reset_tree``) and the gates that close the ports, and each register of the tree drives at most 32 registers of the next stage. Within a unit, a leaf of the tree still reaches every control register of that unit. In a unit run the ``rst`` port is such a leaf, and the pre-placement repair builds its buffer tree like that of any other net of more than 24 loads. The report gives the worst paths of the block, the three paths between tables and a line per unit instance, as described in "Reports of the whole block".
+The reset port is timed like any other input, with no timing exception. In the whole block it drives only the root stage of the registered reset tree (``gr_reset_tree``) and the gates that close the ports, and each register of the tree drives at most 32 registers of the next stage. Within a unit, a leaf of the tree still reaches every control register of that unit, so the leaves do not meet the rule of about 32 loads. In the route build at the small parameter set (the ``1_2_yosys.v`` netlist of ``make gates UNIT=gr_fib_formal``), counting the cell inputs that each tree register reaches through the buffers and inverters of synthesis, the leaf of ``gr_cmd`` reaches 308, that of ``gr_alloc`` 289 and that of ``gr_nhop`` 88, while no stage before the leaves drives more than 12. In a unit run the ``rst`` port is such a leaf, and the pre-placement repair builds its buffer tree like that of any other net of more than 24 loads. The report gives the worst paths of the block, the three paths between tables and a line per unit instance, as described in "Reports of the whole block".
 
 .. list-table::
    :header-rows: 1
