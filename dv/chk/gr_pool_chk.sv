@@ -11,7 +11,9 @@ module gr_pool_chk (
   // Check nothing before the first reset
   // The unit's reset comes from a registered tree, so in the first cycles of
   // a run it is unknown and the unit holds random state.
+  /* verilator lint_off PROCASSINIT */
   logic reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge clk) begin
     if (rst) reset_seen <= 1'b1;
