@@ -109,6 +109,18 @@ module gr_alloc_tb;
   block_t  live_list     [     $];
   int      publishes;
 
+  // Blocks that entered limbo and are not yet seen to leave it
+  typedef struct {
+    block_t block;
+    int     publish;
+  } limbo_entry_t;
+
+  limbo_entry_t limbo_entries[$];
+  longint       limbo_checks;
+  longint       limbo_busy_checks;
+  longint       limbo_exact_checks;
+  int           limbo_used_max;
+
   // Behavioural lookup pipeline
   flight_t lane_queue    [ LANES] [$ ];
   int      admit_percent;
@@ -129,6 +141,7 @@ module gr_alloc_tb;
     pending_list.delete();
     retire_list.delete();
     live_list.delete();
+    limbo_entries.delete();
     publishes = 0;
   endtask
 
@@ -160,6 +173,31 @@ module gr_alloc_tb;
     return count;
   endfunction
 
+  // Drop the limbo entry of a reused unit
+  function automatic void limbo_entry_left(input bit run, input int level, input int addr);
+    foreach (limbo_entries[entry]) begin
+      block_t block;
+      int size;
+      block = limbo_entries[entry].block;
+      size  = block.run ? (1 << block.order) : 1;
+      if (block.run == run && block.level == level && addr >= block.addr &&
+          addr < block.addr + size) begin
+        limbo_entries.delete(entry);
+        return;
+      end
+    end
+  endfunction
+
+  // Count the limbo entries that rule 3 still holds
+  function automatic int limbo_held();
+    int count;
+    count = 0;
+    foreach (limbo_entries[entry]) begin
+      if (!limbo_safe(limbo_entries[entry].publish)) count++;
+    end
+    return count;
+  endfunction
+
   // Take one unit of a block out of the free state
   function automatic void claim(input bit run, input int level, input int addr);
     byte   state;
@@ -169,6 +207,7 @@ module gr_alloc_tb;
     state = run ? word_state[level][addr] : node_state[level][addr];
     tag   = run ? word_tag[level][addr] : node_tag[level][addr];
     if (state == OWN_LIMBO) begin
+      limbo_entry_left(run, level, addr);
       if (!limbo_safe(tag)) begin
         fail(
             $sformatf(
@@ -289,6 +328,65 @@ module gr_alloc_tb;
       epoch_if.admit <= admit;
       epoch_if.release_valid <= release_valid;
       epoch_if.release_epoch <= release_epoch;
+    end
+  end
+
+  // Check limbo_used in every cycle
+  // The count is read 2 ns after the falling edge, after the builder model
+  // has moved the blocks of a grant into the model's limbo. Every block
+  // whose epoch a lookup may still read must be counted, and no block that
+  // never entered limbo or was seen to leave it. Blocks enter only at a
+  // grant, so the count rises only by the blocks of the grant before. An
+  // empty limbo shows that every entry has left.
+  initial begin
+    bit grant_q;
+    int grant_blocks_q;
+    int used_q;
+    grant_q = 1'b0;
+    grant_blocks_q = 0;
+    used_q = 0;
+    forever begin
+      @(negedge clk);
+      #2;
+      if (rst) begin
+        grant_q = 1'b0;
+        grant_blocks_q = 0;
+        used_q = 0;
+      end else begin
+        int used;
+        int held;
+        int listed;
+        int rise_limit;
+        used   = int'(csr_if.limbo_used);
+        held   = limbo_held();
+        listed = limbo_entries.size();
+        limbo_checks++;
+        if (listed != 0) limbo_busy_checks++;
+        if (listed != 0 && held == listed) limbo_exact_checks++;
+        if (used > limbo_used_max) limbo_used_max = used;
+
+        // Compare with the model's entries
+        if (used < held || used > listed) begin
+          fail($sformatf("limbo_used %0d, expected %0d to %0d (%0d held by lookups, %0d not seen to leave)",
+                         used, held, listed, held, listed));
+        end
+        if (alloc_if.limbo_empty && used != 0) begin
+          fail($sformatf("limbo_used %0d with limbo_empty", used));
+        end
+
+        // Bound the rise by the grant of the cycle before
+        rise_limit = used_q + (grant_q ? grant_blocks_q : 0);
+        if (used > rise_limit) begin
+          fail($sformatf("limbo_used rose from %0d to %0d with %0d blocks granted", used_q, used,
+                         grant_q ? grant_blocks_q : 0));
+        end
+        grant_q = alloc_if.publish_req && alloc_if.publish_grant;
+        grant_blocks_q = retire_list.size();
+        used_q = used;
+
+        // Forget the entries once limbo is seen empty
+        if (alloc_if.limbo_empty && used == 0) limbo_entries.delete();
+      end
     end
   end
 
@@ -438,6 +536,7 @@ module gr_alloc_tb;
     end
     foreach (retire_list[entry]) begin
       set_block(retire_list[entry], OWN_LIMBO, publishes);
+      limbo_entries.push_back('{retire_list[entry], publishes});
     end
     pending_list.delete();
     retire_list.delete();
@@ -553,6 +652,7 @@ module gr_alloc_tb;
     if (csr_if.limbo_used != 0) begin
       fail($sformatf("%s: limbo_used %0d with limbo empty", where, csr_if.limbo_used));
     end
+    limbo_entries.delete();
   endtask
 
   task automatic do_reset();
@@ -1280,6 +1380,10 @@ module gr_alloc_tb;
     node_wait_max = 0;
     run_wait_max = 0;
     abort_wait_max = 0;
+    limbo_checks = 0;
+    limbo_busy_checks = 0;
+    limbo_exact_checks = 0;
+    limbo_used_max = 0;
     admit_percent = 50;
     lane_delay[0] = 0;
     lane_delay[1] = 0;
@@ -1297,6 +1401,12 @@ module gr_alloc_tb;
     test_random(23, 400);
     test_random(37, 400);
     test_reset_midway(5);
+    $display("limbo_used checked in %0d cycles, %0d with blocks in limbo, %0d of them exact, up to %0d",
+             limbo_checks, limbo_busy_checks, limbo_exact_checks, limbo_used_max);
+    if (limbo_busy_checks == 0 || limbo_exact_checks == 0) begin
+      $display("limbo_used never checked while lookups held blocks in limbo");
+      failed++;
+    end
     if (u_dut.u_alloc_chk.failures != 0) begin
       $display("checker reported %0d assertion failures", u_dut.u_alloc_chk.failures);
       failed++;
