@@ -1134,7 +1134,9 @@ Test                 What it checks                                        Stimu
                      VRFs 0 and 1,023, table 31, redirect to group 4,095   on both lanes, every counter
                      and next hop 65,535, class 7 and 0. Target and class  read at the end
                      fields that the action ignores, and VRF and family
-                     mismatches
+                     mismatches. Deletes of identifiers 32,768 and
+                     65,535 fail with Bad field and leave rules 0 and
+                     32,767 in place
 ``acl_order``        Codes at the stage limit in the order of the insert   Directed
                      and delete clauses, a full key with a staged delete,
                      32 inserts withdrawn by their deletes filling the

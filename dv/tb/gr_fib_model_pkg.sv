@@ -1000,10 +1000,8 @@ package gr_fib_model_pkg;
           end
         end
         OP_ACL_DELETE: begin
-          if (id >= ACL_RULE_IDS) begin
-            record.code = CODE_BAD_FIELD;
-            set_alternative(record, CODE_NOT_FOUND);
-          end else if (!acl_rules.exists(id) || acl_state[id] == RULE_STAGED_DELETE)
+          if (id >= ACL_RULE_IDS) record.code = CODE_BAD_FIELD;
+          else if (!acl_rules.exists(id) || acl_state[id] == RULE_STAGED_DELETE)
             record.code = CODE_NOT_FOUND;
           else if (staged_count >= ACL_STAGE_LIMIT) record.code = CODE_STAGE_FULL;
           else if (acl_state[id] == RULE_STAGED_INSERT) begin

@@ -234,8 +234,7 @@ task automatic test_acl_stage();
   check_code(tag, CODE_NOT_FOUND, "second delete of one identifier");
   tag = acl_delete(40000);
   wait_commands();
-  model.check(model.code_of_tag[tag] inside {CODE_BAD_FIELD, CODE_NOT_FOUND},
-              "delete of identifier 40000 completes with bad field or not found");
+  check_code(tag, CODE_BAD_FIELD, "delete of identifier 40000");
 
   step("delete of a staged insert");
   void'(acl_insert(make_rule(3, 901, 7, ACTION_DENY, vrf, FAMILY_IPV4, ipv4(10, 14, 102, 0), 24)));

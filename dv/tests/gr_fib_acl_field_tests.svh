@@ -396,6 +396,7 @@ endtask
 task automatic test_acl_limits();
   acl_rule_t rules[int];
   acl_rule_t rule;
+  logic [15:0] tag;
   key_data_t key;
   result_fields_t result;
   sent_hits.delete();
@@ -518,6 +519,29 @@ task automatic test_acl_limits();
     expect_counter(id, sent_hits.exists(id) ? sent_hits[id] : 0,
                    sent_bytes_of.exists(id) ? sent_bytes_of[id] : 0, $sformatf(
                    "counter of identifier %0d", id));
+
+  // Identifiers 32768 and 65535 alias rules 0 and 32767 in their low 15 bits
+  step("deletes of identifiers 32768 and 65535");
+  tag = acl_delete(32768);
+  wait_commands();
+  check_code(tag, CODE_BAD_FIELD, "delete of identifier 32768");
+  tag = acl_delete(65535);
+  wait_commands();
+  check_code(tag, CODE_BAD_FIELD, "delete of identifier 65535");
+  check_acl_state(1, 0, rules.size(), "after the refused deletes");
+  tag = acl_commit();
+  wait_commands();
+  check_no_change(tag, 1, "commit after the refused deletes");
+  expect_rule(acl_key(rules[0]), 0, STATUS_HIT, "identifier 0 after the refused deletes");
+
+  // Rule 32767 shows only once rule 0 has gone
+  tag = acl_delete(0);
+  wait_commands();
+  check_code(tag, CODE_NONE, "delete of identifier 0");
+  void'(acl_commit());
+  wait_commands();
+  check_acl_state(0, 0, rules.size() - 1, "after the delete of identifier 0");
+  expect_rule(acl_key(rules[0]), 32767, STATUS_DENY, "identifier 32767 after the refused deletes");
 endtask
 
 // Error codes at the stage limit, and staged entries that leave no rule
