@@ -145,6 +145,20 @@ Port checker
   ``tvalid`` changed on the falling edge and no other input moved (the lane's
   data may change where ``tvalid`` rises), the two samples must be equal.
 
+Reset window
+~~~~~~~~~~~~
+
+Cycle 0 is the first rising edge at which ``rst`` is sampled low. The
+reset passes ``RESET_STAGES`` register stages (4, from ``gr_pkg``) before it
+reaches the units, so the units run from cycle 4. The testbench itself
+checks at every rising edge while ``rst`` is high and in cycles 0 to 3 that
+``key0_tready``, ``key1_tready``, ``cmd_tready``, ``res0_tvalid``,
+``res1_tvalid``, ``cpl_tvalid``, ``awready``, ``wready``, ``arready``,
+``bvalid`` and ``rvalid`` are all low, in every test and after every reset.
+Only the first rising edge of a run is skipped, because the design starts
+from random register values. The ``reset`` and ``acl_reset`` tests count
+these checks and require exactly one per cycle of the reset plus four.
+
 Tests
 -----
 
@@ -187,11 +201,14 @@ Test           What it checks                                        Stimulus
 ``barrier``    Barrier ordering across the two engines, the command  Directed and random commands,
                port stopping while completions are held, completion  completion sink paused and
                backpressure                                          throttled
-``reset``      Reset with keys, commands and results in flight,      Three rounds at random points
-               then a key, a command and a register read offered in
-               the first cycle after reset. Only the register read
-               is answered before initialization. Tables and
-               registers return to their initial state
+``reset``      A reset alone and one with keys, commands and         Four rounds: alone and in
+               results in flight, each of one cycle and of 2 to 8    traffic with a one-cycle reset,
+               cycles. A key on each lane, a next-hop write, a       then in traffic and alone with
+               HASH_SEED write and an ID read are offered in cycle   2 to 8 cycles, at random points
+               4. Both register channels must be taken in that
+               cycle, and the keys and the command wait for
+               initialization. Tables and registers return to
+               their initial state
 ``random``     Random route, next-hop, ECMP, barrier and malformed   Fixed seeds, backpressure on
                commands with keys on both lanes                      every output
 ``perf``       Measured targets (see below)                          Generated small table installed
@@ -679,9 +696,9 @@ Not covered
   only in the small-pool build, and only at levels 1 and 2 of IPv4 routes.
 * Codes 7, 8 and 9 belong to the route-ACL build.
 * The initialization time is checked against the bound of 6,500 cycles
-  only. The 4,104 cycles that the specification gives for the shipped pool
-  sizes are printed, because it does not say from which cycle to which they
-  count.
+  only. The figure for the shipped pool sizes, 4,104 cycles from the cycle
+  in which the units leave reset and so 4,108 from cycle 0, is printed
+  beside the measured time.
 * A backdoor-loaded table takes no route commands, so the route tests build
   their tables by command.
 
@@ -1115,10 +1132,11 @@ Test                 What it checks                                        Stimu
 ``acl_counters``     Counter read-and-clear with two hits per clock on     50,000 keys at full rate, reads
                      one rule and on 64 rules, reads during traffic. The   every 20 to 450 cycles
                      reads must add up to the keys and bytes sent
-``acl_reset``        Reset with rule commands, keys and counts in flight,  Two rounds at random points
-                     then a key, a rule insert and an ACL_STATE read in
-                     the first cycle after reset. Rules, tuples and
-                     counters are cleared
+``acl_reset``        Reset with rule commands, keys and counts in flight,  Two rounds at random points,
+                     then a key on each lane, a rule insert, a HASH_SEED   resets of one cycle and of 2 to
+                     write and an ACL_STATE read offered in cycle 4, the   8 cycles
+                     register channels taken in that cycle. Rules,
+                     tuples and counters are cleared
 ``acl_exact``        Tuples that hash the protocol and both ports, IPv4    Directed edge keys, then 3,000
                      and IPv6 tuples with both lengths set, rules longer   random keys with one field
                      than their tuple in one hashed key, and prefix bits   moved by one

@@ -265,6 +265,43 @@ module gr_fib_tb;
     release_reset();
   endtask
 
+  // Ports closed through the reset tree
+  // Every ready and valid must be low while rst is high and in the first
+  // RESET_STAGES cycles after it falls. The first rising edge of the run is
+  // not checked, because the design starts from random register values.
+  int unsigned reset_since_fall = 0;
+  bit reset_sampled = 0;
+  longint reset_closed_checks = 0;
+
+  always @(posedge clk) begin
+    if (reset_sampled && (rst || reset_since_fall < gr_pkg::RESET_STAGES)) begin
+      logic [10:0] open;
+      open = {
+        key_if[0].tready,
+        key_if[1].tready,
+        command_if.tready,
+        result_if[0].tvalid,
+        result_if[1].tvalid,
+        completion_if.tvalid,
+        axil_if.awready,
+        axil_if.wready,
+        axil_if.arready,
+        axil_if.bvalid,
+        axil_if.rvalid
+      };
+      reset_closed_checks <= reset_closed_checks + 1;
+      if (open !== '0)
+        model.check(0, $sformatf(
+                    "%s: ready or valid high (key0 key1 cmd res0 res1 cpl aw w ar b r = %011b)",
+                    rst ? "rst high" : $sformatf("cycle %0d after rst fell", reset_since_fall),
+                    open));
+    end
+    if (rst) begin
+      reset_sampled <= 1;
+      reset_since_fall <= 0;
+    end else if (reset_since_fall <= gr_pkg::RESET_STAGES) reset_since_fall <= reset_since_fall + 1;
+  end
+
   // Poll STATUS until initialization is done
   task automatic wait_ready();
     logic [31:0] value;

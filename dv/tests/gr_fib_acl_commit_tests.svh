@@ -386,15 +386,17 @@ task automatic test_acl_counters();
   model.check(packets == 0 && bytes == 0, "counters restart from 0 after a read");
 endtask
 
-// Reset with ACL traffic in flight, then accesses in the first cycle after reset
+// Reset with ACL traffic in flight, then accesses in the first cycle out of reset
 task automatic test_acl_reset();
   logic [9:0] vrf;
   acl_rule_t rules[$];
   logic [31:0] value;
   logic [1:0] resp;
-  longint released;
   vrf = 16;
   for (int round = 0; round < 2; round++) begin
+    int unsigned length;
+    longint checks_before;
+    length = round == 0 ? 1 : 2 + random.below(7);
     step($sformatf("rules, counters and traffic ahead of reset %0d", round));
     rules.delete();
     void'(write_hop(1, 64'h1601));
@@ -412,41 +414,27 @@ task automatic test_acl_reset();
     repeat (500 + random.below(3000)) @(negedge clk);
     stop_feeder();
 
-    step("reset with keys, rule commands and results in flight");
+    step($sformatf("reset of %0d cycles with keys, rule commands and results in flight", length));
     @(negedge clk);
+    checks_before = reset_closed_checks;
     raise_reset();
     installed.delete();
-    repeat (3 + random.below(5)) @(negedge clk);
-    keys[0].queue.push_back(acl_key(rules[10]));
-    keys[1].queue.push_back(acl_key(rules[11]));
-    void'(commands.acl_insert(rules[12]));
-    @(negedge clk);
-    model.reset();
-    plan.reset();
-    for (int i = 0; i < 4; i++) void'(plan.command_beat(commands.beats[i], i == 3, 0));
-    plan.outstanding.delete();
-    plan.history.delete();
-    clear_lanes();
-    monitor_enable = 1;
+    repeat (length) @(negedge clk);
+    release_reset();
     results[0].set_backpressure(100, 0, 0);
 
-    // Offer the register read in the first cycle after reset
-    rst = 0;
-    released = cycle;
-    registers.vif.araddr = REG_ACL_STATE;
-    registers.vif.arvalid = 1;
-    do @(negedge clk); while (!registers.vif.ar_fire);
-    registers.vif.arvalid = 0;
-    registers.vif.rready  = 1;
-    do @(negedge clk); while (!registers.vif.r_fire);
-    registers.vif.rready = 0;
-    model.check(registers.vif.rdata_q == 0 && registers.vif.rresp_q == RESP_OKAY, $sformatf(
-                "ACL_STATE read in the first cycle after reset: seen %08h resp %0d",
-                registers.vif.rdata_q,
-                registers.vif.rresp_q
+    // Offer keys, a rule insert and register accesses in the first cycle out of reset
+    wait_before_open();
+    keys[0].queue.push_back(acl_key(rules[10]));
+    keys[1].queue.push_back(acl_key(rules[11]));
+    void'(acl_insert(rules[12]));
+    access_at_open(32'h2468_0000 + 32'(round), REG_ACL_STATE, 0, $sformatf("ACL reset %0d", round));
+    model.check(reset_closed_checks - checks_before == length + gr_pkg::RESET_STAGES, $sformatf(
+                "ACL reset %0d: ports checked closed in %0d cycles, expected %0d",
+                round,
+                reset_closed_checks - checks_before,
+                length + gr_pkg::RESET_STAGES
                 ));
-    model.check(cycle - released < 64, $sformatf(
-                "register answered %0d cycles after reset", cycle - released));
     registers.read(REG_STATUS, value, resp);
     model.check(!value[0] && resp == RESP_OKAY, $sformatf(
                 "STATUS during initialization: seen %08h resp %0d", value, resp));

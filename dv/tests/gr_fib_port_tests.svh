@@ -345,8 +345,8 @@ function automatic void check_init_record(int index, string what);
   for (int p = 0; p < 3; p++) begin
     longint taken;
     taken = record.ready[p] - record.released;
-    step($sformatf("%s: %s first high %0d cycles after reset ends (4104 expected, 6500 at most)",
-                   what, port[p], taken));
+    step($sformatf("%s: %s first high %0d cycles after rst fell (%0d expected, 6500 at most)",
+                   what, port[p], taken, 4104 + gr_pkg::RESET_STAGES));
     model.check(record.ready[p] >= 0 && taken <= 6500, $sformatf(
                 "%s: %s high %0d cycles after reset ends, beyond 6500", what, port[p], taken));
   end

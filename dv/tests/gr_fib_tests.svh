@@ -1131,59 +1131,145 @@ task automatic test_barrier();
   completions.set_backpressure(100, 0, 0);
 endtask
 
-// Reset in mid-traffic and access in the first cycle after it
+// Stand in the cycle before the units leave reset, just after its falling edge
+// Called right after release_reset. A key or command queued here is offered
+// from cycle RESET_STAGES on, because the drivers act on the next falling edge.
+task automatic wait_before_open();
+  repeat (gr_pkg::RESET_STAGES - 1) @(negedge clk);
+  #1;
+endtask
+
+// Offer a register write and read in cycle RESET_STAGES and check that both
+// are taken in that cycle
+task automatic access_at_open(logic [31:0] seed_value, logic [11:0] read_address,
+                              logic [31:0] read_expected, string what);
+  int unsigned waited;
+  bit address_done;
+  bit data_done;
+  bit read_done;
+  bit response_done;
+  bit read_data_done;
+  @(negedge clk);
+  #1;
+  model.check(!rst && reset_since_fall == gr_pkg::RESET_STAGES, $sformatf(
+              "%s stimulus: accesses offered in cycle %0d after rst fell", what, reset_since_fall));
+  model.check(key_if[0].tvalid && key_if[1].tvalid && command_if.tvalid, $sformatf(
+              "%s stimulus: keys and command offered in the first cycle out of reset", what));
+
+  // Drive both channels of the write and the read at once
+  registers.vif.awaddr = REG_HASH_SEED;
+  registers.vif.awvalid = 1;
+  registers.vif.wdata = seed_value;
+  registers.vif.wstrb = 4'hF;
+  registers.vif.wvalid = 1;
+  registers.vif.araddr = read_address;
+  registers.vif.arvalid = 1;
+  registers.vif.bready = 1;
+  registers.vif.rready = 1;
+  address_done = 0;
+  data_done = 0;
+  read_done = 0;
+  response_done = 0;
+  read_data_done = 0;
+  waited = 0;
+  while (!(response_done && read_data_done) && waited < 64) begin
+    @(negedge clk);
+    waited++;
+    if (registers.vif.aw_fire && registers.vif.awvalid) begin
+      model.check(waited == 1, $sformatf("%s: write address taken in cycle %0d, expected %0d",
+                                         what, gr_pkg::RESET_STAGES + waited - 1,
+                                         gr_pkg::RESET_STAGES));
+      registers.vif.awvalid = 0;
+      address_done = 1;
+    end
+    if (registers.vif.w_fire && registers.vif.wvalid) begin
+      model.check(waited == 1, $sformatf("%s: write data taken in cycle %0d, expected %0d", what,
+                                         gr_pkg::RESET_STAGES + waited - 1, gr_pkg::RESET_STAGES));
+      registers.vif.wvalid = 0;
+      data_done = 1;
+    end
+    if (registers.vif.ar_fire && registers.vif.arvalid) begin
+      model.check(waited == 1, $sformatf("%s: read address taken in cycle %0d, expected %0d",
+                                         what, gr_pkg::RESET_STAGES + waited - 1,
+                                         gr_pkg::RESET_STAGES));
+      registers.vif.arvalid = 0;
+      read_done = 1;
+    end
+    if (registers.vif.b_fire && !response_done) begin
+      model.check(address_done && data_done && registers.vif.bresp_q == RESP_OKAY, $sformatf(
+                  "%s: HASH_SEED write response %0d", what, registers.vif.bresp_q));
+      registers.vif.bready = 0;
+      response_done = 1;
+    end
+    if (registers.vif.r_fire && !read_data_done) begin
+      model.check(read_done && registers.vif.rdata_q == read_expected &&
+                      registers.vif.rresp_q == RESP_OKAY, $sformatf(
+                  "%s: read of %03h seen %08h resp %0d, expected %08h",
+                  what,
+                  read_address,
+                  registers.vif.rdata_q,
+                  registers.vif.rresp_q,
+                  read_expected
+                  ));
+      registers.vif.rready = 0;
+      read_data_done = 1;
+    end
+  end
+  model.check(response_done && read_data_done, $sformatf(
+              "%s: register accesses answered within 64 cycles", what));
+  registers.idle();
+endtask
+
+// Reset alone and in traffic, one cycle long and longer, and accesses in the
+// first cycle out of reset
 task automatic test_reset();
   logic [31:0] value;
   logic [1:0] resp;
-  longint released;
-  for (int round = 0; round < 3; round++) begin
-    step($sformatf("traffic ahead of reset %0d", round));
-    void'(write_hop(1, 64'h1234));
-    void'(add_route(2, FAMILY_IPV4, 8, ipv4(10, 0, 0, 0), hop_target(1)));
-    void'(member_command(OP_MEMBER_ADD, 3, 1));
-    for (int i = 0; i < 30; i++)
-    void'(add_route(2, FAMILY_IPV4, 24, ipv4(10, 0, i, 0), hop_target(1)));
-    results[0].set_backpressure(70, 5, 100);
-    start_feeder();
-    repeat (500 + random.below(3000)) @(negedge clk);
-    stop_feeder();
+  for (int round = 0; round < 4; round++) begin
+    bit traffic;
+    int unsigned length;
+    longint checks_before;
+    traffic = round == 1 || round == 2;
+    length = round < 2 ? 1 : 2 + random.below(7);
+    if (traffic) begin
+      step($sformatf("traffic ahead of reset %0d", round));
+      void'(write_hop(1, 64'h1234));
+      void'(add_route(2, FAMILY_IPV4, 8, ipv4(10, 0, 0, 0), hop_target(1)));
+      void'(member_command(OP_MEMBER_ADD, 3, 1));
+      for (int i = 0; i < 30; i++)
+      void'(add_route(2, FAMILY_IPV4, 24, ipv4(10, 0, i, 0), hop_target(1)));
+      results[0].set_backpressure(70, 5, 100);
+      start_feeder();
+      repeat (500 + random.below(3000)) @(negedge clk);
+      stop_feeder();
+    end else begin
+      step($sformatf("idle ahead of reset %0d", round));
+      wait_commands();
+      wait_keys();
+    end
 
-    step("reset with keys and commands in flight");
+    if (traffic) step($sformatf("reset of %0d cycles with keys and commands in flight", length));
+    else step($sformatf("reset of %0d cycles alone", length));
     @(negedge clk);
+    checks_before = reset_closed_checks;
     raise_reset();
     installed.delete();
-    repeat (3 + random.below(5)) @(negedge clk);
-    keys[0].queue.push_back(random_key(2, FAMILY_IPV4, ipv4(10, 0, 1, 1)));
-    keys[1].queue.push_back(random_key(2, FAMILY_IPV4, ipv4(10, 0, 2, 1)));
-    void'(commands.route_add(2, FAMILY_IPV4, 8, ipv4(10, 0, 0, 0), hop_target(1)));
-    @(negedge clk);
-    model.reset();
-    plan.reset();
-    void'(plan.command_beat(commands.beats[0], 0, 0));
-    void'(plan.command_beat(commands.beats[1], 1, 0));
-    plan.outstanding.delete();
-    plan.history.delete();
-    clear_lanes();
-    monitor_enable = 1;
+    repeat (length) @(negedge clk);
+    release_reset();
     results[0].set_backpressure(100, 0, 0);
 
-    // Offer the register read in the first cycle after reset
-    rst = 0;
-    released = cycle;
-    registers.vif.araddr = REG_ID;
-    registers.vif.arvalid = 1;
-    do @(negedge clk); while (!registers.vif.ar_fire);
-    registers.vif.arvalid = 0;
-    registers.vif.rready  = 1;
-    do @(negedge clk); while (!registers.vif.r_fire);
-    registers.vif.rready = 0;
-    model.check(registers.vif.rdata_q == ID_VALUE && registers.vif.rresp_q == RESP_OKAY, $sformatf(
-                "ID read in the first cycle after reset: seen %08h resp %0d",
-                registers.vif.rdata_q,
-                registers.vif.rresp_q
+    // Offer keys, a command and register accesses in the first cycle out of reset
+    wait_before_open();
+    keys[0].queue.push_back(random_key(2, FAMILY_IPV4, ipv4(10, 0, 1, 1)));
+    keys[1].queue.push_back(random_key(2, FAMILY_IPV4, ipv4(10, 0, 2, 1)));
+    void'(write_hop(1, 64'h5678 + 64'(round)));
+    access_at_open(32'h1357_0000 + 32'(round), REG_ID, ID_VALUE, $sformatf("reset %0d", round));
+    model.check(reset_closed_checks - checks_before == length + gr_pkg::RESET_STAGES, $sformatf(
+                "reset %0d: ports checked closed in %0d cycles, expected %0d",
+                round,
+                reset_closed_checks - checks_before,
+                length + gr_pkg::RESET_STAGES
                 ));
-    model.check(cycle - released < 64, $sformatf(
-                "register answered %0d cycles after reset", cycle - released));
     registers.read(REG_STATUS, value, resp);
     model.check(!value[0] && resp == RESP_OKAY, $sformatf(
                 "STATUS during initialization: seen %08h resp %0d", value, resp));
@@ -1192,8 +1278,10 @@ task automatic test_reset();
     wait_ready();
     wait_commands();
     wait_keys();
-    installed.push_back('{2, 0, 8, ipv4(10, 0, 0, 0)});
+
     step("after reset: tables empty except the new route");
+    void'(add_route(2, FAMILY_IPV4, 8, ipv4(10, 0, 0, 0), hop_target(1)));
+    wait_commands();
     for (int i = 0; i < 100; i++) begin
       keys[0].queue.push_back(random_key(2, FAMILY_IPV4, ipv4(10, 0, i, 1)));
       keys[1].queue.push_back(any_key());
