@@ -696,9 +696,9 @@ Not covered
   only in the small-pool build, and only at levels 1 and 2 of IPv4 routes.
 * Codes 7, 8 and 9 belong to the route-ACL build.
 * The initialization time is checked against the bound of 6,500 cycles
-  only. The figure for the shipped pool sizes, 4,104 cycles from the cycle
-  in which the units leave reset and so 4,108 from cycle 0, is printed
-  beside the measured time.
+  only. The 4,104 cycles that the specification gives for the shipped pool
+  sizes are printed, because it does not say from which cycle to which they
+  count.
 * A backdoor-loaded table takes no route commands, so the route tests build
   their tables by command.
 
