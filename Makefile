@@ -3,8 +3,6 @@
 SHELL := /bin/bash
 BUILD ?= build
 JOBS ?= 2
-CI_JOBS ?= 8
-CI_TOP_JOBS ?= 4
 VERILATOR ?= verilator
 ROUTE_F := rtl/gr_fib_route.f
 RUMUR_CFLAGS := -O2 -mcx16
@@ -16,7 +14,8 @@ TOP_TESTS := registers smoke lookup route errors ecmp barrier reset random1 rand
 	blocks_v4 blocks_v6 blocks_cover ecmp_race hash_change ipv4_upper ready_valid init_time unsupported \
 	field_limits reset_values held_beats group_limits reset_command
 ACL_TOP_TESTS := smoke lookup random1 reset registers actions priority ranges tuple stash commit \
-	discard generation stage counters reset_traffic fill edges exact counter_ids limits order
+	discard generation stage counters reset_traffic fill edges exact counter_ids limits order \
+	stash_race stash_moves commit_race
 ALL_TESTS := $(UNIT_TESTS) $(addprefix top_,$(TOP_TESTS)) perf
 ACL_TOP_ALL := $(addprefix top_acl_,$(ACL_TOP_TESTS)) perf_acl
 ALL_TESTS += $(ACL_TOP_ALL)
@@ -35,9 +34,35 @@ all: lint elab test
 # Verilator build slots
 # Every Verilator run waits for one of VERILATOR_SLOTS slots in .ci/bin, so
 # that parallel model builds stay within the memory of the machine. A
-# top-level testbench build peaks at about 2.5 GB and holds its slot for
-# about ten minutes.
-VERILATOR_SLOTS ?= 5
+# top-level testbench build peaks at about 2.5 GB. A job that waits for a
+# slot lends its make job to another step until it holds the slot.
+#
+# Jobs and build slots of make ci
+# CI_CORES is taken from nproc and CI_MEM_GB from MemAvailable in
+# /proc/meminfo, and each can be set on the command line, as can the three
+# figures that follow from them:
+#   CI_JOBS          one make job per core, at least 1
+#   CI_TOP_JOBS      C++ compile jobs of each top-level testbench build, half the cores, at least 2
+#   VERILATOR_SLOTS  one model build per 3 GB, at most one per core, at least 1
+# A top-level build heads one of the longest chains, and a unit test build
+# compiles with JOBS (2) jobs, so on two cores a top-level build with a
+# single job would get the smaller share of the machine.
+ifeq ($(origin CI_CORES),undefined)
+CI_CORES := $(shell nproc)
+endif
+ifeq ($(origin CI_MEM_GB),undefined)
+CI_MEM_GB := $(shell awk '/^MemAvailable:/ { printf "%d", $$2 / 1048576 }' /proc/meminfo)
+endif
+at_least_one = $(if $(filter-out 0,$(1)),$(1),1)
+ifeq ($(origin CI_JOBS),undefined)
+CI_JOBS := $(call at_least_one,$(CI_CORES))
+endif
+ifeq ($(origin CI_TOP_JOBS),undefined)
+CI_TOP_JOBS := $(shell echo $$(( $(CI_CORES) / 2 > 2 ? $(CI_CORES) / 2 : 2 )))
+endif
+ifeq ($(origin VERILATOR_SLOTS),undefined)
+VERILATOR_SLOTS := $(call at_least_one,$(shell m=$$(( $(CI_MEM_GB) / 3 )); echo $$(( m < $(CI_CORES) ? m : $(CI_CORES) ))))
+endif
 export VERILATOR_SLOTS
 export VERILATOR_SLOT_DIR := $(abspath $(BUILD))/slots
 export VERILATOR_OPT_FAST ?= -O1
@@ -52,13 +77,22 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR := $(CURDIR)
 export CCACHE_MAXSIZE ?= 10G
 
+# Write the wall and CPU seconds of a step to $(1).time
+# The CPU time is the user and system time of the recipe's finished children,
+# which bash reports through times. It must run in the recipe shell itself,
+# because a subshell starts with no child time.
+CPU_SECONDS := awk 'NR == 2 { split($$1, user, /[ms]/); split($$2, kernel, /[ms]/); \
+	printf "%d", user[1] * 60 + user[2] + kernel[1] * 60 + kernel[2] + 0.5 }'
+clock_step = times > $(1).times; echo "$$(( $$(date +%s) - start )) $$($(CPU_SECONDS) $(1).times)" > $(1).time; rm -f $(1).times
+wall_time = $$(cut -d ' ' -f 1 $(RESULTS)/$(1).time)
+
 # Run one step, keep its log, status and time, and fail with its status
 define run_step
 	@mkdir -p $(RESULTS)
 	@echo "$(1): started"
 	@start=$$(date +%s); set -o pipefail; ( $(2) ) > $(RESULTS)/$(1).log 2>&1; status=$$?; \
-	  echo $$status > $(RESULTS)/$(1).status; echo $$(( $$(date +%s) - start )) > $(RESULTS)/$(1).time; \
-	  if [ $$status -eq 0 ]; then echo "$(1): passed in $$(cat $(RESULTS)/$(1).time) s"; \
+	  echo $$status > $(RESULTS)/$(1).status; $(call clock_step,$(RESULTS)/$(1)); \
+	  if [ $$status -eq 0 ]; then echo "$(1): passed in $(call wall_time,$(1)) s"; \
 	  else tail -n 20 $(RESULTS)/$(1).log; echo "$(1): FAILED, exit $$status, log in $(RESULTS)/$(1).log"; fi; \
 	  exit $$status
 endef
@@ -81,10 +115,10 @@ CI_NAMES = lint elab $(ALL_TESTS) $(FORMAL_STEPS) $(MUTANT_STEPS) coverage
 ci:
 	@mkdir -p $(RESULTS)
 	@rm -f $(RESULTS)/*.status $(RESULTS)/*.time
-	@echo "ci: $(words $(CI_NAMES)) steps, $(CI_JOBS) jobs, $(VERILATOR_SLOTS) Verilator builds at a time"
+	@echo "ci: $(words $(CI_NAMES)) steps, $(CI_JOBS) jobs, $(VERILATOR_SLOTS) Verilator builds at a time ($(CI_CORES) cores, $(CI_MEM_GB) GB available)"
 	@start=$$(date +%s); $(MAKE) --no-print-directory -k -j$(CI_JOBS) TOP_JOBS=$(CI_TOP_JOBS) $(CI_STEPS) || true; \
 	  echo "ci: all steps ended after $$(( $$(date +%s) - start )) s"
-	@python3 dv/summary.py --title ci $(RESULTS) dv/known_failures.txt $(CI_NAMES)
+	@python3 dv/summary.py --title ci --times $(RESULTS) dv/known_failures.txt $(CI_NAMES)
 
 # Verilator -Wall and slang on each shipped build
 LINT_COMMANDS = \
@@ -117,15 +151,12 @@ elab:
 # Unit and top-level tests
 # Each test leaves its log and its exit status in $(RESULTS). A test listed in
 # dv/known_failures.txt is reported but does not fail the run. A test that
-# runs longer than TEST_TIMEOUT seconds is stopped and fails. A unit test's
-# time includes its wait for a Verilator build slot, which in make ci can
-# last while the top-level testbenches compile.
-TEST_TIMEOUT ?= 5400
-
-# The two longest coverage runs share the machine with the mutant builds in
-# make ci, where they get as little as a third of a core, so they are given
-# more wall-clock time. Each still stops on its own cycle watchdog.
-test-perf_acl test-top_cover_v6: TEST_TIMEOUT := 5400
+# runs longer than TEST_TIMEOUT seconds is stopped and fails.
+# The limit is set for make ci on two cores, where a unit test's time
+# includes its wait for a Verilator build slot while the top-level
+# testbenches compile, and a long coverage run shares its core with the
+# mutant builds. Every testbench also stops on its own cycle watchdog.
+TEST_TIMEOUT ?= 7200
 
 test:
 	@mkdir -p $(RESULTS)
@@ -138,8 +169,8 @@ define run_test
 	@echo "test $(1): started"
 	@start=$$(date +%s); set -o pipefail; \
 	  ( timeout -k 30 $(TEST_TIMEOUT) bash -c '$(subst ','\'',$(3))' ) > $(RESULTS)/$(1).log 2>&1; \
-	  echo $$? > $(RESULTS)/$(1).status; echo $$(( $$(date +%s) - start )) > $(RESULTS)/$(1).time
-	@echo "test $(1): $$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(RESULTS)/$(1).log | tail -n 1), exit $$(cat $(RESULTS)/$(1).status), $$(cat $(RESULTS)/$(1).time) s"
+	  echo $$? > $(RESULTS)/$(1).status; $(call clock_step,$(RESULTS)/$(1))
+	@echo "test $(1): $$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(RESULTS)/$(1).log | tail -n 1), exit $$(cat $(RESULTS)/$(1).status), $(call wall_time,$(1)) s"
 endef
 
 test-cmd:
@@ -153,7 +184,7 @@ test-lookup:
 	$(call run_test,lookup,lookup,BUILD_DIR=$(abspath $(BUILD))/lookup dv/unit/lookup/run.sh $(LOOKUP_TESTS))
 
 test-walk:
-	$(call run_test,walk,walk,dv/unit/walk/run.sh)
+	$(call run_test,walk,walk,BUILD_DIR=$(abspath $(BUILD))/walk JOBS=$(JOBS) dv/unit/walk/run.sh)
 
 test-alloc:
 	$(call run_test,alloc,alloc,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) --Mdir $(BUILD)/alloc/obj --top-module gr_alloc_tb -f dv/unit/alloc/gr_alloc_tb.f -o gr_alloc_tb && $(BUILD)/alloc/obj/gr_alloc_tb +verilator+rand+reset+2 +verilator+error+limit+1000000)
@@ -226,15 +257,17 @@ GEN_DEPENDS := $(wildcard dv/gen/*.py)
 
 # Date each testbench binary at the start of its build, so that a source
 # edited while the build runs makes the next make build it again.
+# Every top-level build compiles its start-up code (OPT_SLOW) at -O0, because
+# that code runs once per test and -O0 builds it faster.
 $(TOP_TB): $(TB_DEPENDS)
-	@mkdir -p $(TOP_DIR)
+	@mkdir -p $(TOP_DIR) $(RESULTS)
 	@echo "top: building the testbench with coverage"
 	@start=$$(date +%s); \
 	  $(VERILATOR) --binary --timing --timescale 1ns/1ps --assert --x-assign unique --x-initial unique \
-	  $(COVERAGE_FLAGS) -j $(TOP_JOBS) -Wno-fatal rtl/lint.vlt +incdir+dv/tests --top-module gr_fib_tb \
-	  --Mdir $(TOP_DIR)/obj $(TOP_SOURCES) $(ROUTE_COVERS) > $(TOP_DIR)/build.log 2>&1 || \
+	  $(COVERAGE_FLAGS) -j $(TOP_JOBS) -MAKEFLAGS "OPT_SLOW=-O0" -Wno-fatal rtl/lint.vlt +incdir+dv/tests \
+	  --top-module gr_fib_tb --Mdir $(TOP_DIR)/obj $(TOP_SOURCES) $(ROUTE_COVERS) > $(TOP_DIR)/build.log 2>&1 || \
 	  { tail -n 40 $(TOP_DIR)/build.log; exit 1; }; \
-	  touch -d @$$start $(TOP_TB); \
+	  $(call clock_step,$(RESULTS)/build-top); touch -d @$$start $(TOP_TB); \
 	  echo "top: testbench built in $$(( $$(date +%s) - start )) s"
 
 $(TABLES)/done: $(GEN_DEPENDS)
@@ -334,7 +367,7 @@ RUN_ACL_TOP = $(ACL_TOP_TB) +verilator+rand+reset+2
 # route testbench it is built with coverage, and with the cover points of
 # both builds.
 $(ACL_TOP_TB): $(TB_DEPENDS)
-	@mkdir -p $(ACL_TOP_DIR)
+	@mkdir -p $(ACL_TOP_DIR) $(RESULTS)
 	@echo "top: building the route-ACL testbench with coverage"
 	@start=$$(date +%s); \
 	  VERILATOR_OPT_FAST=-O1 $(VERILATOR) --binary --timing --timescale 1ns/1ps --assert \
@@ -342,7 +375,7 @@ $(ACL_TOP_TB): $(TB_DEPENDS)
 	  -MAKEFLAGS "OPT_SLOW=-O0" -Wno-fatal -DGR_TB_ACL rtl/lint.vlt +incdir+dv/tests \
 	  --top-module gr_fib_tb --Mdir $(ACL_TOP_DIR)/obj $(ACL_TOP_SOURCES) $(ROUTE_COVERS) $(ACL_COVERS) \
 	  > $(ACL_TOP_DIR)/build.log 2>&1 || { tail -n 40 $(ACL_TOP_DIR)/build.log; exit 1; }; \
-	  touch -d @$$start $(ACL_TOP_TB); \
+	  $(call clock_step,$(RESULTS)/build-top_acl); touch -d @$$start $(ACL_TOP_TB); \
 	  echo "top: route-ACL testbench built in $$(( $$(date +%s) - start )) s"
 
 test-top_acl_%: $(ACL_TOP_TB) $(TABLES)/done
@@ -370,6 +403,9 @@ ACL_TOP_ARGS_exact := +test=acl_exact +seed=1
 ACL_TOP_ARGS_counter_ids := +test=acl_counter_ids +seed=1
 ACL_TOP_ARGS_limits := +test=acl_limits +seed=1
 ACL_TOP_ARGS_order := +test=acl_order +seed=1
+ACL_TOP_ARGS_stash_race := +test=acl_stash_race +seed=1
+ACL_TOP_ARGS_stash_moves := +test=acl_stash_moves +seed=1
+ACL_TOP_ARGS_commit_race := +test=acl_commit_race +seed=1
 
 test-perf_acl: $(ACL_TOP_TB) $(TABLES)/done
 	$(call run_test,perf_acl,top_acl,$(call cover_run,$(RUN_ACL_TOP),$(ACL_TOP_DIR)/cov/perf_acl.dat) +test=perf_acl +seed=1 +table=$(TABLES)/small.routes +churn_file=$(TABLES)/small_churn.cmds)
@@ -388,14 +424,14 @@ POOL_TOP_DIR := $(BUILD)/top_pool
 POOL_TOP_TB := $(POOL_TOP_DIR)/obj/Vgr_fib_tb
 
 $(POOL_TOP_TB): $(TB_DEPENDS)
-	@mkdir -p $(POOL_TOP_DIR)
+	@mkdir -p $(POOL_TOP_DIR) $(RESULTS)
 	@echo "top: building the small-pool testbench with coverage"
 	@start=$$(date +%s); \
 	  $(VERILATOR) --binary --timing --timescale 1ns/1ps --assert --x-assign unique --x-initial unique \
-	  $(COVERAGE_FLAGS) -j $(TOP_JOBS) -Wno-fatal -DGR_SMALL_POOLS rtl/lint.vlt +incdir+dv/tests \
+	  $(COVERAGE_FLAGS) -j $(TOP_JOBS) -MAKEFLAGS "OPT_SLOW=-O0" -Wno-fatal -DGR_SMALL_POOLS rtl/lint.vlt +incdir+dv/tests \
 	  --top-module gr_fib_tb --Mdir $(POOL_TOP_DIR)/obj $(TOP_SOURCES) > $(POOL_TOP_DIR)/build.log 2>&1 || \
 	  { tail -n 40 $(POOL_TOP_DIR)/build.log; exit 1; }; \
-	  touch -d @$$start $(POOL_TOP_TB)
+	  $(call clock_step,$(RESULTS)/build-top_pool); touch -d @$$start $(POOL_TOP_TB)
 
 test-top_pool_%: $(POOL_TOP_TB)
 	$(call run_test,top_pool_$*,top_pool,$(call cover_run,$(POOL_TOP_TB) +verilator+rand+reset+2,$(POOL_TOP_DIR)/cov/top_pool_$*.dat) +test=pool_$* +seed=1)
@@ -412,7 +448,7 @@ TILE_MODELS := dv/unit/ram/fakeregfile_128x64.sv dv/unit/ram/fakeram7_2048x39.sv
 RUN_TILE_TOP = $(TILE_TOP_TB) +verilator+rand+reset+2
 
 $(TILE_TOP_TB): $(TB_DEPENDS) $(TILE_MODELS)
-	@mkdir -p $(TILE_TOP_DIR)
+	@mkdir -p $(TILE_TOP_DIR) $(RESULTS)
 	@echo "top: building the route-ACL testbench on the tile models with coverage"
 	@start=$$(date +%s); \
 	  VERILATOR_OPT_FAST=-O1 $(VERILATOR) --binary --timing --timescale 1ns/1ps --assert \
@@ -421,7 +457,7 @@ $(TILE_TOP_TB): $(TB_DEPENDS) $(TILE_MODELS)
 	  rtl/lint.vlt +incdir+dv/tests --top-module gr_fib_tb --Mdir $(TILE_TOP_DIR)/obj \
 	  $(TILE_MODELS) $(ACL_TOP_SOURCES) $(ROUTE_COVERS) $(ACL_COVERS) \
 	  > $(TILE_TOP_DIR)/build.log 2>&1 || { tail -n 40 $(TILE_TOP_DIR)/build.log; exit 1; }; \
-	  touch -d @$$start $(TILE_TOP_TB); \
+	  $(call clock_step,$(RESULTS)/build-top_tiles); touch -d @$$start $(TILE_TOP_TB); \
 	  echo "top: tile-model testbench built in $$(( $$(date +%s) - start )) s"
 
 test-tiles_%: $(TILE_TOP_TB) $(TABLES)/done
@@ -460,9 +496,9 @@ test-build_model:
 	$(call run_test,build_model,build,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) -DGR_TB_ALLOC_MODEL --Mdir $(BUILD)/build/obj_model --top-module tb_build -Idv/unit/build -f dv/unit/build/tb_build.f -o tb_build && $(BUILD)/build/obj_model/tb_build +verilator+rand+reset+2)
 
 # RAM wrappers in the macro mapping, with behavioural tile models, and as flops
-RAM_SOURCES := rtl/lint.vlt rtl/pkg/gr_pkg.sv rtl/prim/gr_ram_or_tree.sv rtl/prim/gr_ram_rf_group.sv \
+RAM_SOURCES := rtl/lint.vlt rtl/pkg/gr_ram_pkg.sv rtl/prim/gr_ram_or_tree.sv rtl/prim/gr_ram_rf_group.sv \
 	rtl/prim/gr_ram_sp_group.sv rtl/prim/gr_ram_1r1w.sv rtl/prim/gr_ram_sp.sv rtl/prim/gr_ram_1r1w_pack.sv \
-	dv/unit/ram/*.sv
+	dv/chk/gr_ram_sp_chk.sv dv/unit/ram/*.sv
 RAM_BUILD = $(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) -fno-inline \
 	--top-module tb_gr_ram $(RAM_SOURCES) -o tb_gr_ram
 
@@ -484,7 +520,7 @@ test-ram:
 
 # FIFO and skid buffer at the depths and widths of their instances
 # The testbench stops itself on a cycle watchdog.
-PRIM_SOURCES := rtl/lint.vlt rtl/pkg/gr_pkg.sv rtl/prim/gr_fifo.sv rtl/prim/gr_skid.sv dv/unit/prim/*.sv
+PRIM_SOURCES := rtl/lint.vlt rtl/pkg/gr_ram_pkg.sv rtl/pkg/gr_pkg.sv rtl/prim/gr_fifo.sv rtl/prim/gr_skid.sv dv/unit/prim/*.sv
 
 test-prim:
 	$(call run_test,prim,prim,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) \
@@ -492,13 +528,19 @@ test-prim:
 	  $(BUILD)/prim/obj/tb_gr_prim +verilator+rand+reset+2)
 
 # Deliberate one-line faults of the units whose own tests pass
-# The mutants of each catching test form one step, which starts after the
-# test's own step and takes that result as its baseline. A step runs up to
-# MUTANT_JOBS mutants at a time, with the jobs taken from the pool of the
-# calling make when there is one.
-MUTANT_JOBS ?= 3
+# The mutants of each catching test form one step. The table's run column
+# names the test that each mutant runs against, and the step starts after
+# the steps of those tests and takes their results as its baselines. A step
+# runs up to MUTANT_JOBS mutants at a time, one per core by default, with the
+# jobs taken from the pool of the calling make when there is one.
+MUTANT_JOBS ?= $(CI_JOBS)
 MUTANT_TESTS := build cmd acl aclupd lookup walk alloc nhop_upd cnt ram prim
 MUTANT_STEPS := $(addprefix mutants-,$(MUTANT_TESTS))
+MUTANT_TABLE := dv/mutants/table.tsv
+
+# Steps of the tests that the active rows of one catching test run against
+mutant_baselines = $(addprefix test-,$(shell awk -F '\t' '!/^#/ && $$10 !~ /^gone/ \
+	{ split($$8, test, "/"); split($$9, run, "/"); if (test[1] == "$(1)") print run[1] }' $(MUTANT_TABLE) | sort -u))
 
 mutants:
 	@mkdir -p $(RESULTS)
@@ -506,13 +548,16 @@ mutants:
 	@$(MAKE) --no-print-directory -k $(MUTANT_STEPS) || true
 	@python3 dv/summary.py --title mutants $(RESULTS) /dev/null $(MUTANT_STEPS)
 
-# Each mutant of the rebuilder recompiles its whole testbench, which took
-# about 40 minutes when the machine was shared with the other CI steps, so a
-# mutant may take up to MUTANTS_TIMEOUT seconds. A time-out is never a kill.
-MUTANTS_TIMEOUT ?= 3600
+# A mutant's wall-clock limit covers its wait for a Verilator build slot, its
+# build and its run. It is that of a test step, because on two cores a
+# rebuilder mutant can wait for the top-level builds as long as a unit test
+# does. A time-out is never a kill.
+MUTANTS_TIMEOUT ?= $(TEST_TIMEOUT)
 export MUTANTS_TIMEOUT
 
-mutants-%: test-%
+$(foreach test,$(MUTANT_TESTS),$(eval mutants-$(test): $(call mutant_baselines,$(test))))
+
+$(MUTANT_STEPS): mutants-%:
 	$(call run_step,mutants-$*,python3 dv/mutants/run.py --build $(BUILD)/mutants/$* --jobs $(MUTANT_JOBS) \
 	  --results $(RESULTS) --test $* $(MUTANT_UNITS))
 
@@ -524,12 +569,11 @@ FORMAL_JOBS := gr_order:lane0 gr_order:lane1 gr_order:cover gr_credit:lane0 \
 	gr_cuckoo:prove gr_cuckoo:moves gr_cuckoo:cover \
 	gr_walk_addr:level0 gr_walk_addr:level1 gr_walk_addr:cover
 
-FORMAL_TIMEOUT ?= 1500
-
-# Give the allocator proofs more time
-# Their deepest steps took 761 and 917 s in a shared CI run and passed
-# their 1500 s limit when more jobs shared the machine.
-formal-gr_alloc.prove formal-gr_alloc.cover: FORMAL_TIMEOUT := 2700
+# Time limit of each proof
+# The limit is set for make ci on two cores, where a proof can get as little
+# as a third of a core while the testbenches compile. The allocator cover
+# task used 367 CPU seconds in a shared eight-core CI run.
+FORMAL_TIMEOUT ?= 3600
 FORMAL_STEPS = $(foreach job,$(FORMAL_JOBS),formal-$(subst :,.,$(patsubst %:,%,$(job))))
 
 formal:

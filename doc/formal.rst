@@ -32,9 +32,8 @@ Running the proofs
 Run every proof from the repository root with ``make formal``. The target
 runs each task of each ``.sby`` file below into ``build/formal/`` and fails
 unless every task ends in PASS. A task that ends undecided or runs past
-its time limit fails as well. The limit is 1,500 s (``FORMAL_TIMEOUT`` in
-the Makefile), and 2,700 s for the ``prove`` and ``cover`` tasks of
-``gr_alloc.sby``. To run one task, give its file and task name, for
+its time limit fails as well. The limit is 3,600 s (``FORMAL_TIMEOUT`` in
+the Makefile), set for a ``make ci`` run on two cores. To run one task, give its file and task name, for
 example::
 
    make formal-gr_order.lane0
@@ -298,7 +297,8 @@ Cuckoo moves
 ------------
 
 The harness ``gr_cuckoo_harness`` drives the rule engine ``gr_aclupd``
-alone. At the small parameter set it has 2 tables, 2 buckets per way, 2
+together with the classifier's stash (``gr_acl_stash``), which the engine
+writes and reads. At the small parameter set it has 2 tables, 2 buckets per way, 2
 slots per bucket, a stash of 2 entries, paths of at most 4 moves, 4 staged
 changes and 3-bit rule identifiers. The harness starts in reset and never
 resets again. The command input is free within these rules:
@@ -319,9 +319,10 @@ it is presented.
 The harness follows the lane copies as the lanes see them. It keeps the
 identifier, state and generation of every bucket slot from the bucket
 writes (``wr_all`` included), applied ``ACL_WR_LAT`` cycles after they are
-presented, when they land in the tiles. It reads the stash from
-``tbl.stash`` and the generation from ``tbl.committed_gen`` in the cycle in
-which a lookup would sample the tiles, and forms the set of identifiers
+presented, when they land in the tiles. It reads the stash entries from
+``gr_acl_stash``, where stash writes land with the same latency, and the
+generation from ``tbl.committed_gen`` in the cycle in which a lookup would
+sample the tiles, and forms the set of identifiers
 that a lookup finds (visible) and the set that any slot holds (held). The
 slots hold arbitrary values until the initialization sweep writes them.
 In every cycle in which ``acl_init_done`` is high and was high in the
@@ -434,8 +435,10 @@ testbenches compile it.
 The file ``formal/gr_cuckoo_sva.sv`` binds ``gr_cuckoo_sva`` into
 ``gr_aclupd`` and states the two cuckoo properties as concurrent
 assertions at the full size. It keeps a count of the visible and holding
-slots of every identifier, and the rule engine's unit testbench
-(``make test-aclupd``) compiles it, so every move made there is checked.
+slots of every identifier, and follows the stash from the engine's stash
+writes, applied with the bucket write latency. The rule engine's unit
+testbench (``make test-aclupd``) compiles it, so every move made there is
+checked.
 
 Findings
 --------

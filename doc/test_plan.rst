@@ -1162,7 +1162,33 @@ Test                 What it checks                                        Stimu
                      withdrawn entries only. With the stage full, a
                      second delete of one identifier gets Not found and
                      a first delete of another gets Stage full
+``acl_stash_race``   An insert into a full bucket pair whose moves end in  Directed, two keys per clock
+                     the stash, with a key on a rule of the pair in each   on the ten rules of one key
+                     lane and cycle, so that keys meet every move and the
+                     stash write in their cycle and the next. Five rounds
+                     in fresh tables with one history shift the order of
+                     the keys by two rules each, so every rule is looked
+                     up in every cycle of the writes
+``acl_stash_moves``  16 inserts of one hashed key after its two buckets    Keys at two per clock on the
+                     are full, each ending a path of moves in the stash,   rules of the table
+                     beside 32 rules of other keys in the table. No key
+                     port bubble is allowed while they run
+``acl_commit_race``  A commit queued right behind staged deletes of rules  Eight rounds of 1 to 8
+                     in a full bucket pair and staged inserts that land    inserts, a key on each lane in
+                     in the stash, some on the hosts of the deleted        every cycle
+                     rules. A live rule of rank 1 covers every key, so a
+                     lookup that saw the deletes without the inserts
+                     returns it
 ===================  ====================================================  ==============================
+
+The three stash tests passed on the RTL of the commit that added them, with
+one seed each (``make test-top_acl_<name>``). ``acl_stash_race`` checked
+4,470 keys and 72 commands (9,974 checks), ``acl_stash_moves`` 3,768 keys
+and 76 commands with no key port bubble (8,577 checks), and
+``acl_commit_race`` 10,200 keys and 149 commands (21,672 checks), of which
+2,916 returned the view before a commit and 807 the view after it where the
+two differ. The cover point ``path_to_stash`` counted 10, 16 and 36 paths in
+these runs, one for each insert that the tests send into a full bucket pair.
 
 Measured targets of the route-ACL build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1188,9 +1214,10 @@ Not covered in the route-ACL build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * Counter wrap at 2^32 packets and 2^48 bytes.
-* A lookup that reads a rule while the displacement engine moves it is run
-  (``acl_stash`` streams keys during the moves), but nothing forces a key to
-  meet a moving rule.
+* The cycle of each move and of the stash write cannot be seen at the ports.
+  ``acl_stash_race`` looks up every rule in every cycle of the insert only if
+  the engine takes the same cycles in each of its rounds, which are run from
+  one history in fresh tables to make that so.
 * The 16-cycle bound on a counter read and the cycle bounds of the rule
   engine are not measured.
 
@@ -1225,10 +1252,12 @@ testbench makefile sets from ``ACL_LAT`` and which gives ``ACL_WR_LAT`` and
 ``ACL_RD_LAT`` that one value. No other build uses it. The cases are the same
 at every latency, and the expected command times follow the latency.
 
-A bucket write presented in cycle t lands at the end of cycle
-t + ``ACL_WR_LAT`` - 1. Besides the model checks, the testbench fails a run
+A bucket or stash write presented in cycle t lands at the end of cycle
+t + ``ACL_WR_LAT`` - 1. The testbench holds the classifier's stash module
+(``gr_acl_stash``), which the engine writes and reads as it does in the
+block. Besides the model checks, the testbench fails a run
 when a completion is first offered in a cycle at whose end the last bucket
-write has not landed, when a command is accepted in or before the cycle in
+or stash write has not landed, when a command is accepted in or before the cycle in
 which that write lands, and when the committed generation flips before every
 earlier write has landed. The
 rule engine's checker (``dv/chk/gr_aclupd_chk.sv``) asserts the same three
@@ -1359,11 +1388,24 @@ Mutation table
 
 The mutation table (``dv/mutants/table.tsv``) holds 59 one-line faults. Each
 row gives the file, the line, the old and the new text, the operator, the
-class (control or datapath), the catching test and a status of active,
-waived or gone. Ten rows are gone, because their line has gone or the fault
-does not build, so 49 rows are run. ``make mutants-<test>`` applies each
-active row of that catching test to a copy of the RTL under
-``build/mutants`` and runs the test's own make target in the copy.
+class (control or datapath), the catching test, the test it runs against
+and a status of active, waived or gone. Ten rows are gone, because their
+line has gone or the fault does not build, so 49 rows are run.
+``make mutants-<test>`` applies each active row of that catching test to a
+copy of the RTL under ``build/mutants`` and runs the make target of the
+row's run test in the copy. A new row starts with its catching test as
+its run test. The run test may be changed to a shorter unit test once that
+test has been seen to kill the row on its own. The step starts
+after the steps of its run tests, whose results on the unmodified RTL are
+its baselines, so a row is only run against a test that has passed.
+
+A step runs one mutant per core by default (``MUTANT_JOBS``), and inside
+``make ci`` it takes these jobs from the make job pool. A mutant build that
+waits for a Verilator build slot hands its job back to the pool until it
+holds the slot. Each mutant is stopped after ``MUTANTS_TIMEOUT`` seconds
+(5,400, as for a test step), and a time-out fails the step and is never
+counted as a kill. A kill is a failed check or a testbench watchdog. A
+build error fails the step too.
 
 New rows are drawn by ``dv/mutants/draw.py``, which only appends to the
 table. It draws lines with a fixed random source and takes each fault from
@@ -1544,7 +1586,7 @@ Continuous integration
 
 ``bash .ci/run`` installs what is missing and then runs ``make ci``. Every
 check is a make target of its own, and ``make ci`` runs all of them in one
-``make -k -j8``: lint, elab, every unit and top-level test, every SymbiYosys
+``make -k`` with ``CI_JOBS`` jobs: lint, elab, every unit and top-level test, every SymbiYosys
 task (``formal-<file>.<task>``, for example ``formal-gr_alloc.prove``), the
 mutants of each catching test (``mutants-<test>``, for example
 ``mutants-build``) and the coverage report. Make starts the goals in the
@@ -1552,7 +1594,11 @@ order given, so the longest chains are named first: the tile-model build
 with its ``lookup`` test, the two coverage testbench builds with their longest
 tests (``perf_acl`` and ``cover_v6``),
 the small-pool build, the rebuilder test with its mutants, and the allocator
-proofs. The coverage step comes last, because it only waits for the
+proofs. Note that make starts these builds first but not the tests that
+follow them: a goal whose prerequisites were still being built when make
+passed it is taken up only when make's scan of the goal list comes round
+to it again, so the long tests and the mutant steps start after the
+tile-model build has ended. The coverage step comes last, because it only waits for the
 top-level test steps and merges their data files. The mutant
 runner takes further jobs from the make jobserver as they come free. Without
 a jobserver it runs ``MUTANT_JOBS`` at a time.
@@ -1562,9 +1608,9 @@ models) is built once and shared by all of its tests. Every variant is
 built with coverage, so their test runs are also the coverage runs and no
 top-level test runs twice. A unit testbench is built once by its
 test target and reused by the seeds and parameter sets of that target. A
-mutant step starts when the test step of the same name has ended, and takes
-that result as its baseline, so no unit test runs twice on the unmodified
-sources. Each mutant runs the same make target in a copy of the sources, so
+mutant step starts when the steps of the tests that its rows run against
+(the table's run column) have ended, and takes their results as its
+baselines, so no unit test runs twice on the unmodified sources. Each mutant runs the same make target in a copy of the sources, so
 its build and run commands are exactly those of the baseline. Every mutant
 needs its own model build, because its RTL differs, but ccache serves every
 generated C++ file that the fault leaves unchanged. The cache is kept in
@@ -1590,34 +1636,201 @@ Verilator builds are the largest users of memory. The wrapper
 ``.ci/bin/verilator``, which the makefile puts first on the path, lets only
 ``VERILATOR_SLOTS`` builds run at a time and holds the slot until the C++
 build of the model is done. One top-level model built with ``-j 2`` needs
-2.5 GB at its peak. The wrapper builds the model code at ``-O1`` unless the
-recipe names its own level. At ``-O0`` the rebuilder testbench compiles
-about twice as fast but runs several times slower, so ``-O1`` is kept. A
-recipe that names its own levels must keep ``OPT_SLOW`` different from
-``OPT_FAST``, because the two precompiled headers would otherwise share one
-ccache entry and a mutant would miss on every object. The wrapper also
-passes ``--output-groups 0``. Without it Verilator concatenates the generated
-C++ into one file per build job, which leaves one compiler busy with most of
-a large testbench and defeats the compiler cache.
+2.5 GB at its peak. A build that waits for a slot hands its make job back to
+the jobserver of the calling make, so that another step runs meanwhile, and
+takes a job again once it holds the slot. The wrapper builds the model code
+at ``-O1`` unless the recipe names its own level. At ``-O0`` the rebuilder
+testbench compiles about twice as fast but runs several times slower, so
+``-O1`` is kept. The top-level testbenches compile the code that runs only
+once, at the start of a run (``OPT_SLOW``), at ``-O0``. A recipe that names
+its own levels must keep ``OPT_SLOW`` different from ``OPT_FAST``, because
+the two precompiled headers would otherwise share one ccache entry and a
+mutant would miss on every object. The wrapper also passes
+``--output-groups 0``. Without it Verilator concatenates the generated C++ into one file per
+build job, which leaves one compiler busy with most of a large testbench and
+defeats the compiler cache.
 
-You can change the limits on the make command line.
+``make ci`` sizes its job counts from the cores that it may use
+(``nproc``, which follows ``taskset``) and the available memory
+(``MemAvailable`` in ``/proc/meminfo``). The time limits of the tests and
+proofs are set for a run on two cores. You can change each of these
+figures on the make command line.
 
-===================  =======  ==============================================
-Variable             Default  Meaning
-===================  =======  ==============================================
-``CI_JOBS``          8        Jobs of ``make ci``
-``VERILATOR_SLOTS``  5        Verilator builds at a time
-``JOBS``             2        C++ compile jobs of one Verilator build
-``TOP_JOBS``         2        C++ compile jobs of the route and route-ACL
-                              testbench builds, ``JOBS`` unless set
-``CI_TOP_JOBS``      4        ``TOP_JOBS`` in ``make ci``
-``TEST_TIMEOUT``     5400     Seconds before a test is stopped and fails
-``FORMAL_TIMEOUT``   1500     Seconds before a proof is stopped and fails,
-                              2700 for the two allocator proofs
-``MUTANTS_TIMEOUT``  3600     Seconds per mutant run (environment variable)
-``MUTANT_JOBS``      3        Mutants run at a time by one mutant step
-===================  =======  ==============================================
+===================  ==================  =====================================
+Variable             Default             Meaning
+===================  ==================  =====================================
+``CI_CORES``         ``nproc``           Cores of ``make ci``
+``CI_MEM_GB``        MemAvailable        Available memory of ``make ci``, in
+                                         whole GB
+``CI_JOBS``          ``CI_CORES``        Jobs of ``make ci``
+``VERILATOR_SLOTS``  ``CI_MEM_GB`` / 3,  Verilator builds at a time, at least 1
+                     at most
+                     ``CI_CORES``
+``JOBS``             2                   C++ compile jobs of one Verilator
+                                         build
+``TOP_JOBS``         ``JOBS``            C++ compile jobs of each top-level
+                                         testbench build
+``CI_TOP_JOBS``      ``CI_CORES`` / 2,   ``TOP_JOBS`` in ``make ci``
+                     at least 2
+``TEST_TIMEOUT``     7200                Seconds before a test is stopped and
+                                         fails
+``FORMAL_TIMEOUT``   3600                Seconds before a proof is stopped and
+                                         fails
+``MUTANTS_TIMEOUT``  ``TEST_TIMEOUT``    Seconds per mutant, its wait for a
+                                         build slot included
+``MUTANT_JOBS``      ``CI_JOBS``         Mutants run at a time by one mutant
+                                         step
+===================  ==================  =====================================
 
 To rerun a single step, call its target, for example
 ``make formal-gr_order.lane0`` or ``make test-top_random1``. ``make formal``
 runs every proof, and ``make -j8 formal`` runs them in parallel.
+
+Run times
+~~~~~~~~~
+
+The table gives the wall and CPU seconds of every step and of the four
+top-level testbench builds (``build-<variant>``) from two clean-clone runs
+of ``bash .ci/run`` with an empty HOME on the same sources, one on eight
+cores with nothing else running and one held to two cores with ``taskset -c
+0,1``. ``make ci`` prints the columns of a run as its closing table. The
+two-core run was stopped after 1 h 47 min, when every mutant step waited
+for a make job that would not come (see the README's known issues), so its
+mutant steps, the ``tiles_churn`` test and the coverage step are marked
+stopped, and its total counts only the steps that ended. A unit test's
+time includes its own model build. The wall time of a step includes its
+wait for a Verilator build slot, and the CPU time counts only the
+processes of the step. Steps are sorted by their CPU time on eight cores.
+
+==============================  =============  =============  =============  =============
+Step                            Wall, 8 cores  CPU, 8 cores   Wall, 2 cores  CPU, 2 cores
+==============================  =============  =============  =============  =============
+``build-top_tiles``             1034           1231           1225           1233
+``build-top_acl``               729            781            805            800
+``build_model``                 480            596            570            565
+``build_lat``                   419            567            533            543
+``mutants-ram``                 459            546            stopped
+``build``                       526            540            601            603
+``mutants-build``               172            512            stopped
+``mutants-alloc``               534            451            stopped
+``build-top``                   410            423            414            413
+``top_cover_v6``                406            382            372            372
+``formal-gr_alloc.cover``       382            378            422            421
+``ram``                         374            369            370            366
+``formal-gr_alloc.prove``       322            319            356            355
+``build-top_pool``              321            317            335            332
+``perf_acl``                    337            313            279            279
+``acl``                         290            298            358            358
+``mutants-walk``                504            290            stopped
+``mutants-acl``                 126            259            stopped
+``top_cover_v4``                224            218            221            221
+``cmd``                         203            200            228            229
+``elab``                        168            196            176            190
+``aclupd_lat5``                 163            189            162            162
+``tiles_lookup``                184            167            129            129
+``mutants-cmd``                 82             161            stopped
+``lookup``                      157            160            169            169
+``top_cover_stall``             152            149            162            162
+``aclupd``                      142            143            187            187
+``aclupd_lat1``                 113            139            136            136
+``alloc``                       146            137            144            145
+``top_blocks_v6``               129            128            132            132
+``formal-gr_cuckoo.cover``      130            126            111            111
+``top_blocks_v4``               118            118            119            119
+``formal-gr_alloc_node.prove``  118            117            98             98
+``walk``                        157            110            120            120
+``mutants-aclupd``              466            109            stopped
+``perf``                        109            105            113            113
+``mutants-lookup``              470            104            stopped
+``top_acl_lookup``              87             86             83             83
+``tiles_churn``                 85             85             stopped
+``aclupd_smoke``                68             70             79             78
+``tiles_acl_commit``            52             52             50             50
+``formal-gr_cuckoo.moves``      49             49             42             42
+``top_blocks_cover``            46             47             46             46
+``mutants-prim``                312            40             stopped
+``tiles_node_group``            38             38             40             39
+``top_acl_random1``             35             35             28             29
+``lint``                        34             34             30             30
+``top_cover_reset``             34             34             37             36
+``top_acl_fill``                31             31             31             31
+``top_acl_commit``              30             30             24             24
+``top_group_limits``            29             30             31             32
+``formal-gr_overlap.cover``     29             29             23             23
+``nhop_upd``                    84             29             31             30
+``top_lookup``                  27             27             25             25
+``top_pool_drain_level2``       28             27             27             26
+``mutants-nhop_upd``            421            26             stopped
+``formal-gr_cuckoo.prove``      25             25             22             21
+``top_acl_counters``            24             24             23             23
+``cnt``                         76             23             25             25
+``tiles_random``                23             23             20             20
+``top_pool_drain``              23             22             24             25
+``formal-gr_overlap.prove``     21             21             20             20
+``top_route``                   21             21             19             19
+``prim``                        19             20             20             20
+``top_dense``                   20             20             17             16
+``top_pool_split32``            18             18             19             19
+``formal-gr_order.lane0``       16             16             15             15
+``formal-gr_order.lane1``       17             16             15             15
+``tiles_ecmp_race``             16             16             17             18
+``top_acl_commit_race``         15             15             14             14
+``top_acl_generation``          15             15             14             15
+``top_acl_limits``              15             15             13             14
+``top_acl_reset``               15             15             14             13
+``top_acl_reset_traffic``       14             14             15             15
+``top_errors``                  13             13             13             13
+``top_fill``                    12             13             14             14
+``top_pool_churn``              14             13             12             12
+``formal-gr_epoch``             12             12             13             12
+``top_acl_exact``               11             12             12             12
+``top_acl_stage``               11             12             10             10
+``top_random3``                 11             12             13             12
+``top_random2``                 10             11             11             11
+``top_reset_command``           11             11             12             12
+``top_acl_stash_moves``         10             10             9              9
+``top_acl_stash_race``          10             10             9              10
+``top_pool_refill``             10             10             11             10
+``top_random1``                 10             10             11             10
+``mutants-cnt``                 7              9              stopped
+``top_acl_stash``               9              9              9              9
+``top_acl_order``               8              8              8              7
+``top_acl_ranges``              8              8              7              7
+``top_acl_actions``             7              7              6              6
+``top_acl_priority``            7              7              7              7
+``top_acl_counter_ids``         6              6              7              6
+``top_acl_edges``               6              6              6              6
+``top_acl_smoke``               6              6              6              6
+``formal-gr_alloc_node.cover``  5              5              5              5
+``top_acl_discard``             5              5              6              6
+``top_acl_tuple``               5              5              5              5
+``top_barrier``                 5              5              4              5
+``top_hash_change``             5              5              6              6
+``top_ipv4_upper``              6              5              5              5
+``top_reset``                   4              5              5              5
+``csr``                         4              4              3              3
+``top_acl_registers``           4              4              4              4
+``top_ecmp``                    5              4              4              4
+``top_pool_exhaust``            4              4              4              4
+``top_reset_values``            4              4              4              5
+``coverage``                    3              3              stopped
+``formal-gr_order.cover``       3              3              2              2
+``top_ecmp_race``               3              3              3              3
+``top_fanout``                  2              3              2              3
+``top_held_beats``              3              3              3              3
+``top_init_time``               3              3              3              3
+``top_pool_limbo``              3              3              2              2
+``top_pool_v6_path``            3              3              3              3
+``top_ready_valid``             3              3              3              3
+``top_field_limits``            2              2              2              2
+``top_registers``               2              2              2              1
+``top_smoke``                   2              2              2              2
+``top_unsupported``             2              2              2              2
+``formal-gr_credit.lane0``      1              1              1              1
+``formal-gr_credit.lane1``      1              1              1              1
+``formal-gr_credit.ready``      1              1              1              1
+``formal-gr_walk_addr.cover``   1              1              1              1
+``formal-gr_walk_addr.level0``  2              1              1              1
+``formal-gr_walk_addr.level1``  1              1              2              1
+Total                           13474          12797          10297          10307
+==============================  =============  =============  =============  =============

@@ -1,4 +1,5 @@
 dv/unit/aclupd_smoke/gr_aclupd_smoke_tb.vlt
+rtl/pkg/gr_ram_pkg.sv
 rtl/pkg/gr_pkg.sv
 rtl/if/gr_cmd_if.sv
 rtl/if/gr_acl_tbl_if.sv
@@ -16,6 +17,7 @@ rtl/acl/gr_aclupd_dir.sv
 rtl/acl/gr_aclupd_stage.sv
 rtl/acl/gr_aclupd_path.sv
 rtl/acl/gr_aclupd_stash.sv
+rtl/acl/gr_acl_stash.sv
 rtl/acl/gr_aclupd_insert.sv
 rtl/acl/gr_aclupd_norm.sv
 rtl/acl/gr_aclupd.sv
