@@ -159,6 +159,12 @@ Only the first rising edge of a run is skipped, because the design starts
 from random register values. The ``reset`` and ``acl_reset`` tests count
 these checks and require exactly one per cycle of the reset plus four.
 
+The initialization takes 4,104 cycles from the units leaving reset, so
+``key0_tready``, ``key1_tready`` and ``cmd_tready`` must first rise in cycle
+4,104 + ``RESET_STAGES`` (4,108). The ``reset``, ``acl_reset``,
+``init_time`` and ``reset_command`` tests check this cycle after each of
+their resets, in both builds where the test runs in both.
+
 Tests
 -----
 
@@ -261,9 +267,10 @@ Test               What it checks                                       Stimulus
                    ``tvalid`` with the result queue full, and requires  paused, keys at 30 percent, one
                    at least 50 such checks with ``tready`` low per      or two results released every 7
                    lane                                                 to 26 cycles
-``init_time``      Initialization within 6,500 cycles after the first   Two resets in traffic at random
-                   reset and after two resets raised while keys and     points, with the result port of
-                   commands are offered. A key on each lane and a       lane 1 throttled
+``init_time``      Initialization in exactly 4,104 cycles after the     Two resets in traffic at random
+                   reset tree, within 6,500, after the first reset      points, with the result port of
+                   and after two resets raised while keys and           lane 1 throttled
+                   commands are offered. A key on each lane and a
                    command are offered from the first cycle after
                    reset, and a STATUS read is offered in the cycle in
                    which the first reset's initialization ended. The
@@ -695,10 +702,6 @@ Not covered
 * Pool full on the shipped pool sizes, and Too large. Pool full is reached
   only in the small-pool build, and only at levels 1 and 2 of IPv4 routes.
 * Codes 7, 8 and 9 belong to the route-ACL build.
-* The initialization time is checked against the bound of 6,500 cycles
-  only. The 4,104 cycles that the specification gives for the shipped pool
-  sizes are printed, because it does not say from which cycle to which they
-  count.
 * A backdoor-loaded table takes no route commands, so the route tests build
   their tables by command.
 

@@ -273,6 +273,14 @@ module gr_fib_tb;
   bit reset_sampled = 0;
   longint reset_closed_checks = 0;
 
+  // Initialization time
+  // The specification gives 4,104 cycles from the units leaving reset to
+  // the key and command ports opening, so key0_tready, key1_tready and
+  // cmd_tready must first rise in cycle INIT_CYCLES + RESET_STAGES.
+  localparam longint INIT_CYCLES = 4104;
+  longint cycles_since_fall = 0;
+  longint first_open[3] = '{-1, -1, -1};
+
   always @(posedge clk) begin
     if (reset_sampled && (rst || reset_since_fall < gr_pkg::RESET_STAGES)) begin
       logic [10:0] open;
@@ -300,6 +308,19 @@ module gr_fib_tb;
       reset_sampled <= 1;
       reset_since_fall <= 0;
     end else if (reset_since_fall <= gr_pkg::RESET_STAGES) reset_since_fall <= reset_since_fall + 1;
+  end
+
+  always @(posedge clk) begin
+    logic [2:0] ready;
+    ready = {command_if.tready, key_if[1].tready, key_if[0].tready};
+    if (rst) begin
+      cycles_since_fall <= 0;
+      first_open <= '{-1, -1, -1};
+    end else begin
+      cycles_since_fall <= cycles_since_fall + 1;
+      for (int p = 0; p < 3; p++)
+        if (ready[p] === 1'b1 && first_open[p] < 0) first_open[p] <= cycles_since_fall;
+    end
   end
 
   // Poll STATUS until initialization is done

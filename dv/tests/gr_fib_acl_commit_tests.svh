@@ -440,6 +440,7 @@ task automatic test_acl_reset();
                 "STATUS during initialization: seen %08h resp %0d", value, resp));
     model.check(keys[0].busy() && keys[1].busy() && commands.busy(),
                 "key and rule insert held during initialization");
+    check_init_time($sformatf("ACL reset %0d", round));
     wait_ready();
     wait_commands();
     wait_keys();

@@ -1220,6 +1220,29 @@ task automatic access_at_open(logic [31:0] seed_value, logic [11:0] read_address
   registers.idle();
 endtask
 
+// Check the cycle in which the key and command ports first open after reset
+// Waits up to the 6,500-cycle bound and a margin, so a port that never opens
+// fails here rather than at the watchdog.
+task automatic check_init_time(string what);
+  string port[3] = '{"key0_tready", "key1_tready", "cmd_tready"};
+  longint expected;
+  expected = INIT_CYCLES + gr_pkg::RESET_STAGES;
+  while (!rst && cycles_since_fall < 8000 &&
+         (first_open[0] < 0 || first_open[1] < 0 || first_open[2] < 0))
+    @(negedge clk);
+  for (int p = 0; p < 3; p++) begin
+    step($sformatf("%s: %s first high in cycle %0d after rst fell, expected %0d", what, port[p],
+                   first_open[p], expected));
+    model.check(first_open[p] == expected, $sformatf(
+                "%s: %s first high in cycle %0d after rst fell, expected %0d",
+                what,
+                port[p],
+                first_open[p],
+                expected
+                ));
+  end
+endtask
+
 // Reset alone and in traffic, one cycle long and longer, and accesses in the
 // first cycle out of reset
 task automatic test_reset();
@@ -1275,6 +1298,7 @@ task automatic test_reset();
                 "STATUS during initialization: seen %08h resp %0d", value, resp));
     model.check(keys[0].busy() && keys[1].busy() && commands.busy(),
                 "key and command held during initialization");
+    check_init_time($sformatf("reset %0d", round));
     wait_ready();
     wait_commands();
     wait_keys();
