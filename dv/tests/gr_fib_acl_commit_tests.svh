@@ -396,6 +396,7 @@ task automatic test_acl_reset();
   for (int round = 0; round < 2; round++) begin
     int unsigned length;
     longint checks_before;
+    logic [15:0] tag;
     length = round == 0 ? 1 : 2 + random.below(7);
     step($sformatf("rules, counters and traffic ahead of reset %0d", round));
     rules.delete();
@@ -412,10 +413,15 @@ task automatic test_acl_reset();
     results[0].set_backpressure(70, 5, 100);
     start_acl_feeder(rules);
     repeat (500 + random.below(3000)) @(negedge clk);
+
+    // Send one more rule insert and raise reset just after it is taken
+    tag = acl_insert(make_rule(0, 1320, 20, ACTION_PERMIT, vrf, FAMILY_IPV4, ipv4(10, 16, 20, 0), 24));
+    wait_taken(tag, $sformatf("ACL reset %0d", round));
     stop_feeder();
 
     step($sformatf("reset of %0d cycles with keys, rule commands and results in flight", length));
     @(negedge clk);
+    check_in_flight(tag, $sformatf("ACL reset %0d", round));
     checks_before = reset_closed_checks;
     raise_reset();
     installed.delete();

@@ -1220,6 +1220,32 @@ task automatic access_at_open(logic [31:0] seed_value, logic [11:0] read_address
   registers.idle();
 endtask
 
+// Tell whether the command of one tag has been taken and not yet completed
+function automatic bit command_in_flight(logic [15:0] tag);
+  foreach (model.outstanding[i]) if (model.outstanding[i].tag == tag) return 1;
+  return 0;
+endfunction
+
+// Wait until one command has been taken, so that reset can meet it in flight
+task automatic wait_taken(logic [15:0] tag, string what);
+  longint start;
+  start = cycle;
+  while (!command_in_flight(tag) && cycle - start < 20000) @(negedge clk);
+  model.check(command_in_flight(tag), $sformatf(
+              "%s stimulus: command %04h not taken within 20000 cycles", what, tag));
+endtask
+
+// Check that keys on both lanes and the given command are in flight
+function automatic void check_in_flight(logic [15:0] tag, string what);
+  step($sformatf("%s: %0d and %0d keys and %0d commands in flight, command %04h among them %0d",
+                 what, model.lane_queue[0].size(), model.lane_queue[1].size(),
+                 model.outstanding.size(), tag, command_in_flight(tag)));
+  model.check(model.lane_queue[0].size() != 0 && model.lane_queue[1].size() != 0 &&
+                  command_in_flight(tag), $sformatf(
+              "%s stimulus: keys on both lanes and command %04h in flight as reset rises", what, tag
+              ));
+endfunction
+
 // Check the cycle in which the key and command ports first open after reset
 // Waits up to the 6,500-cycle bound and a margin, so a port that never opens
 // fails here rather than at the watchdog.
@@ -1252,6 +1278,7 @@ task automatic test_reset();
     bit traffic;
     int unsigned length;
     longint checks_before;
+    logic [15:0] tag;
     traffic = round == 1 || round == 2;
     length = round < 2 ? 1 : 2 + random.below(7);
     if (traffic) begin
@@ -1264,6 +1291,10 @@ task automatic test_reset();
       results[0].set_backpressure(70, 5, 100);
       start_feeder();
       repeat (500 + random.below(3000)) @(negedge clk);
+
+      // Send one more route add and raise reset just after it is taken
+      tag = add_route(2, FAMILY_IPV4, 24, ipv4(10, 1, round, 0), hop_target(1));
+      wait_taken(tag, $sformatf("reset %0d", round));
       stop_feeder();
     end else begin
       step($sformatf("idle ahead of reset %0d", round));
@@ -1274,6 +1305,9 @@ task automatic test_reset();
     if (traffic) step($sformatf("reset of %0d cycles with keys and commands in flight", length));
     else step($sformatf("reset of %0d cycles alone", length));
     @(negedge clk);
+    if (traffic) check_in_flight(tag, $sformatf("reset %0d", round));
+    else
+      model.check(model.idle(), $sformatf("reset %0d stimulus: nothing in flight", round));
     checks_before = reset_closed_checks;
     raise_reset();
     installed.delete();
