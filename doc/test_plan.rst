@@ -163,7 +163,7 @@ The initialization takes 4,104 cycles from the units leaving reset, so
 ``key0_tready``, ``key1_tready`` and ``cmd_tready`` must first rise in cycle
 4,104 + ``RESET_STAGES`` (4,108). The ``reset``, ``acl_reset``,
 ``init_time`` and ``reset_command`` tests check this cycle after each of
-their resets, in both builds where the test runs in both.
+their resets. The ``reset`` test runs in both builds, so both are checked.
 
 Tests
 -----
@@ -210,10 +210,10 @@ Test           What it checks                                        Stimulus
 ``reset``      A reset alone and one with keys, commands and         Four rounds: alone and in
                results in flight, each of one cycle and of 2 to 8    traffic with a one-cycle reset,
                cycles. A key on each lane, a next-hop write, a       then in traffic and alone with
-               HASH_SEED write and an ID read are offered in cycle   2 to 8 cycles, at random points
-               4. Both register channels must be taken in that
-               cycle, and the keys and the command wait for
-               initialization. Tables and registers return to
+               HASH_SEED write and an ID read are offered in cycle   2 to 8 cycles. In traffic, reset
+               4. Both register channels must be taken in that       is sampled four cycles after a
+               cycle, and the keys and the command wait for          route add is taken, after 500 to
+               initialization. Tables and registers return to        3,500 cycles of keys
                their initial state
 ``random``     Random route, next-hop, ECMP, barrier and malformed   Fixed seeds, backpressure on
                commands with keys on both lanes                      every output
@@ -1135,11 +1135,11 @@ Test                 What it checks                                        Stimu
 ``acl_counters``     Counter read-and-clear with two hits per clock on     50,000 keys at full rate, reads
                      one rule and on 64 rules, reads during traffic. The   every 20 to 450 cycles
                      reads must add up to the keys and bytes sent
-``acl_reset``        Reset with rule commands, keys and counts in flight,  Two rounds at random points,
-                     then a key on each lane, a rule insert, a HASH_SEED   resets of one cycle and of 2 to
-                     write and an ACL_STATE read offered in cycle 4, the   8 cycles
-                     register channels taken in that cycle. Rules,
-                     tuples and counters are cleared
+``acl_reset``        Reset with rule commands, keys and counts in flight,  Two rounds, resets of one
+                     then a key on each lane, a rule insert, a HASH_SEED   cycle and of 2 to 8 cycles,
+                     write and an ACL_STATE read offered in cycle 4, the   each sampled four cycles after
+                     register channels taken in that cycle. Rules,         a rule insert is taken, after
+                     tuples and counters are cleared                       500 to 3,500 cycles of keys
 ``acl_exact``        Tuples that hash the protocol and both ports, IPv4    Directed edge keys, then 3,000
                      and IPv6 tuples with both lengths set, rules longer   random keys with one field
                      than their tuple in one hashed key, and prefix bits   moved by one
