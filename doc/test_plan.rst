@@ -159,11 +159,13 @@ Only the first rising edge of a run is skipped, because the design starts
 from random register values. The ``reset`` and ``acl_reset`` tests count
 these checks and require exactly one per cycle of the reset plus four.
 
-The initialization takes 4,104 cycles from the units leaving reset, so
-``key0_tready``, ``key1_tready`` and ``cmd_tready`` must first rise in cycle
-4,104 + ``RESET_STAGES`` (4,108). The ``reset``, ``acl_reset``,
-``init_time`` and ``reset_command`` tests check this cycle after each of
-their resets. The ``reset`` test runs in both builds, so both are checked.
+The ports open when initialization ends. ``cmd_tready`` must first be high
+in cycle ``RESET_STAGES`` + 4,097 (4,101) and ``key0_tready`` and
+``key1_tready`` in cycle ``RESET_STAGES`` + 4,098 (4,102), as the
+specification gives them for the shipped pool sizes. The ``reset``,
+``acl_reset``, ``init_time`` and ``reset_command`` tests check these
+cycles after each of their resets. The ``reset`` test runs in both builds,
+so both are checked.
 
 Tests
 -----
@@ -267,10 +269,10 @@ Test               What it checks                                       Stimulus
                    ``tvalid`` with the result queue full, and requires  paused, keys at 30 percent, one
                    at least 50 such checks with ``tready`` low per      or two results released every 7
                    lane                                                 to 26 cycles
-``init_time``      Initialization in exactly 4,104 cycles after the     Two resets in traffic at random
-                   reset tree, within 6,500, after the first reset      points, with the result port of
-                   and after two resets raised while keys and           lane 1 throttled
-                   commands are offered. A key on each lane and a
+``init_time``      Ports opening in the cycles of the reset window      Two resets in traffic at random
+                   section, within 6,500, after the first reset and     points, with the result port of
+                   after two resets raised while keys and commands      lane 1 throttled
+                   are offered. A key on each lane and a
                    command are offered from the first cycle after
                    reset, and a STATUS read is offered in the cycle in
                    which the first reset's initialization ended. The

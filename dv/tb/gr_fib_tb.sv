@@ -274,10 +274,10 @@ module gr_fib_tb;
   longint reset_closed_checks = 0;
 
   // Initialization time
-  // The specification gives 4,104 cycles from the units leaving reset to
-  // the key and command ports opening, so key0_tready, key1_tready and
-  // cmd_tready must first rise in cycle INIT_CYCLES + RESET_STAGES.
-  localparam longint INIT_CYCLES = 4104;
+  // The units leave reset in cycle RESET_STAGES. cmd_tready is first high
+  // 4,097 cycles later and the key readies one cycle after it, in cycles
+  // 4,101 and 4,102 with the shipped tree.
+  localparam longint INIT_OPEN[3] = '{4098, 4098, 4097};
   longint cycles_since_fall = 0;
   longint first_open[3] = '{-1, -1, -1};
 

@@ -346,15 +346,15 @@ function automatic void check_init_record(int index, string what);
     longint taken;
     taken = record.ready[p] - record.released;
     step($sformatf("%s: %s first high in cycle %0d after rst fell (%0d expected, 6500 at most)",
-                   what, port[p], taken, INIT_CYCLES + gr_pkg::RESET_STAGES));
+                   what, port[p], taken, INIT_OPEN[p] + gr_pkg::RESET_STAGES));
     model.check(record.ready[p] >= 0 && taken <= 6500, $sformatf(
                 "%s: %s high %0d cycles after rst fell, beyond 6500", what, port[p], taken));
-    model.check(record.ready[p] >= 0 && taken == INIT_CYCLES + gr_pkg::RESET_STAGES, $sformatf(
+    model.check(record.ready[p] >= 0 && taken == INIT_OPEN[p] + gr_pkg::RESET_STAGES, $sformatf(
                 "%s: %s first high in cycle %0d after rst fell, expected %0d",
                 what,
                 port[p],
                 taken,
-                INIT_CYCLES + gr_pkg::RESET_STAGES
+                INIT_OPEN[p] + gr_pkg::RESET_STAGES
                 ));
   end
 endfunction

@@ -1251,12 +1251,12 @@ endfunction
 // fails here rather than at the watchdog.
 task automatic check_init_time(string what);
   string port[3] = '{"key0_tready", "key1_tready", "cmd_tready"};
-  longint expected;
-  expected = INIT_CYCLES + gr_pkg::RESET_STAGES;
   while (!rst && cycles_since_fall < 8000 &&
          (first_open[0] < 0 || first_open[1] < 0 || first_open[2] < 0))
     @(negedge clk);
   for (int p = 0; p < 3; p++) begin
+    longint expected;
+    expected = INIT_OPEN[p] + gr_pkg::RESET_STAGES;
     step($sformatf("%s: %s first high in cycle %0d after rst fell, expected %0d", what, port[p],
                    first_open[p], expected));
     model.check(first_open[p] == expected, $sformatf(
