@@ -145,6 +145,29 @@ Port checker
   ``tvalid`` changed on the falling edge and no other input moved (the lane's
   data may change where ``tvalid`` rises), the two samples must be equal.
 
+Reset window
+~~~~~~~~~~~~
+
+Cycle 0 is the first rising edge at which ``rst`` is sampled low. The
+reset passes ``RESET_STAGES`` register stages (4, from ``gr_pkg``) before it
+reaches the units, so the units run from cycle 4. The testbench itself
+checks at every rising edge while ``rst`` is high and in cycles 0 to 3 that
+``key0_tready``, ``key1_tready``, ``cmd_tready``, ``res0_tvalid``,
+``res1_tvalid``, ``cpl_tvalid``, ``awready``, ``wready``, ``arready``,
+``bvalid`` and ``rvalid`` are all low, in every test and after every reset.
+Only the first rising edge of a run is skipped, because the design starts
+from random register values. The ``reset`` and ``acl_reset`` tests count
+these checks and require exactly one per cycle of the reset plus four.
+
+The ports open when initialization ends. ``cmd_tready`` must first be high
+in cycle ``RESET_STAGES`` + 4,097 (4,101) and ``key0_tready`` and
+``key1_tready`` in cycle ``RESET_STAGES`` + 4,098 (4,102), as the
+specification gives them for the route build with the shipped pool sizes.
+The tests expect the same cycles in the route-ACL build. The ``reset``,
+``acl_reset``, ``init_time`` and ``reset_command`` tests check these
+cycles after each of their resets. The ``reset`` test runs in both builds,
+so both are checked.
+
 Tests
 -----
 
@@ -187,11 +210,14 @@ Test           What it checks                                        Stimulus
 ``barrier``    Barrier ordering across the two engines, the command  Directed and random commands,
                port stopping while completions are held, completion  completion sink paused and
                backpressure                                          throttled
-``reset``      Reset with keys, commands and results in flight,      Three rounds at random points
-               then a key, a command and a register read offered in
-               the first cycle after reset. Only the register read
-               is answered before initialization. Tables and
-               registers return to their initial state
+``reset``      A reset alone and one with keys, commands and         Four rounds: alone and in
+               results in flight, each of one cycle and of 2 to 8    traffic with a one-cycle reset,
+               cycles. A key on each lane, a next-hop write, a       then in traffic and alone with
+               HASH_SEED write and an ID read are offered in cycle   2 to 8 cycles. In traffic, reset
+               4. Both register channels must be taken in that       is sampled four cycles after a
+               cycle, and the keys and the command wait for          route add is taken, after 500 to
+               initialization. Tables and registers return to        3,500 cycles of keys
+               their initial state
 ``random``     Random route, next-hop, ECMP, barrier and malformed   Fixed seeds, backpressure on
                commands with keys on both lanes                      every output
 ``perf``       Measured targets (see below)                          Generated small table installed
@@ -244,9 +270,10 @@ Test               What it checks                                       Stimulus
                    ``tvalid`` with the result queue full, and requires  paused, keys at 30 percent, one
                    at least 50 such checks with ``tready`` low per      or two results released every 7
                    lane                                                 to 26 cycles
-``init_time``      Initialization within 6,500 cycles after the first   Two resets in traffic at random
-                   reset and after two resets raised while keys and     points, with the result port of
-                   commands are offered. A key on each lane and a       lane 1 throttled
+``init_time``      Ports opening in the cycles of the reset window      Two resets in traffic at random
+                   section, within 6,500, after the first reset and     points, with the result port of
+                   after two resets raised while keys and commands      lane 1 throttled
+                   are offered. A key on each lane and a
                    command are offered from the first cycle after
                    reset, and a STATUS read is offered in the cycle in
                    which the first reset's initialization ended. The
@@ -678,11 +705,6 @@ Not covered
 * Pool full on the shipped pool sizes, and Too large. Pool full is reached
   only in the small-pool build, and only at levels 1 and 2 of IPv4 routes.
 * Codes 7, 8 and 9 belong to the route-ACL build.
-* The initialization time is checked against the bound of 6,500 cycles
-  only. The test prints the cycle in which each ready is first high,
-  counted from the first rising edge at which ``rst`` is sampled low. The
-  specification gives cycle 4,102 for the key ports and 4,101 for the
-  command port at the shipped pool sizes.
 * A backdoor-loaded table takes no route commands, so the route tests build
   their tables by command.
 
@@ -1116,10 +1138,11 @@ Test                 What it checks                                        Stimu
 ``acl_counters``     Counter read-and-clear with two hits per clock on     50,000 keys at full rate, reads
                      one rule and on 64 rules, reads during traffic. The   every 20 to 450 cycles
                      reads must add up to the keys and bytes sent
-``acl_reset``        Reset with rule commands, keys and counts in flight,  Two rounds at random points
-                     then a key, a rule insert and an ACL_STATE read in
-                     the first cycle after reset. Rules, tuples and
-                     counters are cleared
+``acl_reset``        Reset with rule commands, keys and counts in flight,  Two rounds, resets of one
+                     then a key on each lane, a rule insert, a HASH_SEED   cycle and of 2 to 8 cycles,
+                     write and an ACL_STATE read offered in cycle 4, the   each sampled four cycles after
+                     register channels taken in that cycle. Rules,         a rule insert is taken, after
+                     tuples and counters are cleared                       500 to 3,500 cycles of keys
 ``acl_exact``        Tuples that hash the protocol and both ports, IPv4    Directed edge keys, then 3,000
                      and IPv6 tuples with both lengths set, rules longer   random keys with one field
                      than their tuple in one hashed key, and prefix bits   moved by one
