@@ -238,7 +238,10 @@ ACL slot, stash entry and rule counter. Until it ends ``key0_tready``,
 done. In the route build with the shipped pool sizes ``cmd_tready`` is
 first high at the rising edge of cycle 4,101 and ``key0_tready`` and
 ``key1_tready`` at that of cycle 4,102, counted from cycle 0 above, so the
-first command beat and the first keys can be taken in these cycles.
+first command beat and the first keys can be taken in these cycles. In the
+route-ACL build each opens one cycle later (4,102 and 4,103), because the
+rule engine reports its initialization done only when the last write of its
+directory sweep has landed.
 Initialization never ends later than cycle 6,500.
 
 After initialization every VRF is empty (every lookup is a miss), no ECMP

@@ -162,8 +162,8 @@ these checks and require exactly one per cycle of the reset plus four.
 The ports open when initialization ends. ``cmd_tready`` must first be high
 in cycle ``RESET_STAGES`` + 4,097 (4,101) and ``key0_tready`` and
 ``key1_tready`` in cycle ``RESET_STAGES`` + 4,098 (4,102), as the
-specification gives them for the route build with the shipped pool sizes.
-The tests expect the same cycles in the route-ACL build. The ``reset``,
+specification gives them for the route build with the shipped pool sizes,
+and one cycle later in the route-ACL build (4,102 and 4,103). The ``reset``,
 ``acl_reset``, ``init_time`` and ``reset_command`` tests check these
 cycles after each of their resets. The ``reset`` test runs in both builds,
 so both are checked.

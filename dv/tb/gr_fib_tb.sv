@@ -276,8 +276,14 @@ module gr_fib_tb;
   // Initialization time
   // The units leave reset in cycle RESET_STAGES. cmd_tready is first high
   // 4,097 cycles later and the key readies one cycle after it, in cycles
-  // 4,101 and 4,102 with the shipped tree.
+  // 4,101 and 4,102 with the shipped tree. The route-ACL build opens one
+  // cycle later, because the rule engine waits for the last write of its
+  // directory sweep to land.
+`ifdef GR_TB_ACL
+  localparam longint INIT_OPEN[3] = '{4099, 4099, 4098};
+`else
   localparam longint INIT_OPEN[3] = '{4098, 4098, 4097};
+`endif
   longint cycles_since_fall = 0;
   longint first_open[3] = '{-1, -1, -1};
 
