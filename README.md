@@ -217,11 +217,16 @@ Each figure names the make target whose run printed it.
   limit of 88, so the cluster level waits for the replicated address
   operands of the level stages (doc/design_review.rst, T-1 and T-3 to
   T-6).
-- The synchronous reset still reaches every unit in one cycle from the
-  `rst` port, and the block timing leaves that port out with a false path
-  (syn/block_timing.tcl). The registered reset tree of RESET_STAGES (four)
-  stages, with every ready held low until its last stage has left reset,
-  is not in this release.
+- The reset now passes a registered tree of RESET_STAGES (four) stages,
+  every ready and valid of the block stays low until its last stage has
+  left reset, and the block timing has no false path on the `rst` port.
+  The leaves of the tree do not yet meet the rule of about 32 loads: each
+  leaf still reaches every control register of its unit, 308 inputs for
+  the leaf of gr_cmd and 289 for that of gr_alloc in the route build at the
+  proof parameter set (the netlist of `make gates UNIT=gr_fib_formal`).
+  Replicating the leaves per unit is not done, and no full-size synthesis
+  has been run with the tree. The gate-level test of the route-ACL build
+  has not been run with the tree.
 - The rule stash now sits in gr_acl, one set of 16 entries per tuple
   table, and no unit boundary carries it. Inside gr_acl each lane's
   compare module (gr_acl_lane) still takes the whole stash as one port.
