@@ -260,6 +260,15 @@ TOP_SOURCES := -f $(ROUTE_F) dv/tb/gr_fib_tb_pkg.sv dv/tb/gr_fib_model_pkg.sv \
 	formal/gr_lookup_sva.sv formal/gr_epoch_sva.sv formal/gr_alloc_sva.sv dv/tb/gr_fib_tb.sv
 COVERAGE_FLAGS := --coverage-line --coverage-user dv/cover/coverage.vlt
 
+# C++ files of each top-level testbench build
+# The model code is compiled in TOP_GROUPS files rather than one per generated
+# file, because every file loads the precompiled header of about 190 MB
+# first. Grouped in 8 files, the route, route-ACL, small-pool and tile-model
+# builds took 356, 675, 241 and 710 CPU seconds, against 421, 794, about 317
+# and 980 one file at a time. Nothing reuses their objects, so the compiler
+# cache gains nothing from smaller files here.
+TOP_GROUPS ?= 8
+
 # Compile jobs of the route and route-ACL testbench builds
 # Each heads one of the two longest chains of make ci, which gives them
 # CI_TOP_JOBS each so that they finish ahead of the shorter builds.
@@ -286,8 +295,8 @@ $(TOP_TB): $(TB_DEPENDS)
 	@echo "top: building the testbench with coverage"
 	@start=$$(date +%s); \
 	  $(VERILATOR) --binary --timing --timescale 1ns/1ps --assert --x-assign unique --x-initial unique \
-	  $(COVERAGE_FLAGS) -j $(TOP_JOBS) -MAKEFLAGS "OPT_SLOW=-O0" -Wno-fatal rtl/lint.vlt +incdir+dv/tests \
-	  --top-module gr_fib_tb --Mdir $(TOP_DIR)/obj $(TOP_SOURCES) $(ROUTE_COVERS) > $(TOP_DIR)/build.log 2>&1 || \
+	  $(COVERAGE_FLAGS) -j $(TOP_JOBS) --output-groups $(TOP_GROUPS) -MAKEFLAGS "OPT_SLOW=-O0" -Wno-fatal \
+	  rtl/lint.vlt +incdir+dv/tests --top-module gr_fib_tb --Mdir $(TOP_DIR)/obj $(TOP_SOURCES) $(ROUTE_COVERS) > $(TOP_DIR)/build.log 2>&1 || \
 	  { tail -n 40 $(TOP_DIR)/build.log; exit 1; }; \
 	  $(call clock_step,$(RESULTS)/build-top); touch -d @$$start $(TOP_TB); \
 	  echo "top: testbench built in $$(( $$(date +%s) - start )) s"
@@ -383,8 +392,8 @@ ACL_TOP_SOURCES := $(patsubst $(ROUTE_F),$(ACL_F),$(TOP_SOURCES)) $(ACL_CHECKERS
 RUN_ACL_TOP = $(ACL_TOP_TB) +verilator+rand+reset+2
 
 # The classifier and the rule engine give single model functions of up to
-# 10 MB of C++, so the model is compiled one C++ file at a time, and its
-# rarely run code without optimization. Its evaluation code keeps -O1,
+# 10 MB of C++, so the model compiles its rarely run code without
+# optimization. Its evaluation code keeps -O1,
 # under which its tests run about ten times faster than without. Like the
 # route testbench it is built with coverage, and with the cover points of
 # both builds.
@@ -393,7 +402,7 @@ $(ACL_TOP_TB): $(TB_DEPENDS)
 	@echo "top: building the route-ACL testbench with coverage"
 	@start=$$(date +%s); \
 	  VERILATOR_OPT_FAST=-O1 $(VERILATOR) --binary --timing --timescale 1ns/1ps --assert \
-	  --x-assign unique --x-initial unique $(COVERAGE_FLAGS) -j $(TOP_JOBS) --output-groups 0 \
+	  --x-assign unique --x-initial unique $(COVERAGE_FLAGS) -j $(TOP_JOBS) --output-groups $(TOP_GROUPS) \
 	  -MAKEFLAGS "OPT_SLOW=-O0" -Wno-fatal -DGR_TB_ACL rtl/lint.vlt +incdir+dv/tests \
 	  --top-module gr_fib_tb --Mdir $(ACL_TOP_DIR)/obj $(ACL_TOP_SOURCES) $(ROUTE_COVERS) $(ACL_COVERS) \
 	  > $(ACL_TOP_DIR)/build.log 2>&1 || { tail -n 40 $(ACL_TOP_DIR)/build.log; exit 1; }; \
@@ -450,7 +459,7 @@ $(POOL_TOP_TB): $(TB_DEPENDS)
 	@echo "top: building the small-pool testbench with coverage"
 	@start=$$(date +%s); \
 	  $(VERILATOR) --binary --timing --timescale 1ns/1ps --assert --x-assign unique --x-initial unique \
-	  $(COVERAGE_FLAGS) -j $(TOP_JOBS) -MAKEFLAGS "OPT_SLOW=-O0" -Wno-fatal -DGR_SMALL_POOLS rtl/lint.vlt +incdir+dv/tests \
+	  $(COVERAGE_FLAGS) -j $(TOP_JOBS) --output-groups $(TOP_GROUPS) -MAKEFLAGS "OPT_SLOW=-O0" -Wno-fatal -DGR_SMALL_POOLS rtl/lint.vlt +incdir+dv/tests \
 	  --top-module gr_fib_tb --Mdir $(POOL_TOP_DIR)/obj $(TOP_SOURCES) > $(POOL_TOP_DIR)/build.log 2>&1 || \
 	  { tail -n 40 $(POOL_TOP_DIR)/build.log; exit 1; }; \
 	  $(call clock_step,$(RESULTS)/build-top_pool); touch -d @$$start $(POOL_TOP_TB)
@@ -469,18 +478,17 @@ TILE_TOP_TB := $(TILE_TOP_DIR)/obj/Vgr_fib_tb
 TILE_MODELS := dv/unit/ram/fakeregfile_128x64.sv dv/unit/ram/fakeram7_2048x39.sv
 RUN_TILE_TOP = $(TILE_TOP_TB) +verilator+rand+reset+2
 
-# Build the model code at -Og and in files of up to 100,000 statements
-# The tile trees give about 375 MB of C++. With both options the build took
-# about 210 CPU seconds less and the six tests about 110 more than at -O1 with
-# the default file size, for the same results and coverage. The larger files
-# alone, at -O1, made the build slower.
+# Build the model code at -Og
+# The tile trees give about 375 MB of C++. At -Og the build took about 210 CPU
+# seconds less and the six tests about 110 more than at -O1, for the same
+# results and coverage.
 $(TILE_TOP_TB): $(TB_DEPENDS) $(TILE_MODELS)
 	@mkdir -p $(TILE_TOP_DIR) $(RESULTS)
 	@echo "top: building the route-ACL testbench on the tile models with coverage"
 	@start=$$(date +%s); \
 	  VERILATOR_OPT_FAST=-Og $(VERILATOR) --binary --timing --timescale 1ns/1ps --assert \
-	  --x-assign unique --x-initial unique $(COVERAGE_FLAGS) -j $(TOP_JOBS) --output-groups 0 \
-	  --output-split 100000 -MAKEFLAGS "OPT_SLOW=-O0" -Wno-fatal -DGR_TB_ACL -DGR_ASAP7_MACROS -DGR_TREE_POOLS \
+	  --x-assign unique --x-initial unique $(COVERAGE_FLAGS) -j $(TOP_JOBS) --output-groups $(TOP_GROUPS) \
+	  -MAKEFLAGS "OPT_SLOW=-O0" -Wno-fatal -DGR_TB_ACL -DGR_ASAP7_MACROS -DGR_TREE_POOLS \
 	  rtl/lint.vlt +incdir+dv/tests --top-module gr_fib_tb --Mdir $(TILE_TOP_DIR)/obj \
 	  $(TILE_MODELS) $(ACL_TOP_SOURCES) $(ROUTE_COVERS) $(ACL_COVERS) \
 	  > $(TILE_TOP_DIR)/build.log 2>&1 || { tail -n 40 $(TILE_TOP_DIR)/build.log; exit 1; }; \
@@ -526,10 +534,11 @@ test-build_model:
 RAM_SOURCES := rtl/lint.vlt rtl/pkg/gr_ram_pkg.sv rtl/prim/gr_ram_or_tree.sv rtl/prim/gr_ram_rf_group.sv \
 	rtl/prim/gr_ram_sp_group.sv rtl/prim/gr_ram_1r1w.sv rtl/prim/gr_ram_sp.sv rtl/prim/gr_ram_1r1w_pack.sv \
 	dv/chk/gr_ram_sp_chk.sv dv/unit/ram/*.sv
-# Build both models without C++ optimization. Each run takes about two
-# seconds, so the compile time is nearly all of the test.
+# Build both models without C++ optimization and in 8 files. Each run takes
+# about two seconds, so the compile time is nearly all of the test, and most
+# of it went into loading the precompiled header once per generated file.
 RAM_BUILD = $(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) -fno-inline \
-	-MAKEFLAGS "OPT_FAST=-O0 OPT_GLOBAL=-O0" --top-module tb_gr_ram $(RAM_SOURCES) -o tb_gr_ram
+	--output-groups 8 -MAKEFLAGS "OPT_FAST=-O0 OPT_GLOBAL=-O0" --top-module tb_gr_ram $(RAM_SOURCES) -o tb_gr_ram
 
 # Both runs count lines, because only this test reaches the input stages of
 # the flop arrays and the reads that miss a single-port tile group. The two

@@ -1673,17 +1673,20 @@ testbench compiles about twice as fast but runs several times slower, so
 ``-O1`` is kept. The rebuilder testbench is verilated with
 ``-fno-inline-funcs-eager`` instead, which cuts its generated C++ from
 129 MB to 75 MB and its compile time by about a third. The tile-model
-testbench is built at ``-Og`` and with ``--output-split 100000``, which saves
-more compile time than its tests lose, because the build of its 375 MB of
-model C++ takes most of its CPU time. The top-level testbenches compile the
+testbench is built at ``-Og``, which saves more compile time than its tests
+lose, because the build of its 375 MB of model C++ takes most of its CPU
+time. The four top-level testbenches and the RAM unit test compile their
+model code in 8 files (``--output-groups``), because each generated file
+would otherwise load the precompiled header of about 190 MB on its own. The
+top-level testbenches compile the
 code that runs only once, at the start of a run (``OPT_SLOW``), at ``-O0``.
 A recipe that names its own levels must keep ``OPT_SLOW`` different from
 ``OPT_FAST``, because the two precompiled headers would otherwise share one
 ccache entry and a mutant would miss on every object. In ``make ci`` the
 wrapper deletes the object files and precompiled headers of each model once
 it is linked (``VERILATOR_PRUNE``), because a run would otherwise leave
-several GB of them and nothing links them again. The wrapper also passes
-``--output-groups 0``. Without it Verilator concatenates the generated C++ into one file per
+several GB of them and nothing links them again. Unless the recipe names
+its own grouping, the wrapper passes ``--output-groups 0``. Without it Verilator concatenates the generated C++ into one file per
 build job, which leaves one compiler busy with most of a large testbench and
 defeats the compiler cache.
 
