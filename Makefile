@@ -479,9 +479,9 @@ TILE_MODELS := dv/unit/ram/fakeregfile_128x64.sv dv/unit/ram/fakeram7_2048x39.sv
 RUN_TILE_TOP = $(TILE_TOP_TB) +verilator+rand+reset+2
 
 # Build the model code at -Og
-# The tile trees give about 375 MB of C++. At -Og the build took about 210 CPU
-# seconds less and the six tests about 110 more than at -O1, for the same
-# results and coverage.
+# The tile trees give about 375 MB of C++. At -Og in 8 files the build took
+# 710 CPU seconds and tiles_lookup 175, against 1,188 and 166 at -O1 one file
+# at a time, for the same results and coverage.
 $(TILE_TOP_TB): $(TB_DEPENDS) $(TILE_MODELS)
 	@mkdir -p $(TILE_TOP_DIR) $(RESULTS)
 	@echo "top: building the route-ACL testbench on the tile models with coverage"
