@@ -1733,144 +1733,143 @@ The table gives the wall and CPU seconds of every step and of the four
 top-level testbench builds (``build-<variant>``) from two clean-clone runs
 of ``bash .ci/run`` with an empty HOME on the same sources, one on eight
 cores with nothing else running and one held to two cores with ``taskset -c
-0,1``. ``make ci`` prints the columns of a run as its closing table. The
-two-core run was stopped after 1 h 47 min, when every mutant step waited
-for a make job that would not come (see the README's known issues), so its
-mutant steps, the ``tiles_churn`` test and the coverage step are marked
-stopped, and its total counts only the steps that ended. A unit test's
+0,1``. ``make ci`` prints these columns as its closing table. A unit test's
 time includes its own model build. The wall time of a step includes its
 wait for a Verilator build slot, and the CPU time counts only the
-processes of the step. Steps are sorted by their CPU time on eight cores.
+processes of the step. The same step takes more CPU time on eight busy
+cores than on two, because the cores share their caches and memory
+bandwidth (``tiles_lookup`` used 288 CPU seconds in the eight-core run and
+234 in the two-core run). Steps are sorted by their CPU time on eight cores.
 
 ==============================  =============  =============  =============  =============
 Step                            Wall, 8 cores  CPU, 8 cores   Wall, 2 cores  CPU, 2 cores
 ==============================  =============  =============  =============  =============
-``build-top_tiles``             1034           1231           1225           1233
-``build-top_acl``               729            781            805            800
-``build_model``                 480            596            570            565
-``build_lat``                   419            567            533            543
-``mutants-ram``                 459            546            stopped
-``build``                       526            540            601            603
-``mutants-build``               172            512            stopped
-``mutants-alloc``               534            451            stopped
-``build-top``                   410            423            414            413
-``top_cover_v6``                406            382            372            372
-``formal-gr_alloc.cover``       382            378            422            421
-``ram``                         374            369            370            366
-``formal-gr_alloc.prove``       322            319            356            355
-``build-top_pool``              321            317            335            332
-``perf_acl``                    337            313            279            279
-``acl``                         290            298            358            358
-``mutants-walk``                504            290            stopped
-``mutants-acl``                 126            259            stopped
-``top_cover_v4``                224            218            221            221
-``cmd``                         203            200            228            229
-``elab``                        168            196            176            190
-``aclupd_lat5``                 163            189            162            162
-``tiles_lookup``                184            167            129            129
-``mutants-cmd``                 82             161            stopped
-``lookup``                      157            160            169            169
-``top_cover_stall``             152            149            162            162
-``aclupd``                      142            143            187            187
-``aclupd_lat1``                 113            139            136            136
-``alloc``                       146            137            144            145
-``top_blocks_v6``               129            128            132            132
-``formal-gr_cuckoo.cover``      130            126            111            111
-``top_blocks_v4``               118            118            119            119
-``formal-gr_alloc_node.prove``  118            117            98             98
-``walk``                        157            110            120            120
-``mutants-aclupd``              466            109            stopped
-``perf``                        109            105            113            113
-``mutants-lookup``              470            104            stopped
-``top_acl_lookup``              87             86             83             83
-``tiles_churn``                 85             85             stopped
-``aclupd_smoke``                68             70             79             78
-``tiles_acl_commit``            52             52             50             50
-``formal-gr_cuckoo.moves``      49             49             42             42
-``top_blocks_cover``            46             47             46             46
-``mutants-prim``                312            40             stopped
-``tiles_node_group``            38             38             40             39
-``top_acl_random1``             35             35             28             29
-``lint``                        34             34             30             30
-``top_cover_reset``             34             34             37             36
-``top_acl_fill``                31             31             31             31
-``top_acl_commit``              30             30             24             24
-``top_group_limits``            29             30             31             32
-``formal-gr_overlap.cover``     29             29             23             23
-``nhop_upd``                    84             29             31             30
-``top_lookup``                  27             27             25             25
-``top_pool_drain_level2``       28             27             27             26
-``mutants-nhop_upd``            421            26             stopped
-``formal-gr_cuckoo.prove``      25             25             22             21
-``top_acl_counters``            24             24             23             23
-``cnt``                         76             23             25             25
-``tiles_random``                23             23             20             20
-``top_pool_drain``              23             22             24             25
-``formal-gr_overlap.prove``     21             21             20             20
-``top_route``                   21             21             19             19
-``prim``                        19             20             20             20
-``top_dense``                   20             20             17             16
-``top_pool_split32``            18             18             19             19
-``formal-gr_order.lane0``       16             16             15             15
-``formal-gr_order.lane1``       17             16             15             15
-``tiles_ecmp_race``             16             16             17             18
-``top_acl_commit_race``         15             15             14             14
-``top_acl_generation``          15             15             14             15
-``top_acl_limits``              15             15             13             14
-``top_acl_reset``               15             15             14             13
-``top_acl_reset_traffic``       14             14             15             15
-``top_errors``                  13             13             13             13
-``top_fill``                    12             13             14             14
-``top_pool_churn``              14             13             12             12
-``formal-gr_epoch``             12             12             13             12
-``top_acl_exact``               11             12             12             12
-``top_acl_stage``               11             12             10             10
-``top_random3``                 11             12             13             12
-``top_random2``                 10             11             11             11
-``top_reset_command``           11             11             12             12
-``top_acl_stash_moves``         10             10             9              9
-``top_acl_stash_race``          10             10             9              10
-``top_pool_refill``             10             10             11             10
-``top_random1``                 10             10             11             10
-``mutants-cnt``                 7              9              stopped
-``top_acl_stash``               9              9              9              9
-``top_acl_order``               8              8              8              7
-``top_acl_ranges``              8              8              7              7
-``top_acl_actions``             7              7              6              6
-``top_acl_priority``            7              7              7              7
-``top_acl_counter_ids``         6              6              7              6
-``top_acl_edges``               6              6              6              6
-``top_acl_smoke``               6              6              6              6
-``formal-gr_alloc_node.cover``  5              5              5              5
-``top_acl_discard``             5              5              6              6
-``top_acl_tuple``               5              5              5              5
-``top_barrier``                 5              5              4              5
-``top_hash_change``             5              5              6              6
-``top_ipv4_upper``              6              5              5              5
-``top_reset``                   4              5              5              5
-``csr``                         4              4              3              3
-``top_acl_registers``           4              4              4              4
-``top_ecmp``                    5              4              4              4
-``top_pool_exhaust``            4              4              4              4
-``top_reset_values``            4              4              4              5
-``coverage``                    3              3              stopped
-``formal-gr_order.cover``       3              3              2              2
-``top_ecmp_race``               3              3              3              3
-``top_fanout``                  2              3              2              3
+``build-top_tiles``             870            857            787            785
+``build-top_acl``               791            809            743            742
+``mutants-build``               586            604            503            503
+``build_model``                 525            513            427            428
+``build_lat``                   503            496            415            417
+``build``                       501            486            422            421
+``mutants-alloc``               373            454            439            434
+``build-top``                   425            425            380            385
+``top_cover_v6``                423            404            373            373
+``perf_acl``                    445            397            333            332
+``formal-gr_alloc.prove``       401            387            330            330
+``acl``                         359            352            298            289
+``mutants-acl``                 151            303            239            256
+``tiles_lookup``                327            288            234            234
+``build-top_pool``              236            282            251            239
+``cmd``                         244            277            246            227
+``top_cover_v4``                250            232            218            217
+``mutants-ram``                 168            230            220            240
+``elab``                        196            225            182            196
+``mutants-cmd``                 136            206            165            168
+``lookup``                      217            205            174            175
+``tiles_churn``                 219            191            119            119
+``aclupd``                      187            179            162            159
+``aclupd_lat5``                 174            178            170            170
+``alloc``                       166            167            203            182
+``mutants-walk``                119            167            135            148
+``top_cover_stall``             172            163            156            155
+``formal-gr_cuckoo.cover``      142            151            119            123
+``aclupd_lat1``                 154            149            135            136
+``top_blocks_v6``               151            147            133            133
+``top_blocks_v4``               148            141            118            118
+``walk``                        133            131            129            128
+``formal-gr_alloc_node.prove``  128            128            113            112
+``ram``                         133            128            116            115
+``perf``                        163            123            107            107
+``top_acl_lookup``              121            115            104            104
+``tiles_acl_commit``            132            113            93             93
+``mutants-lookup``              88             112            88             95
+``mutants-aclupd``              103            109            114            105
+``tiles_node_group``            80             77             55             55
+``aclupd_smoke``                77             75             70             70
+``formal-gr_cuckoo.moves``      56             55             49             49
+``mutants-prim``                39             54             33             37
+``tiles_random``                64             53             37             36
+``top_blocks_cover``            48             48             48             48
+``top_acl_random1``             47             43             42             42
+``lint``                        39             39             29             29
+``mutants-nhop_upd``            35             39             26             27
+``nhop_upd``                    38             37             29             30
+``tiles_ecmp_race``             42             37             18             19
+``top_pool_drain_level2``       36             36             29             28
+``top_lookup``                  38             35             26             26
+``formal-gr_overlap.cover``     34             34             29             29
+``top_acl_fill``                34             34             32             32
+``top_cover_reset``             35             34             36             36
+``top_group_limits``            34             33             30             30
+``formal-gr_cuckoo.prove``      32             32             26             26
+``top_acl_commit``              34             32             24             23
+``cnt``                         30             29             25             25
+``prim``                        27             28             23             22
+``top_acl_counters``            28             28             23             23
+``top_pool_drain``              29             28             22             21
+``top_pool_split32``            25             25             18             18
+``top_route``                   26             25             20             20
+``formal-gr_overlap.prove``     25             24             22             21
+``top_acl_reset``               20             20             19             20
+``top_acl_commit_race``         17             17             13             13
+``top_acl_limits``              17             17             17             17
+``top_dense``                   18             17             16             16
+``formal-gr_order.lane0``       16             16             16             16
+``formal-gr_order.lane1``       15             16             16             16
+``top_acl_generation``          18             16             17             15
+``top_acl_reset_traffic``       16             16             14             13
+``top_fill``                    15             15             13             13
+``top_pool_churn``              14             15             11             12
+``top_acl_exact``               14             14             13             12
+``top_errors``                  14             14             12             12
+``formal-gr_alloc.cover``       14             13             10             10
+``formal-gr_epoch``             13             13             12             13
+``top_random2``                 15             13             12             11
+``top_reset_command``           13             13             12             12
+``top_acl_stage``               12             12             10             10
+``top_acl_stash_race``          12             12             11             11
+``top_pool_refill``             12             12             10             10
+``top_random1``                 12             12             10             11
+``top_random3``                 14             12             9              9
+``top_acl_order``               10             10             8              8
+``top_acl_stash``               11             10             9              9
+``top_acl_stash_moves``         11             10             9              9
+``mutants-cnt``                 7              9              7              6
+``top_acl_ranges``              10             9              7              7
+``top_acl_counter_ids``         9              8              6              6
+``top_acl_actions``             7              7              7              7
+``top_acl_edges``               6              7              5              5
+``top_acl_priority``            7              7              6              6
+``top_acl_smoke``               7              7              6              5
+``top_acl_discard``             6              6              5              5
+``top_ipv4_upper``              7              6              5              5
+``top_reset``                   6              6              6              6
+``top_acl_tuple``               5              5              5              4
+``top_barrier``                 5              5              5              5
+``top_hash_change``             6              5              6              5
+``top_pool_exhaust``            5              5              4              4
+``top_reset_values``            4              5              5              4
+``csr``                         5              4              3              3
+``formal-gr_alloc_node.cover``  4              4              4              4
+``top_acl_registers``           4              4              5              4
+``top_ecmp``                    4              4              4              4
+``top_fanout``                  4              4              3              3
+``top_init_time``               4              4              3              3
+``coverage``                    3              3              3              3
+``formal-gr_order.cover``       3              3              3              3
+``formal-gr_walk_addr.level0``  3              3              2              2
+``top_ecmp_race``               3              3              2              3
 ``top_held_beats``              3              3              3              3
-``top_init_time``               3              3              3              3
 ``top_pool_limbo``              3              3              2              2
-``top_pool_v6_path``            3              3              3              3
-``top_ready_valid``             3              3              3              3
+``top_pool_v6_path``            3              3              2              2
+``top_ready_valid``             4              3              3              3
+``formal-gr_credit.lane1``      2              2              2              1
+``formal-gr_walk_addr.cover``   2              2              1              1
+``formal-gr_walk_addr.level1``  2              2              2              2
 ``top_field_limits``            2              2              2              2
 ``top_registers``               2              2              2              1
 ``top_smoke``                   2              2              2              2
 ``top_unsupported``             2              2              2              2
-``formal-gr_credit.lane0``      1              1              1              1
-``formal-gr_credit.lane1``      1              1              1              1
+``formal-gr_credit.lane0``      1              1              1              2
 ``formal-gr_credit.ready``      1              1              1              1
-``formal-gr_walk_addr.cover``   1              1              1              1
-``formal-gr_walk_addr.level0``  2              1              1              1
-``formal-gr_walk_addr.level1``  1              1              2              1
-Total                           13474          12797          10297          10307
+Total                           12298          12534          10955          10949
 ==============================  =============  =============  =============  =============
