@@ -1736,10 +1736,9 @@ cores with nothing else running and one held to two cores with ``taskset -c
 0,1``. ``make ci`` prints these columns as its closing table. A unit test's
 time includes its own model build. The wall time of a step includes its
 wait for a Verilator build slot, and the CPU time counts only the
-processes of the step. The same step takes more CPU time on eight busy
-cores than on two, because the cores share their caches and memory
-bandwidth (``tiles_lookup`` used 288 CPU seconds in the eight-core run and
-234 in the two-core run). Steps are sorted by their CPU time on eight cores.
+processes of the step. The same step took more CPU time on eight busy
+cores than on two (``tiles_lookup`` used 288 CPU seconds in the eight-core
+run and 234 in the two-core run), and the cause was not measured. Steps are sorted by their CPU time on eight cores.
 
 ==============================  =============  =============  =============  =============
 Step                            Wall, 8 cores  CPU, 8 cores   Wall, 2 cores  CPU, 2 cores
