@@ -231,16 +231,20 @@ test-aclupd_lat1 test-aclupd_lat5: test-aclupd_lat%:
 test-acl:
 	$(call run_test,acl,acl,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) --timescale 1ns/1ps -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Idv/unit/acl --Mdir $(BUILD)/acl/obj --top-module gr_acl_tb -f dv/unit/acl/gr_acl_tb.f -o gr_acl_tb && $(BUILD)/acl/obj/gr_acl_tb +verilator+rand+reset+2)
 
-# Verilate the rebuilder testbench with -fno-inline-funcs-eager
-# Eager inlining of its tasks makes the model 129 MB of C++. Without it the
-# model is 75 MB and compiles in about two thirds of the CPU time. All three
-# builds of this testbench take the option.
+# Build the rebuilder testbench into folder $(1) with defines $(2), then run it
+# Eager inlining of its tasks makes the model 129 MB of C++. Without it
+# (-fno-inline-funcs-eager) the model is 75 MB and compiles in about two
+# thirds of the CPU time.
+rebuilder_test = $(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique \
+	-fno-inline-funcs-eager -j $(JOBS) $(2) --Mdir $(BUILD)/build/$(1) --top-module tb_build -Idv/unit/build \
+	-f dv/unit/build/tb_build.f -o tb_build && $(BUILD)/build/$(1)/tb_build +verilator+rand+reset+2
+
 test-build:
-	$(call run_test,build,build,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -fno-inline-funcs-eager -j $(JOBS) --Mdir $(BUILD)/build/obj --top-module tb_build -Idv/unit/build -f dv/unit/build/tb_build.f -o tb_build && $(BUILD)/build/obj/tb_build +verilator+rand+reset+2)
+	$(call run_test,build,build,$(call rebuilder_test,obj))
 
 # The rebuilder with unequal RAM latencies per level and pool
 test-build_lat:
-	$(call run_test,build_lat,build,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -fno-inline-funcs-eager -j $(JOBS) -DGR_TB_LAT --Mdir $(BUILD)/build/obj_lat --top-module tb_build -Idv/unit/build -f dv/unit/build/tb_build.f -o tb_build && $(BUILD)/build/obj_lat/tb_build +verilator+rand+reset+2)
+	$(call run_test,build_lat,build,$(call rebuilder_test,obj_lat,-DGR_TB_LAT))
 
 # Top-level testbench with every bound checker and cover point
 # The testbench build does not stop on warnings: the backdoor narrows the
@@ -528,7 +532,7 @@ $(TILE_TABLES)/done: $(GEN_DEPENDS)
 
 # Pool exhaustion and the limbo retry need pools small enough to fill
 test-build_model:
-	$(call run_test,build_model,build,$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -fno-inline-funcs-eager -j $(JOBS) -DGR_TB_ALLOC_MODEL --Mdir $(BUILD)/build/obj_model --top-module tb_build -Idv/unit/build -f dv/unit/build/tb_build.f -o tb_build && $(BUILD)/build/obj_model/tb_build +verilator+rand+reset+2)
+	$(call run_test,build_model,build,$(call rebuilder_test,obj_model,-DGR_TB_ALLOC_MODEL))
 
 # RAM wrappers in the macro mapping, with behavioural tile models, and as flops
 RAM_SOURCES := rtl/lint.vlt rtl/pkg/gr_ram_pkg.sv rtl/prim/gr_ram_or_tree.sv rtl/prim/gr_ram_rf_group.sv \
