@@ -13,28 +13,32 @@ build() {
     >"$BUILD/$1.build.log" 2>&1 || { cat "$BUILD/$1.build.log"; exit 1; }
 }
 
-# Select the parameter sets, all three unless WALK_SETS names some
-selected() {
-  case " $SETS " in *" $1 "*) return 0 ;; esac
-  return 1
+# Look up the folder, defines and name of a parameter set
+lookup() {
+  case $1 in
+    default) dir=obj; defines=""; name="default parameters" ;;
+    formal) dir=obj_formal; defines="-DGR_FORMAL_CFG"; name="formal parameters" ;;
+    formal_lat)
+      dir=obj_formal_lat; defines="-DGR_FORMAL_CFG -DGR_FORMAL_LAT"
+      name="formal parameters with unequal pool latencies" ;;
+    *) echo "run.sh: unknown parameter set $1"; exit 1 ;;
+  esac
 }
 
+for set in $SETS; do
+  lookup "$set"
+done
+
 mkdir -p "$BUILD"
-if selected default; then build obj ""; fi
-if selected formal; then build obj_formal "-DGR_FORMAL_CFG"; fi
-if selected formal_lat; then build obj_formal_lat "-DGR_FORMAL_CFG -DGR_FORMAL_LAT"; fi
+for set in $SETS; do
+  lookup "$set"
+  build "$dir" "$defines"
+done
 
 for seed in $SEEDS; do
-  if selected default; then
-    echo "run.sh: default parameters, seed $seed"
-    "$BUILD/obj/Vtb_walk" +verilator+rand+reset+2 +seed=$seed
-  fi
-  if selected formal; then
-    echo "run.sh: formal parameters, seed $seed"
-    "$BUILD/obj_formal/Vtb_walk" +verilator+rand+reset+2 +seed=$seed
-  fi
-  if selected formal_lat; then
-    echo "run.sh: formal parameters with unequal pool latencies, seed $seed"
-    "$BUILD/obj_formal_lat/Vtb_walk" +verilator+rand+reset+2 +seed=$seed
-  fi
+  for set in $SETS; do
+    lookup "$set"
+    echo "run.sh: $name, seed $seed"
+    "$BUILD/$dir/Vtb_walk" +verilator+rand+reset+2 +seed=$seed
+  done
 done
