@@ -95,6 +95,23 @@
     end
   endtask
 
+  // Step through the closed cycles and expect only the register read in the next one
+  task automatic expect_read_at_open(input string what);
+    step_closed(what);
+    step();
+    checks++;
+    if (key_fire[0] || key_fire[1] || cmd_fire || !ar_fire) begin
+      fail($sformatf(
+           "cycle %0d after reset: keys %b %b, command %b taken, read %b taken",
+           RESET_STAGES,
+           key_fire[0],
+           key_fire[1],
+           cmd_fire,
+           ar_fire
+           ));
+    end
+  endtask
+
   // Send one command of up to four beats and check its completion
   // The expected completion bits above the code are given in upper.
   task automatic send_command(input logic [511:0] beats, input int count, input logic [15:0] tag,

@@ -216,19 +216,7 @@ module gr_fib_gates_tb;
     queue_expected(1, key_tdata[1]);
     araddr  = 12'h000;
     arvalid = 1'b1;
-    step_closed("first reset");
-    step();
-    checks++;
-    if (key_fire[0] || key_fire[1] || cmd_fire || !ar_fire) begin
-      fail($sformatf(
-           "cycle %0d after reset: keys %b %b, command %b taken, read %b taken",
-           RESET_STAGES,
-           key_fire[0],
-           key_fire[1],
-           cmd_fire,
-           ar_fire
-           ));
-    end
+    expect_read_at_open("first reset");
     while (!ar_fire && cycle_count < 64) begin
       step();
     end
@@ -677,19 +665,7 @@ module gr_fib_gates_tb;
     // Release reset and expect the read once the reset tree has drained
     rst = 1'b0;
     cpl_tready = 1'b1;
-    step_closed("reset in traffic");
-    step();
-    checks++;
-    if (key_fire[0] || key_fire[1] || cmd_fire || !ar_fire) begin
-      fail($sformatf(
-           "cycle %0d after reset: keys %b %b, command %b taken, read %b taken",
-           RESET_STAGES,
-           key_fire[0],
-           key_fire[1],
-           cmd_fire,
-           ar_fire
-           ));
-    end
+    expect_read_at_open("reset in traffic");
     arvalid  = 1'b0;
     key_wait = 0;
     while (!r_fire && key_wait < RESULT_LIMIT) begin
