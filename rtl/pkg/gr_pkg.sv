@@ -238,6 +238,44 @@ package gr_pkg;
 
   localparam int unsigned ROOT_ENTRY_W = NODE_W + ROOT_EXT_W;
 
+  // Lane read copies per level
+  // A lane read whose request would reach more than RAM_CLUSTER_GROUPS tile
+  // groups is given as one copy per cluster, each formed from its own
+  // registered operands, so the cluster level costs no cycle.
+  localparam int unsigned RUN_PAIRS = RUN_BANKS / 2;
+
+  function automatic int unsigned node_read_copies(input int unsigned level);
+    return (level == 0) ? ram_1r1w_clusters(ROOT_ENTRY_W, ROOTS) : ram_1r1w_clusters(NODE_W, NODE_DEPTH[level]);
+  endfunction
+
+  function automatic int unsigned run_read_copies(input int unsigned level);
+    int unsigned groups;
+    groups = ram_pack_groups(RUN_W, RUN_DEPTH[level] / RUN_BANKS, 2);
+    return (RUN_PAIRS * groups > RAM_CLUSTER_GROUPS) ?
+        RUN_PAIRS * ram_pack_clusters(RUN_W, RUN_DEPTH[level] / RUN_BANKS, 2) : 1;
+  endfunction
+
+  function automatic int unsigned max_node_read_copies();
+    int unsigned copies;
+    copies = 1;
+    for (int unsigned level = 0; level < LEVELS; level++) begin
+      copies = max_lat(copies, node_read_copies(level));
+    end
+    return copies;
+  endfunction
+
+  function automatic int unsigned max_run_read_copies();
+    int unsigned copies;
+    copies = 1;
+    for (int unsigned level = 0; level < LEVELS; level++) begin
+      copies = max_lat(copies, run_read_copies(level));
+    end
+    return copies;
+  endfunction
+
+  localparam int unsigned NODE_READ_COPIES = max_node_read_copies();
+  localparam int unsigned RUN_READ_COPIES = max_run_read_copies();
+
   function automatic level_table_t node_lat_table();
     level_table_t table_lat;
     for (int unsigned level = 0; level < LEVELS; level++) begin

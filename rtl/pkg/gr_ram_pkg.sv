@@ -7,7 +7,21 @@ package gr_ram_pkg;
   // wrapper drives more than RAM_GROUP_TILES tiles, so a larger wrapper is
   // built as a tree of tile groups, each with its own input registers.
   localparam int unsigned RAM_MACRO_BITS = 4096;
+`ifdef GR_RAM_GROUP_TILES
+  localparam int unsigned RAM_GROUP_TILES = `GR_RAM_GROUP_TILES;
+`else
   localparam int unsigned RAM_GROUP_TILES = 32;
+`endif
+
+  // Groups behind one cluster register
+  // GR_RAM_GROUP_TILES and GR_RAM_CLUSTER_GROUPS shrink the tree for tests,
+  // so that small tables have groups and clusters. Neither is set in the
+  // shipped build.
+`ifdef GR_RAM_CLUSTER_GROUPS
+  localparam int unsigned RAM_CLUSTER_GROUPS = `GR_RAM_CLUSTER_GROUPS;
+`else
+  localparam int unsigned RAM_CLUSTER_GROUPS = 32;
+`endif
   localparam int unsigned RF_TILE_W = 64;
   localparam int unsigned RF_TILE_D = 128;
   localparam int unsigned SP_TILE_W = 39;
@@ -91,6 +105,31 @@ package gr_ram_pkg;
     return (width * depth <= RAM_MACRO_BITS) ? 0 : ceil_div(depth, SP_TILE_D);
   endfunction
 
+  // Clusters of a tile tree, one for a flop array or a single group
+  function automatic int unsigned ram_clusters(input int unsigned cols, input int unsigned rows);
+    int unsigned groups;
+    groups = ram_groups(cols, rows);
+    return (groups > 1) ? ceil_div(groups, RAM_CLUSTER_GROUPS) : 1;
+  endfunction
+
+  function automatic int unsigned ram_1r1w_clusters(input int unsigned width, input int unsigned depth);
+    return ram_clusters(ram_1r1w_cols(width, depth), ram_1r1w_rows(width, depth));
+  endfunction
+
+  function automatic int unsigned ram_pack_clusters(input int unsigned width, input int unsigned depth,
+                                                    input int unsigned banks);
+    return ram_clusters(ram_pack_cols(width, depth, banks), ram_pack_rows(width, depth));
+  endfunction
+
+  function automatic int unsigned ram_pack_groups(input int unsigned width, input int unsigned depth,
+                                                  input int unsigned banks);
+    return ram_groups(ram_pack_cols(width, depth, banks), ram_pack_rows(width, depth));
+  endfunction
+
+  function automatic int unsigned ram_1r1w_groups(input int unsigned width, input int unsigned depth);
+    return ram_groups(ram_1r1w_cols(width, depth), ram_1r1w_rows(width, depth));
+  endfunction
+
   function automatic int unsigned ram_lat_of_shape(input int unsigned cols, input int unsigned rows);
     return ram_tree_lat(ram_group_tiles(cols, rows), ram_groups(cols, rows), 1);
   endfunction
@@ -107,6 +146,19 @@ package gr_ram_pkg;
 
   function automatic int unsigned ram_sp_lat(input int unsigned width, input int unsigned depth);
     return ram_lat_of_shape(ram_sp_cols(width, depth), ram_sp_rows(width, depth));
+  endfunction
+
+  // Default read latencies of the two-port wrappers
+  // A read given as one copy per cluster (copies equal to the wrapper's
+  // clusters) skips the cluster registers.
+  function automatic int unsigned ram_1r1w_rd_lat(input int unsigned width, input int unsigned depth,
+                                                  input int unsigned copies);
+    return (copies > 0) ? ram_1r1w_lat(width, depth) : 0;
+  endfunction
+
+  function automatic int unsigned ram_pack_rd_lat(input int unsigned width, input int unsigned depth,
+                                                  input int unsigned banks, input int unsigned copies);
+    return (copies > 0) ? ram_pack_lat(width, depth, banks) : 0;
   endfunction
 
 endpackage

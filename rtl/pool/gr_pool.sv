@@ -20,7 +20,6 @@ module gr_pool
   localparam int unsigned RUN_ROWS = RUN_DEPTH[LEVEL] / RUN_BANKS;
   localparam int unsigned RUN_LEVEL_AW = $clog2(RUN_DEPTH[LEVEL]);
   localparam int unsigned RUN_ROW_LEVEL_AW = RUN_LEVEL_AW - RUN_BANK_W;
-  localparam int unsigned RUN_PAIRS = RUN_BANKS / 2;
   localparam int unsigned RUN_LAT = RUN_RD_LAT[LEVEL];
 
   typedef enum logic {

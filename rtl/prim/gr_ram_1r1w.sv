@@ -7,15 +7,16 @@ module gr_ram_1r1w
     parameter int unsigned DEPTH = 64,
     parameter int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     parameter int unsigned WR_LAT = ram_1r1w_lat(WIDTH, DEPTH),
-    parameter int unsigned RD_LAT = WR_LAT
+    parameter int unsigned READ_COPIES = 1,
+    parameter int unsigned RD_LAT = ram_1r1w_rd_lat(WIDTH, DEPTH, READ_COPIES)
 ) (
     input  logic             clk,
     input  logic             rst,
     input  logic             we,
     input  logic [   AW-1:0] waddr,
     input  logic [WIDTH-1:0] wdata,
-    input  logic             re,
-    input  logic [   AW-1:0] raddr,
+    input  logic [READ_COPIES-1:0]         re,
+    input  logic [READ_COPIES-1:0][AW-1:0] raddr,
     output logic [WIDTH-1:0] rdata
 );
 
@@ -25,6 +26,19 @@ module gr_ram_1r1w
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign unused_rst = rst;
+
+  // Read copies
+  // Every copy carries the same request. Until the cluster level exists the
+  // first copy serves every group.
+  logic          read_en;
+  logic [AW-1:0] read_addr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          unused_copies;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign read_en       = re[0];
+  assign read_addr     = raddr[0];
+  assign unused_copies = ^{re, raddr};
 
 `ifdef GR_ASAP7_MACROS
   localparam bit USE_MACRO = (WIDTH * DEPTH > RAM_MACRO_BITS);
@@ -49,8 +63,8 @@ module gr_ram_1r1w
     assign array_we    = we;
     assign array_waddr = waddr;
     assign array_wdata = wdata;
-    assign array_re    = re;
-    assign array_raddr = raddr;
+    assign array_re    = read_en;
+    assign array_raddr = read_addr;
   end else begin : g_in_stage
     logic [IN_STAGES-1:0]            we_q;
     logic [IN_STAGES-1:0]            re_q;
@@ -64,7 +78,7 @@ module gr_ram_1r1w
         re_q <= '0;
       end else begin
         we_q[0] <= we;
-        re_q[0] <= re;
+        re_q[0] <= read_en;
         for (int stage = 1; stage < IN_STAGES; stage++) begin
           we_q[stage] <= we_q[stage-1];
           re_q[stage] <= re_q[stage-1];
@@ -75,7 +89,7 @@ module gr_ram_1r1w
     always_ff @(posedge clk) begin
       waddr_q[0] <= waddr;
       wdata_q[0] <= wdata;
-      raddr_q[0] <= raddr;
+      raddr_q[0] <= read_addr;
       for (int stage = 1; stage < IN_STAGES; stage++) begin
         waddr_q[stage] <= waddr_q[stage-1];
         wdata_q[stage] <= wdata_q[stage-1];

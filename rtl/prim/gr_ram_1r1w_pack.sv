@@ -8,15 +8,16 @@ module gr_ram_1r1w_pack
     parameter int unsigned BANKS = 2,
     parameter int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     parameter int unsigned WR_LAT = ram_pack_lat(WIDTH, DEPTH, BANKS),
-    parameter int unsigned RD_LAT = WR_LAT
+    parameter int unsigned READ_COPIES = 1,
+    parameter int unsigned RD_LAT = ram_pack_rd_lat(WIDTH, DEPTH, BANKS, READ_COPIES)
 ) (
     input  logic                        clk,
     input  logic                        rst,
     input  logic [BANKS-1:0]            we,
     input  logic [   AW-1:0]            waddr,
     input  logic [BANKS-1:0][WIDTH-1:0] wdata,
-    input  logic                        re,
-    input  logic [   AW-1:0]            raddr,
+    input  logic [READ_COPIES-1:0]         re,
+    input  logic [READ_COPIES-1:0][AW-1:0] raddr,
     output logic [BANKS-1:0][WIDTH-1:0] rdata
 );
 
@@ -26,6 +27,19 @@ module gr_ram_1r1w_pack
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign unused_rst = rst;
+
+  // Read copies
+  // Every copy carries the same request. Until the cluster level exists the
+  // first copy serves every group.
+  logic          read_en;
+  logic [AW-1:0] read_addr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          unused_copies;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign read_en       = re[0];
+  assign read_addr     = raddr[0];
+  assign unused_copies = ^{re, raddr};
 
 `ifdef GR_ASAP7_MACROS
   localparam int unsigned PER_TILE = RF_TILE_W / WIDTH;
@@ -67,8 +81,8 @@ module gr_ram_1r1w_pack
       assign array_we    = we;
       assign array_waddr = waddr;
       assign array_wdata = wdata;
-      assign array_re    = re;
-      assign array_raddr = raddr;
+      assign array_re    = read_en;
+      assign array_raddr = read_addr;
     end else begin : g_in_stage
       logic [IN_STAGES-1:0][BANKS-1:0]            we_q;
       logic [IN_STAGES-1:0]                       re_q;
@@ -82,7 +96,7 @@ module gr_ram_1r1w_pack
           re_q <= '0;
         end else begin
           we_q[0] <= we;
-          re_q[0] <= re;
+          re_q[0] <= read_en;
           for (int stage = 1; stage < IN_STAGES; stage++) begin
             we_q[stage] <= we_q[stage-1];
             re_q[stage] <= re_q[stage-1];
@@ -93,7 +107,7 @@ module gr_ram_1r1w_pack
       always_ff @(posedge clk) begin
         waddr_q[0] <= waddr;
         wdata_q[0] <= wdata;
-        raddr_q[0] <= raddr;
+        raddr_q[0] <= read_addr;
         for (int stage = 1; stage < IN_STAGES; stage++) begin
           waddr_q[stage] <= waddr_q[stage-1];
           wdata_q[stage] <= wdata_q[stage-1];
@@ -318,8 +332,8 @@ module gr_ram_1r1w_pack
           .we   (we[bank]),
           .waddr(waddr),
           .wdata(wdata[bank]),
-          .re   (re),
-          .raddr(raddr),
+          .re   (read_en),
+          .raddr(read_addr),
           .rdata(rdata[bank])
       );
     end
