@@ -232,8 +232,9 @@ package gr_pkg;
 
   // Pool latencies per level
   // Every copy of a table shares the table's write latency, so the lane and
-  // control copies are written in one cycle. Read latency is at least the
-  // write latency, and more only where a register sits in the read tree.
+  // control copies are written in one cycle. A lane read given as one copy
+  // per cluster skips the cluster registers and can be a cycle shorter than
+  // the write. The control copies read through their write pipe.
   typedef int unsigned level_table_t[LEVELS];
 
   localparam int unsigned ROOT_ENTRY_W = NODE_W + ROOT_EXT_W;
@@ -289,11 +290,38 @@ package gr_pkg;
     return table_lat;
   endfunction
 
+  function automatic level_table_t node_rd_lat_table();
+    level_table_t table_lat;
+    for (int unsigned level = 0; level < LEVELS; level++) begin
+      if (level == 0) begin
+        table_lat[level] = ram_1r1w_rd_lat(ROOT_ENTRY_W, ROOTS, node_read_copies(level));
+      end else begin
+        table_lat[level] = ram_1r1w_rd_lat(NODE_W, NODE_DEPTH[level], node_read_copies(level));
+      end
+    end
+    return table_lat;
+  endfunction
+
   function automatic level_table_t run_lat_table();
     level_table_t table_lat;
     for (int unsigned level = 0; level < LEVELS; level++) begin
       table_lat[level] = max_lat(ram_pack_lat(RUN_W, RUN_DEPTH[level] / RUN_BANKS, 2),
                                  ram_sp_lat(RUN_W, RUN_DEPTH[level] / RUN_BANKS));
+    end
+    return table_lat;
+  endfunction
+
+  // Read copies of one pair wrapper
+  // The lane's run read copies are spread over the RUN_PAIRS wrappers of the
+  // lane copy, so each wrapper takes its share or a single copy.
+  function automatic int unsigned run_pair_read_copies(input int unsigned level);
+    return (run_read_copies(level) > RUN_PAIRS) ? run_read_copies(level) / RUN_PAIRS : 1;
+  endfunction
+
+  function automatic level_table_t run_rd_lat_table();
+    level_table_t table_lat;
+    for (int unsigned level = 0; level < LEVELS; level++) begin
+      table_lat[level] = ram_pack_rd_lat(RUN_W, RUN_DEPTH[level] / RUN_BANKS, 2, run_pair_read_copies(level));
     end
     return table_lat;
   endfunction
@@ -313,28 +341,31 @@ package gr_pkg;
   localparam level_table_t RUN_WR_LAT = '{9, 1, 3, 2, 1, 9, 1, 2, 3, 1, 2, 1, 9, 1, 2, 1};
   localparam level_table_t RUN_RD_LAT = RUN_WR_LAT;
 `elsif GR_TREE_POOLS
-  // Put a register inside the read tree of the level-1 node lane copies.
-  // Its run pool reads in one cycle, so the stage stays at five cycles.
+  // Put a register inside the read tree of the level-1 node lane copies
+  // A read latency one above the write latency leaves exactly one stage
+  // after the tiles, and the wrappers place it inside the tree. The level
+  // stage grows to six cycles.
   localparam int unsigned TREE_REG_LEVEL = 1;
 
-  function automatic level_table_t node_rd_lat_table();
+  function automatic level_table_t node_tree_reg_table();
+    level_table_t write_lat;
     level_table_t table_lat;
-    table_lat = node_lat_table();
-    table_lat[TREE_REG_LEVEL] += 1;
+    write_lat = node_lat_table();
+    table_lat = node_rd_lat_table();
+    table_lat[TREE_REG_LEVEL] = write_lat[TREE_REG_LEVEL] + 1;
     return table_lat;
   endfunction
 
   localparam level_table_t NODE_WR_LAT = node_lat_table();
-  localparam level_table_t NODE_RD_LAT = node_rd_lat_table();
+  localparam level_table_t NODE_RD_LAT = node_tree_reg_table();
   localparam level_table_t RUN_WR_LAT = run_lat_table();
-  localparam level_table_t RUN_RD_LAT = RUN_WR_LAT;
+  localparam level_table_t RUN_RD_LAT = run_rd_lat_table();
 `else
   localparam level_table_t NODE_WR_LAT = node_lat_table();
-  localparam level_table_t NODE_RD_LAT = NODE_WR_LAT;
+  localparam level_table_t NODE_RD_LAT = node_rd_lat_table();
   localparam level_table_t RUN_WR_LAT = run_lat_table();
-  localparam level_table_t RUN_RD_LAT = RUN_WR_LAT;
+  localparam level_table_t RUN_RD_LAT = run_rd_lat_table();
 `endif
-  // The control copies have no read tree register
   localparam level_table_t NODE_CTL_RD_LAT = NODE_WR_LAT;
   localparam level_table_t RUN_CTL_RD_LAT = RUN_WR_LAT;
 

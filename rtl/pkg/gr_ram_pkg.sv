@@ -53,22 +53,26 @@ package gr_ram_pkg;
     return cols * ram_group_rows(cols, rows);
   endfunction
 
-  // Wrapper latency of a tile tree
-  // A tree of more than one group, or of one group of more than
-  // RAM_GROUP_TILES tiles, takes one cycle for its group registers. A
-  // wrapper of several clusters would take one more for its cluster
-  // registers. Flop arrays and small tile arrays read in one cycle.
-  function automatic int unsigned ram_tree_lat(input int unsigned group_tiles, input int unsigned groups,
-                                               input int unsigned clusters);
-    int unsigned lat;
-    lat = 1;
-    if ((groups > 1) || (group_tiles > RAM_GROUP_TILES)) begin
-      lat++;
+  // Natural latencies of a tile tree
+  // A tree has more than one group, or one group of more than
+  // RAM_GROUP_TILES tiles. Its writes pass a cluster register and a group
+  // register, even with one cluster. Its reads skip the cluster level where
+  // the wrapper has one cluster or the read comes as one copy per cluster.
+  // Flop arrays and small tile arrays take one cycle either way.
+  function automatic bit ram_is_tree(input int unsigned group_tiles, input int unsigned groups);
+    return (groups > 1) || (group_tiles > RAM_GROUP_TILES);
+  endfunction
+
+  function automatic int unsigned ram_tree_wr_lat(input int unsigned group_tiles, input int unsigned groups);
+    return ram_is_tree(group_tiles, groups) ? 3 : 1;
+  endfunction
+
+  function automatic int unsigned ram_tree_rd_lat(input int unsigned group_tiles, input int unsigned groups,
+                                                  input int unsigned clusters, input int unsigned copies);
+    if (!ram_is_tree(group_tiles, groups)) begin
+      return 1;
     end
-    if (clusters > 1) begin
-      lat++;
-    end
-    return lat;
+    return ((copies == 1) && (clusters > 1)) ? 3 : 2;
   endfunction
 
   // Tile columns and rows of each wrapper, zero for a flop array
@@ -130,35 +134,41 @@ package gr_ram_pkg;
     return ram_groups(ram_1r1w_cols(width, depth), ram_1r1w_rows(width, depth));
   endfunction
 
-  function automatic int unsigned ram_lat_of_shape(input int unsigned cols, input int unsigned rows);
-    return ram_tree_lat(ram_group_tiles(cols, rows), ram_groups(cols, rows), 1);
+  function automatic int unsigned ram_wr_lat_of_shape(input int unsigned cols, input int unsigned rows);
+    return ram_tree_wr_lat(ram_group_tiles(cols, rows), ram_groups(cols, rows));
   endfunction
 
-  // Default wrapper latencies, derived from depth
+  function automatic int unsigned ram_rd_lat_of_shape(input int unsigned cols, input int unsigned rows,
+                                                      input int unsigned copies);
+    return ram_tree_rd_lat(ram_group_tiles(cols, rows), ram_groups(cols, rows), ram_clusters(cols, rows), copies);
+  endfunction
+
+  // Default write latencies, derived from depth
+  // A single-port wrapper sends its reads through the same pipe, so its
+  // read latency is this one too.
   function automatic int unsigned ram_1r1w_lat(input int unsigned width, input int unsigned depth);
-    return ram_lat_of_shape(ram_1r1w_cols(width, depth), ram_1r1w_rows(width, depth));
+    return ram_wr_lat_of_shape(ram_1r1w_cols(width, depth), ram_1r1w_rows(width, depth));
   endfunction
 
   function automatic int unsigned ram_pack_lat(input int unsigned width, input int unsigned depth,
                                                input int unsigned banks);
-    return ram_lat_of_shape(ram_pack_cols(width, depth, banks), ram_pack_rows(width, depth));
+    return ram_wr_lat_of_shape(ram_pack_cols(width, depth, banks), ram_pack_rows(width, depth));
   endfunction
 
   function automatic int unsigned ram_sp_lat(input int unsigned width, input int unsigned depth);
-    return ram_lat_of_shape(ram_sp_cols(width, depth), ram_sp_rows(width, depth));
+    return ram_wr_lat_of_shape(ram_sp_cols(width, depth), ram_sp_rows(width, depth));
   endfunction
 
   // Default read latencies of the two-port wrappers
-  // A read given as one copy per cluster (copies equal to the wrapper's
-  // clusters) skips the cluster registers.
+  // The read comes as one copy, or as one copy per cluster of the wrapper.
   function automatic int unsigned ram_1r1w_rd_lat(input int unsigned width, input int unsigned depth,
                                                   input int unsigned copies);
-    return (copies > 0) ? ram_1r1w_lat(width, depth) : 0;
+    return ram_rd_lat_of_shape(ram_1r1w_cols(width, depth), ram_1r1w_rows(width, depth), copies);
   endfunction
 
   function automatic int unsigned ram_pack_rd_lat(input int unsigned width, input int unsigned depth,
                                                   input int unsigned banks, input int unsigned copies);
-    return (copies > 0) ? ram_pack_lat(width, depth, banks) : 0;
+    return ram_rd_lat_of_shape(ram_pack_cols(width, depth, banks), ram_pack_rows(width, depth), copies);
   endfunction
 
 endpackage

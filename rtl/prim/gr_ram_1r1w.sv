@@ -46,10 +46,17 @@ module gr_ram_1r1w
   localparam bit USE_MACRO = 1'b0;
 `endif
 
-  // The group registers of a tree take the place of the last input stage
-  localparam bit USE_TREE = USE_MACRO && (WR_LAT >= 2);
-  localparam int unsigned IN_STAGES = USE_TREE ? WR_LAT - 2 : WR_LAT - 1;
-  localparam int unsigned OUT_STAGES = RD_LAT - WR_LAT;
+  // Latency split
+  // A read shorter than the write samples the array RD_LAT - 1 cycles after
+  // it is presented. Otherwise reads and writes reach the array together,
+  // and the read data then passes RD_LAT - WR_LAT stages.
+  localparam int unsigned SAMPLE_LAT = (RD_LAT < WR_LAT) ? RD_LAT : WR_LAT;
+  localparam int unsigned OUT_STAGES = RD_LAT - SAMPLE_LAT;
+
+  // The cluster and group registers of a tree take the place of input stages
+  localparam bit USE_TREE = USE_MACRO && (WR_LAT >= 3) && (SAMPLE_LAT >= 2);
+  localparam int unsigned WR_STAGES = USE_TREE ? WR_LAT - 2 : WR_LAT - 1;
+  localparam int unsigned RD_STAGES = USE_TREE ? SAMPLE_LAT - 2 : SAMPLE_LAT - 1;
 
   logic             array_we;
   logic [   AW-1:0] array_waddr;
@@ -58,50 +65,63 @@ module gr_ram_1r1w
   logic [   AW-1:0] array_raddr;
   logic [WIDTH-1:0] array_rdata;
 
-  // Register the inputs on their way to the array
-  if (IN_STAGES == 0) begin : g_in_direct
+  // Register the writes on their way to the array
+  if (WR_STAGES == 0) begin : g_wr_direct
     assign array_we    = we;
     assign array_waddr = waddr;
     assign array_wdata = wdata;
-    assign array_re    = read_en;
-    assign array_raddr = read_addr;
-  end else begin : g_in_stage
-    logic [IN_STAGES-1:0]            we_q;
-    logic [IN_STAGES-1:0]            re_q;
-    logic [IN_STAGES-1:0][   AW-1:0] waddr_q;
-    logic [IN_STAGES-1:0][WIDTH-1:0] wdata_q;
-    logic [IN_STAGES-1:0][   AW-1:0] raddr_q;
+  end else begin : g_wr_stage
+    logic [WR_STAGES-1:0]            we_q;
+    logic [WR_STAGES-1:0][   AW-1:0] waddr_q;
+    logic [WR_STAGES-1:0][WIDTH-1:0] wdata_q;
 
     always_ff @(posedge clk) begin
       if (rst) begin
         we_q <= '0;
-        re_q <= '0;
       end else begin
-        we_q[0] <= we;
-        re_q[0] <= read_en;
-        for (int stage = 1; stage < IN_STAGES; stage++) begin
-          we_q[stage] <= we_q[stage-1];
-          re_q[stage] <= re_q[stage-1];
-        end
+        we_q <= WR_STAGES'({we_q, we});
       end
     end
 
     always_ff @(posedge clk) begin
       waddr_q[0] <= waddr;
       wdata_q[0] <= wdata;
-      raddr_q[0] <= read_addr;
-      for (int stage = 1; stage < IN_STAGES; stage++) begin
+      for (int stage = 1; stage < WR_STAGES; stage++) begin
         waddr_q[stage] <= waddr_q[stage-1];
         wdata_q[stage] <= wdata_q[stage-1];
+      end
+    end
+
+    assign array_we    = we_q[WR_STAGES-1];
+    assign array_waddr = waddr_q[WR_STAGES-1];
+    assign array_wdata = wdata_q[WR_STAGES-1];
+  end
+
+  // Register the reads on their way to the array
+  if (RD_STAGES == 0) begin : g_rd_direct
+    assign array_re    = read_en;
+    assign array_raddr = read_addr;
+  end else begin : g_rd_stage
+    logic [RD_STAGES-1:0]         re_q;
+    logic [RD_STAGES-1:0][AW-1:0] raddr_q;
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        re_q <= '0;
+      end else begin
+        re_q <= RD_STAGES'({re_q, read_en});
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      raddr_q[0] <= read_addr;
+      for (int stage = 1; stage < RD_STAGES; stage++) begin
         raddr_q[stage] <= raddr_q[stage-1];
       end
     end
 
-    assign array_we    = we_q[IN_STAGES-1];
-    assign array_waddr = waddr_q[IN_STAGES-1];
-    assign array_wdata = wdata_q[IN_STAGES-1];
-    assign array_re    = re_q[IN_STAGES-1];
-    assign array_raddr = raddr_q[IN_STAGES-1];
+    assign array_re    = re_q[RD_STAGES-1];
+    assign array_raddr = raddr_q[RD_STAGES-1];
   end
 
   if (USE_TREE) begin : g_tree

@@ -39,7 +39,7 @@ module gr_ram_1r1w_pack
 
   assign read_en       = re[0];
   assign read_addr     = raddr[0];
-  assign unused_copies = ^{re, raddr};
+  assign unused_copies = ^{re, raddr, read_en, read_addr};
 
 `ifdef GR_ASAP7_MACROS
   localparam int unsigned PER_TILE = RF_TILE_W / WIDTH;
@@ -50,10 +50,12 @@ module gr_ram_1r1w_pack
 
   if (USE_MACRO) begin : g_macro
 `ifdef GR_ASAP7_MACROS
-    // The group registers of a tree take the place of the last input stage
-    localparam bit USE_TREE = WR_LAT >= 2;
-    localparam int unsigned IN_STAGES = USE_TREE ? WR_LAT - 2 : WR_LAT - 1;
-    localparam int unsigned OUT_STAGES = RD_LAT - WR_LAT;
+    // Latency split, as in gr_ram_1r1w
+    localparam int unsigned SAMPLE_LAT = (RD_LAT < WR_LAT) ? RD_LAT : WR_LAT;
+    localparam int unsigned OUT_STAGES = RD_LAT - SAMPLE_LAT;
+    localparam bit USE_TREE = (WR_LAT >= 3) && (SAMPLE_LAT >= 2);
+    localparam int unsigned WR_STAGES = USE_TREE ? WR_LAT - 2 : WR_LAT - 1;
+    localparam int unsigned RD_STAGES = USE_TREE ? SAMPLE_LAT - 2 : SAMPLE_LAT - 1;
     localparam int unsigned TILE_AW = $clog2(RF_TILE_D);
     localparam int unsigned COLS = (BANKS + PER_TILE - 1) / PER_TILE;
     localparam int unsigned ROWS = (DEPTH + RF_TILE_D - 1) / RF_TILE_D;
@@ -76,30 +78,23 @@ module gr_ram_1r1w_pack
     logic [     ROW_W-1:0]                read_row;
     logic [     ROW_W-1:0]                write_row;
 
-    // Register the inputs on their way to the tiles
-    if (IN_STAGES == 0) begin : g_in_direct
+    // Register the writes on their way to the tiles
+    if (WR_STAGES == 0) begin : g_wr_direct
       assign array_we    = we;
       assign array_waddr = waddr;
       assign array_wdata = wdata;
-      assign array_re    = read_en;
-      assign array_raddr = read_addr;
-    end else begin : g_in_stage
-      logic [IN_STAGES-1:0][BANKS-1:0]            we_q;
-      logic [IN_STAGES-1:0]                       re_q;
-      logic [IN_STAGES-1:0][   AW-1:0]            waddr_q;
-      logic [IN_STAGES-1:0][BANKS-1:0][WIDTH-1:0] wdata_q;
-      logic [IN_STAGES-1:0][   AW-1:0]            raddr_q;
+    end else begin : g_wr_stage
+      logic [WR_STAGES-1:0][BANKS-1:0]            we_q;
+      logic [WR_STAGES-1:0][   AW-1:0]            waddr_q;
+      logic [WR_STAGES-1:0][BANKS-1:0][WIDTH-1:0] wdata_q;
 
       always_ff @(posedge clk) begin
         if (rst) begin
           we_q <= '0;
-          re_q <= '0;
         end else begin
           we_q[0] <= we;
-          re_q[0] <= read_en;
-          for (int stage = 1; stage < IN_STAGES; stage++) begin
+          for (int stage = 1; stage < WR_STAGES; stage++) begin
             we_q[stage] <= we_q[stage-1];
-            re_q[stage] <= re_q[stage-1];
           end
         end
       end
@@ -107,19 +102,42 @@ module gr_ram_1r1w_pack
       always_ff @(posedge clk) begin
         waddr_q[0] <= waddr;
         wdata_q[0] <= wdata;
-        raddr_q[0] <= read_addr;
-        for (int stage = 1; stage < IN_STAGES; stage++) begin
+        for (int stage = 1; stage < WR_STAGES; stage++) begin
           waddr_q[stage] <= waddr_q[stage-1];
           wdata_q[stage] <= wdata_q[stage-1];
+        end
+      end
+
+      assign array_we    = we_q[WR_STAGES-1];
+      assign array_waddr = waddr_q[WR_STAGES-1];
+      assign array_wdata = wdata_q[WR_STAGES-1];
+    end
+
+    // Register the reads on their way to the tiles
+    if (RD_STAGES == 0) begin : g_rd_direct
+      assign array_re    = read_en;
+      assign array_raddr = read_addr;
+    end else begin : g_rd_stage
+      logic [RD_STAGES-1:0]         re_q;
+      logic [RD_STAGES-1:0][AW-1:0] raddr_q;
+
+      always_ff @(posedge clk) begin
+        if (rst) begin
+          re_q <= '0;
+        end else begin
+          re_q <= RD_STAGES'({re_q, read_en});
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        raddr_q[0] <= read_addr;
+        for (int stage = 1; stage < RD_STAGES; stage++) begin
           raddr_q[stage] <= raddr_q[stage-1];
         end
       end
 
-      assign array_we    = we_q[IN_STAGES-1];
-      assign array_waddr = waddr_q[IN_STAGES-1];
-      assign array_wdata = wdata_q[IN_STAGES-1];
-      assign array_re    = re_q[IN_STAGES-1];
-      assign array_raddr = raddr_q[IN_STAGES-1];
+      assign array_re    = re_q[RD_STAGES-1];
+      assign array_raddr = raddr_q[RD_STAGES-1];
     end
 
     assign raddr_wide = (AW + TILE_AW)'(array_raddr);
@@ -321,19 +339,20 @@ module gr_ram_1r1w_pack
   end else begin : g_banks
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
       gr_ram_1r1w #(
-          .WIDTH (WIDTH),
-          .DEPTH (DEPTH),
-          .AW    (AW),
-          .WR_LAT(WR_LAT),
-          .RD_LAT(RD_LAT)
+          .WIDTH      (WIDTH),
+          .DEPTH      (DEPTH),
+          .AW         (AW),
+          .WR_LAT     (WR_LAT),
+          .READ_COPIES(READ_COPIES),
+          .RD_LAT     (RD_LAT)
       ) u_ram (
           .clk  (clk),
           .rst  (rst),
           .we   (we[bank]),
           .waddr(waddr),
           .wdata(wdata[bank]),
-          .re   (read_en),
-          .raddr(read_addr),
+          .re   (re),
+          .raddr(raddr),
           .rdata(rdata[bank])
       );
     end

@@ -31,10 +31,15 @@ module gr_ram_sp
   localparam bit USE_MACRO = 1'b0;
 `endif
 
-  // The group registers of a tree take the place of the last input stage
-  localparam bit USE_TREE = USE_MACRO && (WR_LAT >= 2);
+  // The cluster and group registers of a tree take the place of input stages
+  localparam bit USE_TREE = USE_MACRO && (WR_LAT >= 3);
   localparam int unsigned IN_STAGES = USE_TREE ? WR_LAT - 2 : WR_LAT - 1;
   localparam int unsigned OUT_STAGES = RD_LAT - WR_LAT;
+
+  // Reads and writes share one request pipe
+  if (RD_LAT < WR_LAT) begin : g_bad_latency
+    $error("gr_ram_sp: read latency %0d is below the write latency %0d", RD_LAT, WR_LAT);
+  end
 
   logic             array_en;
   logic             array_we;

@@ -3,21 +3,28 @@
 module tb_gr_ram;
 
   // Latency pairs of the sweeps
-  // The last pair leaves two stages after the tile tree.
-  localparam int unsigned COMBOS = 10;
-  localparam int unsigned COMBO_WR[COMBOS] = '{1, 1, 1, 2, 2, 2, 3, 3, 3, 2};
-  localparam int unsigned COMBO_RD[COMBOS] = '{1, 2, 3, 2, 3, 4, 3, 4, 5, 5};
+  // The pair (3, 5) leaves two stages after the tile tree. The last three
+  // read before the write lands, which the single-port wrapper cannot.
+  localparam int unsigned COMBOS = 13;
+  localparam int unsigned SP_COMBOS = 10;
+  localparam int unsigned COMBO_WR[COMBOS] = '{1, 1, 1, 2, 2, 2, 3, 3, 3, 2, 3, 4, 4};
+  localparam int unsigned COMBO_RD[COMBOS] = '{1, 2, 3, 2, 3, 4, 3, 4, 5, 5, 2, 2, 3};
+
+  // Read copies of the deep shapes, one per cluster
+  localparam int unsigned DEEP_COPIES = gr_ram_pkg::ram_1r1w_clusters(140, 3000);
+  localparam int unsigned TRIPLE_COPIES = gr_ram_pkg::ram_pack_clusters(26, 2500, 3);
 
   // Case slots
   localparam int unsigned SMALL = 0;
   localparam int unsigned DEEP = 4;
   localparam int unsigned TRIPLE = DEEP + COMBOS;
   localparam int unsigned DEEP_SP = TRIPLE + COMBOS;
-  localparam int unsigned NARROW = DEEP_SP + COMBOS;
+  localparam int unsigned NARROW = DEEP_SP + SP_COMBOS;
   localparam int unsigned PAIR = NARROW + 2;
   localparam int unsigned QUAD = PAIR + 3;
   localparam int unsigned FIVE = QUAD + 2;
-  localparam int unsigned CASES = FIVE + 1;
+  localparam int unsigned COPIES = FIVE + 1;
+  localparam int unsigned CASES = COPIES + 4;
 
   logic             clk;
   logic             rst;
@@ -114,7 +121,9 @@ module tb_gr_ram;
         .errors(errors[TRIPLE+combo]),
         .checks(checks[TRIPLE+combo])
     );
+  end
 
+  for (genvar combo = 0; combo < SP_COMBOS; combo++) begin : g_sp_sweep
     tb_ram_sp_case #(
         .NAME  ("deep single-port"),
         .WIDTH (200),
@@ -244,6 +253,67 @@ module tb_gr_ram;
       .done  (done[FIVE]),
       .errors(errors[FIVE]),
       .checks(checks[FIVE])
+  );
+
+  // Deep shapes read as one copy per cluster
+  // With one cluster these match the single-copy cases. Shrunken clusters
+  // (GR_RAM_CLUSTER_GROUPS) give each copy its own groups.
+  tb_ram_1r1w_case #(
+      .NAME       ("deep copies"),
+      .WIDTH      (140),
+      .DEPTH      (3000),
+      .READ_COPIES(DEEP_COPIES)
+  ) u_deep_copies (
+      .clk   (clk),
+      .rst   (rst),
+      .done  (done[COPIES]),
+      .errors(errors[COPIES]),
+      .checks(checks[COPIES])
+  );
+
+  tb_ram_1r1w_case #(
+      .NAME       ("deep copies"),
+      .WIDTH      (140),
+      .DEPTH      (3000),
+      .WR_LAT     (4),
+      .READ_COPIES(DEEP_COPIES),
+      .RD_LAT     (5)
+  ) u_deep_copies_reg (
+      .clk   (clk),
+      .rst   (rst),
+      .done  (done[COPIES+1]),
+      .errors(errors[COPIES+1]),
+      .checks(checks[COPIES+1])
+  );
+
+  tb_ram_pack_case #(
+      .NAME       ("triple copies"),
+      .WIDTH      (26),
+      .DEPTH      (2500),
+      .BANKS      (3),
+      .READ_COPIES(TRIPLE_COPIES)
+  ) u_triple_copies (
+      .clk   (clk),
+      .rst   (rst),
+      .done  (done[COPIES+2]),
+      .errors(errors[COPIES+2]),
+      .checks(checks[COPIES+2])
+  );
+
+  tb_ram_pack_case #(
+      .NAME       ("triple copies"),
+      .WIDTH      (26),
+      .DEPTH      (2500),
+      .BANKS      (3),
+      .WR_LAT     (3),
+      .READ_COPIES(TRIPLE_COPIES),
+      .RD_LAT     (3)
+  ) u_triple_copies_late (
+      .clk   (clk),
+      .rst   (rst),
+      .done  (done[COPIES+3]),
+      .errors(errors[COPIES+3]),
+      .checks(checks[COPIES+3])
   );
 
   initial begin

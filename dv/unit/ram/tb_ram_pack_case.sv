@@ -6,7 +6,8 @@ module tb_ram_pack_case #(
     parameter int unsigned DEPTH = 300,
     parameter int unsigned BANKS = 3,
     parameter int unsigned WR_LAT = gr_ram_pkg::ram_pack_lat(WIDTH, DEPTH, BANKS),
-    parameter int unsigned RD_LAT = WR_LAT,
+    parameter int unsigned READ_COPIES = 1,
+    parameter int unsigned RD_LAT = gr_ram_pkg::ram_pack_rd_lat(WIDTH, DEPTH, BANKS, READ_COPIES),
     parameter int unsigned CYCLES = 4000
 ) (
     input  logic clk,
@@ -19,7 +20,8 @@ module tb_ram_pack_case #(
   localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned TILE_D = gr_ram_pkg::RF_TILE_D;
   localparam int unsigned ROWS = (DEPTH + TILE_D - 1) / TILE_D;
-  localparam int unsigned SLOTS = 8;
+  localparam int unsigned SLOTS = 16;
+  localparam int unsigned SAMPLE_LAT = (RD_LAT < WR_LAT) ? RD_LAT : WR_LAT;
   localparam int unsigned WORD_PARTS = (WIDTH + 31) / 32;
 
   logic [BANKS-1:0]            we;
@@ -30,24 +32,30 @@ module tb_ram_pack_case #(
   logic [BANKS-1:0][WIDTH-1:0] rdata;
 
   gr_ram_1r1w_pack #(
-      .WIDTH (WIDTH),
-      .DEPTH (DEPTH),
-      .BANKS (BANKS),
-      .WR_LAT(WR_LAT),
-      .RD_LAT(RD_LAT)
+      .WIDTH      (WIDTH),
+      .DEPTH      (DEPTH),
+      .BANKS      (BANKS),
+      .WR_LAT     (WR_LAT),
+      .READ_COPIES(READ_COPIES),
+      .RD_LAT     (RD_LAT)
   ) u_ram (
       .clk  (clk),
       .rst  (rst),
       .we   (we),
       .waddr(waddr),
       .wdata(wdata),
-      .re   (re),
-      .raddr(raddr),
+      .re   ({READ_COPIES{re}}),
+      .raddr({READ_COPIES{raddr}}),
       .rdata(rdata)
   );
 
   logic        [BANKS-1:0][WIDTH-1:0] model     [DEPTH];
   int unsigned                        addresses [    $];
+  logic        [BANKS-1:0]            land_we   [SLOTS];
+  logic        [   AW-1:0]            land_addr [SLOTS];
+  logic        [BANKS-1:0][WIDTH-1:0] land_data [SLOTS];
+  bit                                 sample_valid[SLOTS];
+  logic        [   AW-1:0]            sample_addr [SLOTS];
   bit                                 due_valid [SLOTS];
   logic        [BANKS-1:0][WIDTH-1:0] due_data  [SLOTS];
   logic        [BANKS-1:0][WIDTH-1:0] held;
@@ -78,18 +86,28 @@ module tb_ram_pack_case #(
   endtask
 
   // Present one cycle, then check the read data due in the next one
-  // Every read is answered from the model as it stood before the write of
-  // its own cycle, and rdata must hold the last answer until the next one.
+  // The model array is sampled and written in the cycles in which the
+  // wrapper's array is, a read before the write of its own cycle, and
+  // rdata must hold the last answer until the next one.
   task automatic tick();
     if (re) begin
-      due_valid[(cycle+RD_LAT)%SLOTS] = 1'b1;
-      due_data[(cycle+RD_LAT)%SLOTS]  = model[raddr];
+      sample_valid[(cycle+SAMPLE_LAT-1)%SLOTS] = 1'b1;
+      sample_addr[(cycle+SAMPLE_LAT-1)%SLOTS]  = raddr;
+    end
+    land_we[(cycle+WR_LAT-1)%SLOTS]   = we;
+    land_addr[(cycle+WR_LAT-1)%SLOTS] = waddr;
+    land_data[(cycle+WR_LAT-1)%SLOTS] = wdata;
+    if (sample_valid[cycle%SLOTS]) begin
+      sample_valid[cycle%SLOTS] = 1'b0;
+      due_valid[(cycle+RD_LAT-SAMPLE_LAT+1)%SLOTS] = 1'b1;
+      due_data[(cycle+RD_LAT-SAMPLE_LAT+1)%SLOTS]  = model[sample_addr[cycle%SLOTS]];
     end
     for (int bank = 0; bank < BANKS; bank++) begin
-      if (we[bank]) begin
-        model[waddr][bank] = wdata[bank];
+      if (land_we[cycle%SLOTS][bank]) begin
+        model[land_addr[cycle%SLOTS]][bank] = land_data[cycle%SLOTS][bank];
       end
     end
+    land_we[cycle%SLOTS] = '0;
     @(negedge clk);
     cycle++;
     if (due_valid[cycle%SLOTS]) begin
@@ -116,7 +134,9 @@ module tb_ram_pack_case #(
     cycle     = 0;
     have_held = 1'b0;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      due_valid[slot] = 1'b0;
+      due_valid[slot]    = 1'b0;
+      land_we[slot]      = '0;
+      sample_valid[slot] = 1'b0;
     end
 
     // Pick the first, last and two other words of every tile row
@@ -175,7 +195,7 @@ module tb_ram_pack_case #(
       raddr = AW'((index % 2 == 0) ? addresses[index/2] : addresses[addresses.size()-1-index/2]);
       tick();
     end
-    repeat (RD_LAT + 2) tick();
+    repeat (RD_LAT + WR_LAT + 2) tick();
 
     // Mix reads, writes and idle cycles
     for (int step = 0; step < CYCLES; step++) begin
@@ -185,7 +205,7 @@ module tb_ram_pack_case #(
       raddr = ($urandom_range(3) == 0) ? waddr : pool_address();
       tick();
     end
-    repeat (RD_LAT + 2) tick();
+    repeat (RD_LAT + WR_LAT + 2) tick();
 
     $display(
         "tb_gr_ram: %s, width %0d, depth %0d, %0d banks, write latency %0d, read latency %0d: %0d checks, %0d errors",
