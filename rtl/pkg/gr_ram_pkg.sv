@@ -31,6 +31,14 @@ package gr_ram_pkg;
     return (value + unit - 1) / unit;
   endfunction
 
+  // Whether a tile row lies in rows first to first + size - 1 of a tree
+  // The bounds are constants, and a bound at either end of the tree is not
+  // compared at all.
+  function automatic bit ram_row_in(input int unsigned row, input int unsigned first, input int unsigned size,
+                                    input int unsigned rows);
+    return ((first == 0) || (row >= first)) && ((first + size >= rows) || (row < first + size));
+  endfunction
+
   // Tile rows of one group, at least one
   function automatic int unsigned ram_group_rows(input int unsigned cols, input int unsigned rows);
     int unsigned full;

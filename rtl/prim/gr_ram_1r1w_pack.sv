@@ -28,19 +28,6 @@ module gr_ram_1r1w_pack
 
   assign unused_rst = rst;
 
-  // Read copies
-  // Every copy carries the same request. Until the cluster level exists the
-  // first copy serves every group.
-  logic          read_en;
-  logic [AW-1:0] read_addr;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic          unused_copies;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign read_en       = re[0];
-  assign read_addr     = raddr[0];
-  assign unused_copies = ^{re, raddr, read_en, read_addr};
-
 `ifdef GR_ASAP7_MACROS
   localparam int unsigned PER_TILE = RF_TILE_W / WIDTH;
   localparam bit USE_MACRO = (WIDTH * DEPTH > RAM_MACRO_BITS) && (PER_TILE >= 2);
@@ -48,14 +35,33 @@ module gr_ram_1r1w_pack
   localparam bit USE_MACRO = 1'b0;
 `endif
 
+  // Read copies
+  // A read comes as one copy or as one copy per cluster, and every copy
+  // carries the same request.
+  localparam int unsigned CLUSTERS = ram_pack_clusters(WIDTH, DEPTH, BANKS);
+
+  if ((READ_COPIES != 1) && (READ_COPIES != CLUSTERS)) begin : g_bad_copies
+    $error("gr_ram_1r1w_pack: %0d read copies for %0d clusters", READ_COPIES, CLUSTERS);
+  end
+
+  // Only a tree of one copy per cluster uses the copies after the first
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_copies;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_copies = ^{re, raddr};
+
   if (USE_MACRO) begin : g_macro
 `ifdef GR_ASAP7_MACROS
     // Latency split, as in gr_ram_1r1w
+    localparam bit READ_CLUSTER = (READ_COPIES == 1) && (CLUSTERS > 1);
     localparam int unsigned SAMPLE_LAT = (RD_LAT < WR_LAT) ? RD_LAT : WR_LAT;
     localparam int unsigned OUT_STAGES = RD_LAT - SAMPLE_LAT;
-    localparam bit USE_TREE = (WR_LAT >= 3) && (SAMPLE_LAT >= 2);
-    localparam int unsigned WR_STAGES = USE_TREE ? WR_LAT - 2 : WR_LAT - 1;
-    localparam int unsigned RD_STAGES = USE_TREE ? SAMPLE_LAT - 2 : SAMPLE_LAT - 1;
+    localparam int unsigned TREE_RD_LAT = READ_CLUSTER ? 3 : 2;
+    localparam bit USE_TREE = (WR_LAT >= 3) && (SAMPLE_LAT >= TREE_RD_LAT);
+    localparam int unsigned WR_STAGES = USE_TREE ? WR_LAT - 3 : WR_LAT - 1;
+    localparam int unsigned RD_STAGES = USE_TREE ? SAMPLE_LAT - TREE_RD_LAT : SAMPLE_LAT - 1;
+    localparam int unsigned PIPES = (USE_TREE && (READ_COPIES > 1)) ? READ_COPIES : 1;
     localparam int unsigned TILE_AW = $clog2(RF_TILE_D);
     localparam int unsigned COLS = (BANKS + PER_TILE - 1) / PER_TILE;
     localparam int unsigned ROWS = (DEPTH + RF_TILE_D - 1) / RF_TILE_D;
@@ -65,17 +71,15 @@ module gr_ram_1r1w_pack
     logic [     BANKS-1:0]                array_we;
     logic [        AW-1:0]                array_waddr;
     logic [     BANKS-1:0][    WIDTH-1:0] array_wdata;
-    logic                                 array_re;
-    logic [        AW-1:0]                array_raddr;
+    logic [     PIPES-1:0]                array_re;
+    logic [     PIPES-1:0][       AW-1:0] array_raddr;
     logic [     BANKS-1:0][    WIDTH-1:0] array_rdata;
     logic [      COLS-1:0][RF_TILE_W-1:0] tile_wdata;
     logic [      COLS-1:0][RF_TILE_W-1:0] tile_wmask;
     logic [      COLS-1:0]                col_we;
     logic [     SLOTS-1:0]                slot_we;
     logic [     SLOTS-1:0][    WIDTH-1:0] slot_wdata;
-    logic [AW+TILE_AW-1:0]                raddr_wide;
     logic [AW+TILE_AW-1:0]                waddr_wide;
-    logic [     ROW_W-1:0]                read_row;
     logic [     ROW_W-1:0]                write_row;
 
     // Register the writes on their way to the tiles
@@ -113,36 +117,36 @@ module gr_ram_1r1w_pack
       assign array_wdata = wdata_q[WR_STAGES-1];
     end
 
-    // Register the reads on their way to the tiles
-    if (RD_STAGES == 0) begin : g_rd_direct
-      assign array_re    = read_en;
-      assign array_raddr = read_addr;
-    end else begin : g_rd_stage
-      logic [RD_STAGES-1:0]         re_q;
-      logic [RD_STAGES-1:0][AW-1:0] raddr_q;
+    // Register each read copy on its way to the tiles
+    for (genvar copy = 0; copy < PIPES; copy++) begin : g_rd_copy
+      if (RD_STAGES == 0) begin : g_rd_direct
+        assign array_re[copy]    = re[copy];
+        assign array_raddr[copy] = raddr[copy];
+      end else begin : g_rd_stage
+        logic [RD_STAGES-1:0]         re_q;
+        logic [RD_STAGES-1:0][AW-1:0] raddr_q;
 
-      always_ff @(posedge clk) begin
-        if (rst) begin
-          re_q <= '0;
-        end else begin
-          re_q <= RD_STAGES'({re_q, read_en});
+        always_ff @(posedge clk) begin
+          if (rst) begin
+            re_q <= '0;
+          end else begin
+            re_q <= RD_STAGES'({re_q, re[copy]});
+          end
         end
-      end
 
-      always_ff @(posedge clk) begin
-        raddr_q[0] <= read_addr;
-        for (int stage = 1; stage < RD_STAGES; stage++) begin
-          raddr_q[stage] <= raddr_q[stage-1];
+        always_ff @(posedge clk) begin
+          raddr_q[0] <= raddr[copy];
+          for (int stage = 1; stage < RD_STAGES; stage++) begin
+            raddr_q[stage] <= raddr_q[stage-1];
+          end
         end
-      end
 
-      assign array_re    = re_q[RD_STAGES-1];
-      assign array_raddr = raddr_q[RD_STAGES-1];
+        assign array_re[copy]    = re_q[RD_STAGES-1];
+        assign array_raddr[copy] = raddr_q[RD_STAGES-1];
+      end
     end
 
-    assign raddr_wide = (AW + TILE_AW)'(array_raddr);
     assign waddr_wide = (AW + TILE_AW)'(array_waddr);
-    assign read_row   = ROW_W'(raddr_wide >> TILE_AW);
     assign write_row  = ROW_W'(waddr_wide >> TILE_AW);
     assign slot_we    = SLOTS'(array_we);
     assign slot_wdata = (SLOTS * WIDTH)'(array_wdata);
@@ -173,62 +177,141 @@ module gr_ram_1r1w_pack
       logic [       COLS-1:0][RF_TILE_W-1:0]                tree_rdata;
       logic [      BANKS-1:0][    WIDTH-1:0]                tree_banks;
 
-      for (genvar group = 0; group < TILE_GROUPS; group++) begin : g_group
-        localparam int unsigned FIRST = group * GROUP_ROWS;
-        localparam int unsigned SIZE = (group == TILE_GROUPS - 1) ? ROWS - FIRST : GROUP_ROWS;
-        localparam int unsigned SIZE_W = (SIZE > 1) ? $clog2(SIZE) : 1;
+      for (genvar cluster = 0; cluster < CLUSTERS; cluster++) begin : g_cluster
+        localparam int unsigned FIRST_GROUP = cluster * RAM_CLUSTER_GROUPS;
+        localparam int unsigned GROUPS_IN = (TILE_GROUPS - FIRST_GROUP < RAM_CLUSTER_GROUPS) ?
+            TILE_GROUPS - FIRST_GROUP : RAM_CLUSTER_GROUPS;
+        localparam int unsigned FIRST_ROW = FIRST_GROUP * GROUP_ROWS;
+        localparam int unsigned COPY = (READ_COPIES > 1) ? cluster : 0;
 
-        logic              read_in;
-        logic              write_in;
-        logic              read_hit;
-        logic              read_miss;
-        logic [  COLS-1:0] write_hit;
-        logic [SIZE_W-1:0] read_group_row;
-        logic [SIZE_W-1:0] write_group_row;
+        logic                                 write_here;
+        logic                                 write_in;
+        logic [        AW-1:0]                waddr_q;
+        logic [      COLS-1:0][RF_TILE_W-1:0] wdata_q;
+        logic [      COLS-1:0][RF_TILE_W-1:0] wmask_q;
+        logic [AW+TILE_AW-1:0]                waddr_q_wide;
+        logic                                 read_any;
+        logic                                 read_here;
+        logic [        AW-1:0]                read_addr;
+        logic [AW+TILE_AW-1:0]                raddr_wide;
 
-        // Find the requests that fall in this group
-        if (TILE_GROUPS == 1) begin : g_only
-          assign read_in  = 1'b1;
-          assign write_in = 1'b1;
-        end else if (group == 0) begin : g_first
-          assign read_in  = read_row < ROW_W'(SIZE);
-          assign write_in = write_row < ROW_W'(SIZE);
-        end else if (group == TILE_GROUPS - 1) begin : g_last
-          assign read_in  = read_row >= ROW_W'(FIRST);
-          assign write_in = write_row >= ROW_W'(FIRST);
-        end else begin : g_middle
-          assign read_in  = (read_row >= ROW_W'(FIRST)) && (read_row < ROW_W'(FIRST + SIZE));
-          assign write_in = (write_row >= ROW_W'(FIRST)) && (write_row < ROW_W'(FIRST + SIZE));
+        // Load the cluster's write register only on its own writes
+        // The attribute keeps the registers of the copies of a table apart.
+        assign write_here = ram_row_in(32'(write_row), FIRST_ROW, GROUPS_IN * GROUP_ROWS, ROWS);
+        assign write_in   = (|col_we) && write_here;
+
+        (* keep *)
+        always_ff @(posedge clk) begin
+          if (write_in) begin
+            waddr_q <= array_waddr;
+            wdata_q <= tile_wdata;
+            wmask_q <= tile_wmask;
+          end
         end
 
-        // Number the rows from the group's first row
-        // Only the low bits of the difference are needed, so the subtraction
-        // stays as narrow as the group.
-        assign read_group_row  = read_row[SIZE_W-1:0] - SIZE_W'(FIRST);
-        assign write_group_row = write_row[SIZE_W-1:0] - SIZE_W'(FIRST);
-        assign read_hit        = array_re && read_in;
-        assign read_miss       = array_re && !read_in;
-        assign write_hit       = col_we & {COLS{write_in}};
+        assign waddr_q_wide = (AW + TILE_AW)'(waddr_q);
 
-        gr_ram_rf_group #(
-            .ROWS   (SIZE),
-            .COLS   (COLS),
-            .MASKED (1'b1),
-            .OUT_REG(TREE_REG)
-        ) u_group (
-            .clk       (clk),
-            .rst       (rst),
-            .read_hit  (read_hit),
-            .read_miss (read_miss),
-            .read_row  (read_group_row),
-            .read_addr (raddr_wide[TILE_AW-1:0]),
-            .write     (write_hit),
-            .write_row (write_group_row),
-            .write_addr(waddr_wide[TILE_AW-1:0]),
-            .wdata     (tile_wdata),
-            .wmask     (tile_wmask),
-            .rdata     (group_rdata[group])
-        );
+        // Pass reads through a cluster register or take this cluster's copy
+        if (READ_CLUSTER) begin : g_rd_cluster
+          logic [AW+TILE_AW-1:0] raddr_in_wide;
+
+          assign raddr_in_wide = (AW + TILE_AW)'(array_raddr[0]);
+          assign read_any      = array_re[0];
+          assign read_here     = array_re[0] &&
+              ram_row_in(32'(ROW_W'(raddr_in_wide >> TILE_AW)), FIRST_ROW, GROUPS_IN * GROUP_ROWS, ROWS);
+
+          always_ff @(posedge clk) begin
+            if (read_here) begin
+              read_addr <= array_raddr[0];
+            end
+          end
+        end else begin : g_rd_copy
+          assign read_any  = array_re[COPY];
+          assign read_here = array_re[COPY];
+          assign read_addr = array_raddr[COPY];
+        end
+
+        assign raddr_wide = (AW + TILE_AW)'(read_addr);
+
+        for (genvar local_group = 0; local_group < GROUPS_IN; local_group++) begin : g_group
+          localparam int unsigned GROUP = FIRST_GROUP + local_group;
+          localparam int unsigned FIRST = GROUP * GROUP_ROWS;
+          localparam int unsigned SIZE = (GROUP == TILE_GROUPS - 1) ? ROWS - FIRST : GROUP_ROWS;
+          localparam int unsigned SIZE_W = (SIZE > 1) ? $clog2(SIZE) : 1;
+
+          logic [ ROW_W-1:0] read_row;
+          logic [ ROW_W-1:0] group_write_row;
+          logic [  COLS-1:0] write_flag;
+          logic              read_any_flag;
+          logic              read_in_flag;
+          logic              read_hit;
+          logic              read_miss;
+          logic              write_in_group;
+          logic [SIZE_W-1:0] read_group_row;
+          logic [SIZE_W-1:0] write_group_row;
+
+          // Register the group's own request flags from its cluster
+          // The flags load alike in every group, and the attribute keeps them
+          // apart, so that no flag drives more than one group. A read that
+          // falls in another cluster still clears the row select here.
+          (* keep *)
+          always_ff @(posedge clk) begin
+            if (rst) begin
+              write_flag <= '0;
+            end else begin
+              write_flag <= col_we & {COLS{write_here}};
+            end
+          end
+
+          if (READ_CLUSTER) begin : g_rd_flags
+            (* keep *)
+            always_ff @(posedge clk) begin
+              if (rst) begin
+                read_any_flag <= 1'b0;
+                read_in_flag  <= 1'b0;
+              end else begin
+                read_any_flag <= read_any;
+                read_in_flag  <= read_here;
+              end
+            end
+          end else begin : g_rd_direct
+            assign read_any_flag = read_any;
+            assign read_in_flag  = read_here;
+          end
+
+          // Find the requests that fall in this group
+          assign read_row        = ROW_W'(raddr_wide >> TILE_AW);
+          assign group_write_row = ROW_W'(waddr_q_wide >> TILE_AW);
+          assign read_hit        = read_in_flag && ram_row_in(32'(read_row), FIRST, SIZE, ROWS);
+          assign read_miss       = read_any_flag && !read_hit;
+          assign write_in_group  = ram_row_in(32'(group_write_row), FIRST, SIZE, ROWS);
+
+          // Number the rows from the group's first row
+          // Only the low bits of the difference are needed, so the subtraction
+          // stays as narrow as the group.
+          assign read_group_row  = read_row[SIZE_W-1:0] - SIZE_W'(FIRST);
+          assign write_group_row = group_write_row[SIZE_W-1:0] - SIZE_W'(FIRST);
+
+          gr_ram_rf_group #(
+              .ROWS   (SIZE),
+              .COLS   (COLS),
+              .MASKED (1'b1),
+              .OUT_REG(TREE_REG)
+          ) u_group (
+              .clk       (clk),
+              .rst       (rst),
+              .read_hit  (read_hit),
+              .read_miss (read_miss),
+              .read_row  (read_group_row),
+              .read_addr (raddr_wide[TILE_AW-1:0]),
+              .write     (write_flag & {COLS{write_in_group}}),
+              .write_row (write_group_row),
+              .write_addr(waddr_q_wide[TILE_AW-1:0]),
+              .wdata     (wdata_q),
+              .wmask     (wmask_q),
+              .rdata     (group_rdata[GROUP])
+          );
+        end
       end
 
       // Merge the groups
@@ -260,12 +343,17 @@ module gr_ram_1r1w_pack
         assign array_rdata = tail_q[TAIL_STAGES-1];
       end
     end else begin : g_flat
-      logic [ ROWS-1:0][COLS-1:0][RF_TILE_W-1:0] tile_rdata;
-      logic [ROW_W-1:0]                          read_row_q;
+      logic [    ROWS-1:0][COLS-1:0][RF_TILE_W-1:0] tile_rdata;
+      logic [   ROW_W-1:0]                          read_row;
+      logic [   ROW_W-1:0]                          read_row_q;
+      logic [AW+TILE_AW-1:0]                        raddr_wide;
+
+      assign raddr_wide = (AW + TILE_AW)'(array_raddr[0]);
+      assign read_row   = ROW_W'(raddr_wide >> TILE_AW);
 
       // Remember which tile row answers
       always_ff @(posedge clk) begin
-        if (array_re) begin
+        if (array_re[0]) begin
           read_row_q <= read_row;
         end
       end
@@ -274,7 +362,7 @@ module gr_ram_1r1w_pack
         logic row_re;
         logic row_write;
 
-        assign row_re    = array_re && (read_row == ROW_W'(row));
+        assign row_re    = array_re[0] && (read_row == ROW_W'(row));
         assign row_write = write_row == ROW_W'(row);
 
         for (genvar col = 0; col < COLS; col++) begin : g_col
@@ -314,7 +402,7 @@ module gr_ram_1r1w_pack
           array_rvalid <= 1'b0;
           valid_q      <= '0;
         end else begin
-          array_rvalid <= array_re;
+          array_rvalid <= array_re[0];
           valid_q[0]   <= array_rvalid;
           for (int stage = 1; stage < OUT_STAGES; stage++) begin
             valid_q[stage] <= valid_q[stage-1];
@@ -337,13 +425,16 @@ module gr_ram_1r1w_pack
     end
 `endif
   end else begin : g_banks
+    // Flop arrays ignore the copies, and their cluster count can differ
+    localparam int unsigned BANK_COPIES = (READ_COPIES == ram_1r1w_clusters(WIDTH, DEPTH)) ? READ_COPIES : 1;
+
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
       gr_ram_1r1w #(
           .WIDTH      (WIDTH),
           .DEPTH      (DEPTH),
           .AW         (AW),
           .WR_LAT     (WR_LAT),
-          .READ_COPIES(READ_COPIES),
+          .READ_COPIES(BANK_COPIES),
           .RD_LAT     (RD_LAT)
       ) u_ram (
           .clk  (clk),
@@ -351,8 +442,8 @@ module gr_ram_1r1w_pack
           .we   (we[bank]),
           .waddr(waddr),
           .wdata(wdata[bank]),
-          .re   (re),
-          .raddr(raddr),
+          .re   (re[BANK_COPIES-1:0]),
+          .raddr(raddr[BANK_COPIES-1:0]),
           .rdata(rdata[bank])
       );
     end

@@ -53,7 +53,7 @@ module gr_ram_rf_group
     end
   end
 
-  // Load the address and data copies only on a hit
+  // Load the read address copy only on a hit
   // Copies loaded every cycle from one source would be merged by synthesis
   // into a single register that drives every tile of the wrapper.
   always_ff @(posedge clk) begin
@@ -61,21 +61,26 @@ module gr_ram_rf_group
       read_row_q  <= read_row;
       read_addr_q <= read_addr;
     end
-    if (|write) begin
-      write_row_q  <= write_row;
-      write_addr_q <= write_addr;
-      wdata_q      <= wdata;
-    end
+  end
+
+  // Follow the cluster's write registers
+  // These load every cycle, with no enable to fan out, because their source
+  // changes only on writes to the cluster. The attribute keeps synthesis
+  // from merging the copies of the groups.
+  (* keep *)
+  always_ff @(posedge clk) begin
+    write_row_q  <= write_row;
+    write_addr_q <= write_addr;
+    wdata_q      <= wdata;
   end
 
   // Register the write mask where the banks share a tile word
   if (MASKED) begin : g_mask
     logic [COLS-1:0][RF_TILE_W-1:0] wmask_q;
 
+    (* keep *)
     always_ff @(posedge clk) begin
-      if (|write) begin
-        wmask_q <= wmask;
-      end
+      wmask_q <= wmask;
     end
 
     assign tile_wmask = wmask_q;

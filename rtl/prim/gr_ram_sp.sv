@@ -33,7 +33,7 @@ module gr_ram_sp
 
   // The cluster and group registers of a tree take the place of input stages
   localparam bit USE_TREE = USE_MACRO && (WR_LAT >= 3);
-  localparam int unsigned IN_STAGES = USE_TREE ? WR_LAT - 2 : WR_LAT - 1;
+  localparam int unsigned IN_STAGES = USE_TREE ? WR_LAT - 3 : WR_LAT - 1;
   localparam int unsigned OUT_STAGES = RD_LAT - WR_LAT;
 
   // Reads and writes share one request pipe
@@ -96,6 +96,7 @@ module gr_ram_sp
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
     localparam int unsigned GROUP_ROWS = ram_group_rows(COLS, ROWS);
     localparam int unsigned TILE_GROUPS = ram_groups(COLS, ROWS);
+    localparam int unsigned CLUSTERS = ram_clusters(COLS, ROWS);
     localparam int unsigned DATA_W = COLS * SP_TILE_W;
     localparam bit TREE_REG = OUT_STAGES > 0;
     localparam int unsigned TAIL_STAGES = TREE_REG ? OUT_STAGES - 1 : 0;
@@ -103,63 +104,104 @@ module gr_ram_sp
     logic                               array_read;
     logic [ AW+TILE_AW-1:0]             addr_wide;
     logic [      ROW_W-1:0]             access_row;
-    logic [     DATA_W-1:0]             wdata_padded;
     logic [TILE_GROUPS-1:0][DATA_W-1:0] group_rdata;
     // The padding bits of the last tile column are never read
     /* verilator lint_off UNUSEDSIGNAL */
     logic [     DATA_W-1:0]             tree_rdata;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign array_read   = array_en && !array_we;
-    assign addr_wide    = (AW + TILE_AW)'(array_addr);
-    assign access_row   = ROW_W'(addr_wide >> TILE_AW);
-    assign wdata_padded = DATA_W'(array_wdata);
+    assign array_read = array_en && !array_we;
+    assign addr_wide  = (AW + TILE_AW)'(array_addr);
+    assign access_row = ROW_W'(addr_wide >> TILE_AW);
 
-    for (genvar group = 0; group < TILE_GROUPS; group++) begin : g_group
-      localparam int unsigned FIRST = group * GROUP_ROWS;
-      localparam int unsigned SIZE = (group == TILE_GROUPS - 1) ? ROWS - FIRST : GROUP_ROWS;
-      localparam int unsigned SIZE_W = (SIZE > 1) ? $clog2(SIZE) : 1;
+    for (genvar cluster = 0; cluster < CLUSTERS; cluster++) begin : g_cluster
+      localparam int unsigned FIRST_GROUP = cluster * RAM_CLUSTER_GROUPS;
+      localparam int unsigned GROUPS_IN = (TILE_GROUPS - FIRST_GROUP < RAM_CLUSTER_GROUPS) ?
+          TILE_GROUPS - FIRST_GROUP : RAM_CLUSTER_GROUPS;
+      localparam int unsigned FIRST_ROW = FIRST_GROUP * GROUP_ROWS;
 
-      logic              access_in;
-      logic              read_hit;
-      logic              read_miss;
-      logic              write_hit;
-      logic [SIZE_W-1:0] group_row;
+      logic                  access_here;
+      logic [       AW-1:0]  addr_q;
+      logic [    WIDTH-1:0]  wdata_q;
+      logic [AW+TILE_AW-1:0] addr_q_wide;
 
-      // Find the accesses that fall in this group
-      if (TILE_GROUPS == 1) begin : g_only
-        assign access_in = 1'b1;
-      end else if (group == 0) begin : g_first
-        assign access_in = access_row < ROW_W'(SIZE);
-      end else if (group == TILE_GROUPS - 1) begin : g_last
-        assign access_in = access_row >= ROW_W'(FIRST);
-      end else begin : g_middle
-        assign access_in = (access_row >= ROW_W'(FIRST)) && (access_row < ROW_W'(FIRST + SIZE));
+      // Load the cluster's address on its own accesses and its data on its own writes
+      // The attribute keeps the registers of the copies of a table apart.
+      assign access_here = ram_row_in(32'(access_row), FIRST_ROW, GROUPS_IN * GROUP_ROWS, ROWS);
+
+      (* keep *)
+      always_ff @(posedge clk) begin
+        if (array_en && access_here) begin
+          addr_q <= array_addr;
+        end
+        if (array_en && array_we && access_here) begin
+          wdata_q <= array_wdata;
+        end
       end
 
-      // Number the rows from the group's first row
-      // Only the low bits of the difference are needed, so the subtraction
-      // stays as narrow as the group.
-      assign group_row = access_row[SIZE_W-1:0] - SIZE_W'(FIRST);
-      assign read_hit  = array_read && access_in;
-      assign read_miss = array_read && !access_in;
-      assign write_hit = array_en && array_we && access_in;
+      assign addr_q_wide = (AW + TILE_AW)'(addr_q);
 
-      gr_ram_sp_group #(
-          .ROWS   (SIZE),
-          .COLS   (COLS),
-          .OUT_REG(TREE_REG)
-      ) u_group (
-          .clk      (clk),
-          .rst      (rst),
-          .read_hit (read_hit),
-          .read_miss(read_miss),
-          .write_hit(write_hit),
-          .row      (group_row),
-          .addr     (addr_wide[TILE_AW-1:0]),
-          .wdata    (wdata_padded),
-          .rdata    (group_rdata[group])
-      );
+      for (genvar local_group = 0; local_group < GROUPS_IN; local_group++) begin : g_group
+        localparam int unsigned GROUP = FIRST_GROUP + local_group;
+        localparam int unsigned FIRST = GROUP * GROUP_ROWS;
+        localparam int unsigned SIZE = (GROUP == TILE_GROUPS - 1) ? ROWS - FIRST : GROUP_ROWS;
+        localparam int unsigned SIZE_W = (SIZE > 1) ? $clog2(SIZE) : 1;
+
+        logic [ ROW_W-1:0] cluster_row;
+        logic              read_any_flag;
+        logic              read_in_flag;
+        logic              write_in_flag;
+        logic              access_in;
+        logic              read_hit;
+        logic              read_miss;
+        logic              write_hit;
+        logic [SIZE_W-1:0] group_row;
+
+        // Register the group's own request flags from its cluster
+        // The flags load alike in every group, and the attribute keeps them
+        // apart, so that no flag drives more than one group. A read that
+        // falls in another cluster still clears the row select here.
+        (* keep *)
+        always_ff @(posedge clk) begin
+          if (rst) begin
+            read_any_flag <= 1'b0;
+            read_in_flag  <= 1'b0;
+            write_in_flag <= 1'b0;
+          end else begin
+            read_any_flag <= array_read;
+            read_in_flag  <= array_read && access_here;
+            write_in_flag <= array_en && array_we && access_here;
+          end
+        end
+
+        // Find the accesses that fall in this group
+        assign cluster_row = ROW_W'(addr_q_wide >> TILE_AW);
+        assign access_in   = ram_row_in(32'(cluster_row), FIRST, SIZE, ROWS);
+        assign read_hit    = read_in_flag && access_in;
+        assign read_miss   = read_any_flag && !read_hit;
+        assign write_hit   = write_in_flag && access_in;
+
+        // Number the rows from the group's first row
+        // Only the low bits of the difference are needed, so the subtraction
+        // stays as narrow as the group.
+        assign group_row = cluster_row[SIZE_W-1:0] - SIZE_W'(FIRST);
+
+        gr_ram_sp_group #(
+            .ROWS   (SIZE),
+            .COLS   (COLS),
+            .OUT_REG(TREE_REG)
+        ) u_group (
+            .clk      (clk),
+            .rst      (rst),
+            .read_hit (read_hit),
+            .read_miss(read_miss),
+            .write_hit(write_hit),
+            .row      (group_row),
+            .addr     (addr_q_wide[TILE_AW-1:0]),
+            .wdata    (DATA_W'(wdata_q)),
+            .rdata    (group_rdata[GROUP])
+        );
+      end
     end
 
     // Merge the groups

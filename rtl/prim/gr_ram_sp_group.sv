@@ -45,15 +45,23 @@ module gr_ram_sp_group
     end
   end
 
-  // Load the address and data copies only on a hit
+  // Load the address copy only on a hit
   // Copies loaded every cycle from one source would be merged by synthesis
   // into a single register that drives every tile of the wrapper.
   always_ff @(posedge clk) begin
     if (read_hit || write_hit) begin
-      row_q   <= row;
-      addr_q  <= addr;
-      wdata_q <= wdata;
+      row_q  <= row;
+      addr_q <= addr;
     end
+  end
+
+  // Follow the cluster's write data
+  // It loads every cycle, with no enable to fan out, because its source
+  // changes only on writes to the cluster. The attribute keeps synthesis
+  // from merging the copies of the groups.
+  (* keep *)
+  always_ff @(posedge clk) begin
+    wdata_q <= wdata;
   end
 
   // Decode the tile row inside the group
