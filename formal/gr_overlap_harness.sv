@@ -407,12 +407,12 @@ module gr_overlap_harness
   // With a write latency of 2 the rewrite lands after the read is presented
   // and before the read samples its tile. The read still returns the new word.
   if (LANE == 0) begin : g_lane0_read
-    assign lane_run_en    = u_path.rd0_if[0].run_en;
-    assign lane_run_addr  = u_path.rd0_if[0].run_addr;
+    assign lane_run_en    = u_path.rd0_if[0].run_en[0];
+    assign lane_run_addr  = u_path.rd0_if[0].run_addr[0];
     assign lane_run_rdata = u_path.rd0_if[0].run_rdata;
   end else begin : g_lane1_read
-    assign lane_run_en    = u_path.rd1_if[0].run_en;
-    assign lane_run_addr  = u_path.rd1_if[0].run_addr;
+    assign lane_run_en    = u_path.rd1_if[0].run_en[0];
+    assign lane_run_addr  = u_path.rd1_if[0].run_addr[0];
     assign lane_run_rdata = u_path.rd1_if[0].run_rdata;
   end
 

@@ -203,6 +203,18 @@ module gr_walk_addr_harness
 
   assign in_if.ahead_valid = in_valid;
   assign in_if.ahead_token = in_token;
+
+  // Present the node read as the previous stage does, in every copy
+  for (genvar copy = 0; copy < NODE_READ_COPIES; copy++) begin : g_ahead_read
+    if (copy < node_read_copies(LEVEL)) begin : g_used
+      assign in_if.ahead_node_en[copy] = in_valid && !in_token.done &&
+          (LEVEL < levels_of(in_token.family));
+      assign in_if.ahead_node_addr[copy] = in_token.run.payload[NODE_AW-1:0];
+    end else begin : g_tied
+      assign in_if.ahead_node_en[copy]   = 1'b0;
+      assign in_if.ahead_node_addr[copy] = '0;
+    end
+  end
   assign in_if.valid       = token_valid_q;
   assign in_if.token       = token_q;
 
@@ -251,10 +263,10 @@ module gr_walk_addr_harness
 
   // Answer reads after the pool latencies, with noise where no read was presented
   always_ff @(posedge clk) begin
-    node_read_q <= NODE_LAT'({node_read_q, rd_if.node_en});
-    node_addr_q <= (NODE_LAT * NODE_AW)'({node_addr_q, rd_if.node_addr});
-    run_read_q  <= RUN_LAT'({run_read_q, rd_if.run_en});
-    run_addr_q  <= (RUN_LAT * RUN_AW)'({run_addr_q, rd_if.run_addr});
+    node_read_q <= NODE_LAT'({node_read_q, rd_if.node_en[0]});
+    node_addr_q <= (NODE_LAT * NODE_AW)'({node_addr_q, rd_if.node_addr[0]});
+    run_read_q  <= RUN_LAT'({run_read_q, rd_if.run_en[0]});
+    run_addr_q  <= (RUN_LAT * RUN_AW)'({run_addr_q, rd_if.run_addr[0]});
   end
 
   assign rd_if.node_rdata =

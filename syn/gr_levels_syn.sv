@@ -12,10 +12,14 @@ module gr_levels_syn
     input  lookup_t   [ LANES-1:0]                 in_token,
     input  logic      [ LANES-1:0]                 in_ahead_valid,
     input  lookup_t   [ LANES-1:0]                 in_ahead_token,
+    input  logic      [ LANES-1:0][NODE_READ_COPIES-1:0] in_ahead_node_en,
+    input  logic      [ LANES-1:0][NODE_READ_COPIES-1:0][NODE_AW-1:0] in_ahead_node_addr,
     output logic      [ LANES-1:0]                 out_valid,
     output lookup_t   [ LANES-1:0]                 out_token,
     output logic      [ LANES-1:0]                 out_ahead_valid,
     output lookup_t   [ LANES-1:0]                 out_ahead_token,
+    output logic      [ LANES-1:0][NODE_READ_COPIES-1:0] out_ahead_node_en,
+    output logic      [ LANES-1:0][NODE_READ_COPIES-1:0][NODE_AW-1:0] out_ahead_node_addr,
     input  logic      [STAGES-1:0]                 ctl_node_en,
     input  logic      [STAGES-1:0]                 ctl_node_we,
     input  logic      [STAGES-1:0][   NODE_AW-1:0] ctl_node_addr,
@@ -42,10 +46,14 @@ module gr_levels_syn
     assign link[0][lane].token = in_token[lane];
     assign link[0][lane].ahead_valid = in_ahead_valid[lane];
     assign link[0][lane].ahead_token = in_ahead_token[lane];
+    assign link[0][lane].ahead_node_en = in_ahead_node_en[lane];
+    assign link[0][lane].ahead_node_addr = in_ahead_node_addr[lane];
     assign out_valid[lane] = link[STAGES][lane].valid;
     assign out_token[lane] = link[STAGES][lane].token;
     assign out_ahead_valid[lane] = link[STAGES][lane].ahead_valid;
     assign out_ahead_token[lane] = link[STAGES][lane].ahead_token;
+    assign out_ahead_node_en[lane] = link[STAGES][lane].ahead_node_en;
+    assign out_ahead_node_addr[lane] = link[STAGES][lane].ahead_node_addr;
   end
 
   for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage

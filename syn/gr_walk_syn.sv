@@ -11,12 +11,12 @@ module gr_walk_syn
     input  lookup_t            in_token,
     output logic               out_valid,
     output lookup_t            out_token,
-    output logic               node_en,
-    output logic [NODE_AW-1:0] node_addr,
+    output logic [NODE_READ_COPIES-1:0]              node_en,
+    output logic [NODE_READ_COPIES-1:0][NODE_AW-1:0] node_addr,
     input  node_t              node_rdata,
     input  root_ext_t          root_rdata,
-    output logic               run_en,
-    output logic [ RUN_AW-1:0] run_addr,
+    output logic [ RUN_READ_COPIES-1:0]              run_en,
+    output logic [ RUN_READ_COPIES-1:0][ RUN_AW-1:0] run_addr,
     input  run_t               run_rdata
 );
 

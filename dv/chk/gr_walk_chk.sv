@@ -15,11 +15,12 @@ module gr_walk_chk
     input lookup_t                    out_token,
     input logic                       out_ahead_valid,
     input lookup_t                    out_ahead_token,
-    input logic                       node_en,
-    input logic    [     NODE_AW-1:0] node_addr,
+    input logic    [NODE_READ_COPIES-1:0]              node_copy_en,
+    input logic    [NODE_READ_COPIES-1:0][NODE_AW-1:0] node_copy_addr,
     input node_t                      node_rdata,
     input logic                       root_valid,
-    input logic                       run_en,
+    input logic    [ RUN_READ_COPIES-1:0]              run_copy_en,
+    input logic    [ RUN_READ_COPIES-1:0][ RUN_AW-1:0] run_copy_addr,
     input logic                       sparse_valid,
     input logic                       sparse_walk,
     input node_t                      sparse_node,
@@ -42,6 +43,8 @@ module gr_walk_chk
   // Cycles from the node read to the run read, and from the node data to the run read
   localparam int unsigned RUN_READ_CYCLES = part_cycle(LEVEL) + 1 + node_lead(LEVEL);
   localparam int unsigned FETCH_CYCLES = RUN_READ_CYCLES - NODE_RD_LAT[LEVEL];
+  localparam int unsigned NODE_COPIES = node_read_copies(LEVEL);
+  localparam int unsigned RUN_COPIES = run_read_copies(LEVEL);
 
   logic    [      HISTORY_W-1:0] history;
   logic                          expect_read;
@@ -58,6 +61,36 @@ module gr_walk_chk
   logic    [RUN_READ_CYCLES-1:0] fetch_delay;
   logic                          past_valid;
   lookup_t                       past_token;
+  logic                          node_en;
+  logic    [        NODE_AW-1:0] node_addr;
+  logic                          run_en;
+  logic                          node_copies_equal;
+  logic                          run_copies_equal;
+
+  // Compare every copy of a read with the first
+  // Copies beyond the level's count must stay at zero.
+  assign node_en   = node_copy_en[0];
+  assign node_addr = node_copy_addr[0];
+  assign run_en    = run_copy_en[0];
+
+  always_comb begin
+    node_copies_equal = 1'b1;
+    for (int copy = 1; copy < NODE_READ_COPIES; copy++) begin
+      if (copy < NODE_COPIES) begin
+        node_copies_equal &= (node_copy_en[copy] == node_en) && (node_copy_addr[copy] == node_addr);
+      end else begin
+        node_copies_equal &= !node_copy_en[copy] && (node_copy_addr[copy] == '0);
+      end
+    end
+    run_copies_equal = 1'b1;
+    for (int copy = 1; copy < RUN_READ_COPIES; copy++) begin
+      if (copy < RUN_COPIES) begin
+        run_copies_equal &= (run_copy_en[copy] == run_en) && (run_copy_addr[copy] == run_copy_addr[0]);
+      end else begin
+        run_copies_equal &= !run_copy_en[copy] && (run_copy_addr[copy] == '0);
+      end
+    end
+  end
 
   // Count cycles since reset, saturating at the stage depth
   always_ff @(posedge clk) begin
@@ -133,6 +166,13 @@ module gr_walk_chk
   a_node_addr :
   assert property (@(posedge clk) disable iff (rst || !reset_seen) node_en |-> node_addr == expect_addr);
 
+  // Read copies
+  a_node_copies :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) node_copies_equal);
+
+  a_run_copies :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) run_copies_equal);
+
   // Run reads follow a node read of a dense, valid node
   a_run_read :
   assert property (@(posedge clk) disable iff (rst || !reset_seen)
@@ -192,11 +232,12 @@ bind gr_walk gr_walk_chk #(
     .out_token      (out.token),
     .out_ahead_valid(out.ahead_valid),
     .out_ahead_token(out.ahead_token),
-    .node_en        (rd.node_en),
-    .node_addr      (rd.node_addr),
+    .node_copy_en   (rd.node_en),
+    .node_copy_addr (rd.node_addr),
     .node_rdata     (rd.node_rdata),
     .root_valid     (rd.root_rdata.node_valid),
-    .run_en         (rd.run_en),
+    .run_copy_en    (rd.run_en),
+    .run_copy_addr  (rd.run_addr),
     .sparse_valid   (c2_valid),
     .sparse_walk    (c2_walk),
     .sparse_node    (c2_node),

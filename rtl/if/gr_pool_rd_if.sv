@@ -4,15 +4,17 @@ interface gr_pool_rd_if;
   import gr_pkg::*;
 
   // Node or root entry read, data NODE_RD_LAT cycles later
-  logic               node_en;
-  logic [NODE_AW-1:0] node_addr;
-  node_t              node_rdata;
-  root_ext_t          root_rdata;
+  // Copy c serves the tile groups of cluster c. Every copy carries the same
+  // request, and copies beyond the level's count are held at zero.
+  logic  [NODE_READ_COPIES-1:0]              node_en;
+  logic  [NODE_READ_COPIES-1:0][NODE_AW-1:0] node_addr;
+  node_t                                     node_rdata;
+  root_ext_t                                 root_rdata;
 
   // Run word read, data RUN_RD_LAT cycles later
-  logic               run_en;
-  logic [RUN_AW-1:0]  run_addr;
-  run_t               run_rdata;
+  logic  [ RUN_READ_COPIES-1:0]              run_en;
+  logic  [ RUN_READ_COPIES-1:0][ RUN_AW-1:0] run_addr;
+  run_t                                      run_rdata;
 
   modport walk(
       output node_en,

@@ -132,9 +132,13 @@ module gr_lkfe
 
   // The tokens leave the skid buffers without a register, so no next token
   // is known. Level 0 presents its root read with the token itself.
-  assign out0.ahead_valid = 1'b0;
-  assign out0.ahead_token = '0;
-  assign out1.ahead_valid = 1'b0;
-  assign out1.ahead_token = '0;
+  assign out0.ahead_valid     = 1'b0;
+  assign out0.ahead_token     = '0;
+  assign out0.ahead_node_en   = '0;
+  assign out0.ahead_node_addr = '0;
+  assign out1.ahead_valid     = 1'b0;
+  assign out1.ahead_token     = '0;
+  assign out1.ahead_node_en   = '0;
+  assign out1.ahead_node_addr = '0;
 
 endmodule

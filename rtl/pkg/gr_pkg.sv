@@ -255,6 +255,16 @@ package gr_pkg;
         RUN_PAIRS * ram_pack_clusters(RUN_W, RUN_DEPTH[level] / RUN_BANKS, 2) : 1;
   endfunction
 
+  // Copies of the node read that a stage forms for the level below it
+  function automatic int unsigned next_node_read_copies(input int unsigned level);
+    return (level + 1 < LEVELS) ? node_read_copies(level + 1) : 1;
+  endfunction
+
+  // Run read copies of one bank pair, one per cluster of its lane copy
+  function automatic int unsigned run_pair_copies(input int unsigned level);
+    return (run_read_copies(level) > 1) ? run_read_copies(level) / RUN_PAIRS : 1;
+  endfunction
+
   function automatic int unsigned max_node_read_copies();
     int unsigned copies;
     copies = 1;

@@ -21,6 +21,9 @@ module gr_pool
   localparam int unsigned RUN_LEVEL_AW = $clog2(RUN_DEPTH[LEVEL]);
   localparam int unsigned RUN_ROW_LEVEL_AW = RUN_LEVEL_AW - RUN_BANK_W;
   localparam int unsigned RUN_LAT = RUN_RD_LAT[LEVEL];
+  localparam int unsigned NODE_COPIES = node_read_copies(LEVEL);
+  localparam int unsigned RUN_COPIES = run_read_copies(LEVEL);
+  localparam int unsigned PAIR_COPIES = run_pair_copies(LEVEL);
 
   typedef enum logic {
     INIT_SWEEP,
@@ -37,16 +40,15 @@ module gr_pool
   logic        [ NODE_ENTRY_W-1:0]                    node_wdata;
   logic        [ NODE_ENTRY_W-1:0]                    node_ctl_rdata;
   logic        [NODE_ENTRY_AW-1:0]                    node_ctl_addr;
-  logic        [        LANES-1:0]                    node_re;
-  logic        [        LANES-1:0][NODE_ENTRY_AW-1:0] node_raddr;
+  logic        [        LANES-1:0][  NODE_COPIES-1:0] node_re;
+  logic        [        LANES-1:0][  NODE_COPIES-1:0][NODE_ENTRY_AW-1:0] node_raddr;
   logic        [        LANES-1:0][ NODE_ENTRY_W-1:0] node_rdata;
 
-  // Run word reads per lane
-  logic        [        LANES-1:0]                    run_en;
-  logic        [        LANES-1:0][ RUN_LEVEL_AW-1:0] run_addr;
+  // Run word reads per lane and copy
+  logic        [        LANES-1:0][   RUN_COPIES-1:0] run_en;
+  logic        [        LANES-1:0][   RUN_COPIES-1:0][RUN_LEVEL_AW-1:0] run_addr;
   logic        [        LANES-1:0][   RUN_BANK_W-1:0] run_bank_q;
   logic        [    RUN_BANKS-1:0]                    run_bank_we;
-  logic        [        LANES-1:0][    RUN_BANKS-1:0] run_bank_re;
   run_t        [        LANES-1:0][    RUN_BANKS-1:0] run_bank_rdata;
 
   // Sweep the root table, one entry per cycle
@@ -89,30 +91,36 @@ module gr_pool
   end
 
   // Lane read ports
-  assign node_re[0]    = rd0.node_en;
-  assign node_re[1]    = rd1.node_en;
-  assign node_raddr[0] = NODE_ENTRY_AW'(rd0.node_addr);
-  assign node_raddr[1] = NODE_ENTRY_AW'(rd1.node_addr);
-  assign run_en[0]     = rd0.run_en;
-  assign run_en[1]     = rd1.run_en;
-  assign run_addr[0]   = RUN_LEVEL_AW'(rd0.run_addr);
-  assign run_addr[1]   = RUN_LEVEL_AW'(rd1.run_addr);
+  for (genvar copy = 0; copy < NODE_COPIES; copy++) begin : g_node_copy
+    assign node_re[0][copy]    = rd0.node_en[copy];
+    assign node_re[1][copy]    = rd1.node_en[copy];
+    assign node_raddr[0][copy] = NODE_ENTRY_AW'(rd0.node_addr[copy]);
+    assign node_raddr[1][copy] = NODE_ENTRY_AW'(rd1.node_addr[copy]);
+  end
 
-  // Address bits above the depth of this level are ignored
+  for (genvar copy = 0; copy < RUN_COPIES; copy++) begin : g_run_copy
+    assign run_en[0][copy]   = rd0.run_en[copy];
+    assign run_en[1][copy]   = rd1.run_en[copy];
+    assign run_addr[0][copy] = RUN_LEVEL_AW'(rd0.run_addr[copy]);
+    assign run_addr[1][copy] = RUN_LEVEL_AW'(rd1.run_addr[copy]);
+  end
+
+  // Address bits above the depth of this level and copies beyond its count are ignored
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_addr_bits;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign unused_addr_bits = ^{rd0.node_addr, rd1.node_addr, ctl.node_addr,
-                              rd0.run_addr, rd1.run_addr, ctl.run_row};
+  assign unused_addr_bits = ^{rd0.node_en, rd1.node_en, rd0.node_addr, rd1.node_addr, ctl.node_addr,
+                              rd0.run_en, rd1.run_en, rd0.run_addr, rd1.run_addr, ctl.run_row};
 
   // Node lane copies
   for (genvar lane = 0; lane < LANES; lane++) begin : g_node_lane
     gr_ram_1r1w #(
-        .WIDTH (NODE_ENTRY_W),
-        .DEPTH (NODE_ENTRIES),
-        .WR_LAT(NODE_WR_LAT[LEVEL]),
-        .RD_LAT(NODE_RD_LAT[LEVEL])
+        .WIDTH      (NODE_ENTRY_W),
+        .DEPTH      (NODE_ENTRIES),
+        .WR_LAT     (NODE_WR_LAT[LEVEL]),
+        .READ_COPIES(NODE_COPIES),
+        .RD_LAT     (NODE_RD_LAT[LEVEL])
     ) u_ram (
         .clk  (clk),
         .rst  (rst),
@@ -158,18 +166,12 @@ module gr_pool
     assign ctl.root_rdata = '0;
   end
 
-  // Run bank enables
+  // Run bank write enables and control copies
   for (genvar bank = 0; bank < RUN_BANKS; bank++) begin : g_run_bank
-    localparam logic [RUN_BANK_W-1:0] BANK = RUN_BANK_W'(bank);
-
     logic bank_we;
 
     assign bank_we = ctl.run_en && ctl.run_we && ctl.run_wmask[bank];
     assign run_bank_we[bank] = bank_we;
-
-    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      assign run_bank_re[lane][bank] = run_en[lane] && (run_addr[lane][RUN_BANK_W-1:0] == BANK);
-    end
 
     gr_ram_sp #(
         .WIDTH (RUN_W),
@@ -189,23 +191,38 @@ module gr_pool
 
   // Lane copies, two banks to a tile
   // Both banks of a pair are read when either is addressed. The lane keeps
-  // only the bank it asked for, so the extra word is never used.
+  // only the bank it asked for, so the extra word is never used. Where the
+  // level reads through several copies, pair p takes copies p * PAIR_COPIES
+  // and up, one per cluster of its wrapper, and each copy checks that its
+  // own address falls in the pair.
   for (genvar pair = 0; pair < RUN_PAIRS; pair++) begin : g_run_pair
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      logic [PAIR_COPIES-1:0]                       pair_re;
+      logic [PAIR_COPIES-1:0][RUN_ROW_LEVEL_AW-1:0] pair_raddr;
+
+      for (genvar copy = 0; copy < PAIR_COPIES; copy++) begin : g_copy
+        localparam int unsigned SOURCE = (RUN_COPIES > 1) ? pair * PAIR_COPIES + copy : 0;
+
+        assign pair_re[copy] = run_en[lane][SOURCE] &&
+            ((run_addr[lane][SOURCE][RUN_BANK_W-1:0] >> 1) == RUN_BANK_W'(pair));
+        assign pair_raddr[copy] = run_addr[lane][SOURCE][RUN_BANK_W+:RUN_ROW_LEVEL_AW];
+      end
+
       gr_ram_1r1w_pack #(
-          .WIDTH (RUN_W),
-          .DEPTH (RUN_ROWS),
-          .BANKS (2),
-          .WR_LAT(RUN_WR_LAT[LEVEL]),
-          .RD_LAT(RUN_RD_LAT[LEVEL])
+          .WIDTH      (RUN_W),
+          .DEPTH      (RUN_ROWS),
+          .BANKS      (2),
+          .WR_LAT     (RUN_WR_LAT[LEVEL]),
+          .READ_COPIES(PAIR_COPIES),
+          .RD_LAT     (RUN_RD_LAT[LEVEL])
       ) u_ram (
           .clk  (clk),
           .rst  (rst),
           .we   (run_bank_we[2*pair+:2]),
           .waddr(RUN_ROW_LEVEL_AW'(ctl.run_row)),
           .wdata(ctl.run_wdata[2*pair+:2]),
-          .re   (|run_bank_re[lane][2*pair+:2]),
-          .raddr(run_addr[lane][RUN_BANK_W+:RUN_ROW_LEVEL_AW]),
+          .re   (pair_re),
+          .raddr(pair_raddr),
           .rdata(run_bank_rdata[lane][2*pair+:2])
       );
     end
@@ -213,7 +230,8 @@ module gr_pool
 
   // Steer the answering bank to each lane
   // The bank number moves with the read through the RAM's stages and holds,
-  // like the read data, until the next read's data arrives.
+  // like the read data, until the next read's data arrives. It follows the
+  // first copy of the read.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_run_sel
     // The last stage's flag has no stage after it
     /* verilator lint_off UNUSEDSIGNAL */
@@ -225,13 +243,13 @@ module gr_pool
       if (rst) begin
         bank_valid <= '0;
       end else begin
-        bank_valid <= RUN_LAT'({bank_valid, run_en[lane]});
+        bank_valid <= RUN_LAT'({bank_valid, run_en[lane][0]});
       end
     end
 
     always_ff @(posedge clk) begin
-      if (run_en[lane]) begin
-        bank_q[0] <= run_addr[lane][RUN_BANK_W-1:0];
+      if (run_en[lane][0]) begin
+        bank_q[0] <= run_addr[lane][0][RUN_BANK_W-1:0];
       end
       for (int stage = 1; stage < RUN_LAT; stage++) begin
         if (bank_valid[stage-1]) begin

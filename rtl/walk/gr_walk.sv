@@ -31,6 +31,19 @@ module gr_walk
   localparam int unsigned NODE_PAD = node_pad(LEVEL);
   localparam int unsigned LAST = CYCLES - 2;
 
+  // Lane read copies
+  localparam int unsigned NODE_COPIES = node_read_copies(LEVEL);
+  localparam int unsigned RUN_COPIES = run_read_copies(LEVEL);
+  localparam int unsigned NEXT_COPIES = next_node_read_copies(LEVEL);
+
+  // Operands of the run address, registered between the popcount parts
+  typedef struct packed {
+    logic [PARTS-1:0][PART_COUNT_W-1:0] partial;
+    logic [RUN_AW-1:0]                  base;
+    logic [RUN_AW-1:0]                  tail;
+    logic [COUNT_W-1:0]                 head_size;
+  } operands_t;
+
   typedef struct packed {
     lookup_t token;
     logic    lookup;
@@ -62,6 +75,17 @@ module gr_walk
       end
     end
     return sums[0];
+  endfunction
+
+  // Add the parts and pick the head or tail address
+  // Run index count - 1 lies in the tail when it is at least the head size.
+  function automatic logic [RUN_AW-1:0] run_address(input operands_t operands);
+    logic [COUNT_W-1:0] count;
+    count = add_parts(operands.partial);
+    if (count > operands.head_size) begin
+      return operands.tail + RUN_AW'(count);
+    end
+    return operands.base + RUN_AW'(count);
   endfunction
 
   logic                                           issue_lookup;
@@ -96,14 +120,7 @@ module gr_walk
   /* verilator lint_on UNUSEDSIGNAL */
   run_t                                           c2_sparse_run;
 
-  logic                                           c3_valid;
-  logic                                           c3_fetch;
-  logic      [       PARTS-1:0][PART_COUNT_W-1:0] c3_partial;
-  logic      [      RUN_AW-1:0]                   c3_base;
-  logic      [      RUN_AW-1:0]                   c3_tail;
-  logic      [     COUNT_W-1:0]                   c3_head_size;
-  logic                                           c3_in_tail;
-  logic      [     COUNT_W-1:0]                   c3_count;
+  operands_t                                      c2_operands;
 
   logic                                           c4_valid;
   stage_t                                         c4_stage;
@@ -136,7 +153,7 @@ module gr_walk
 
   // Issue the node read
   // Level 0 reads its root entry with the token. The levels below take the
-  // address from the previous stage one cycle early, so the node word
+  // request from the previous stage one cycle early, so the node word
   // arrives without an extra cycle for the deeper read tree.
   if (LEVEL == 0) begin : g_root_read
     // The intake has no next token
@@ -144,15 +161,35 @@ module gr_walk
     logic unused_ahead;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign unused_ahead = ^{in.ahead_valid, in.ahead_token};
-    assign rd.node_en   = in.valid;
-    assign rd.node_addr = NODE_AW'({in.token.family, in.token.vrf});
-  end else begin : g_child_read
-    logic ahead_lookup;
+    assign unused_ahead = ^{in.ahead_valid, in.ahead_token, in.ahead_node_en, in.ahead_node_addr};
 
-    assign ahead_lookup = !in.ahead_token.done && (LEVEL < family_levels(in.ahead_token.family));
-    assign rd.node_en   = in.ahead_valid && ahead_lookup;
-    assign rd.node_addr = run_as_child(in.ahead_token.run);
+    // The intake gives a single request, so every copy of the root read shares it
+    for (genvar copy = 0; copy < NODE_READ_COPIES; copy++) begin : g_copy
+      if (copy < NODE_COPIES) begin : g_used
+        assign rd.node_en[copy]   = in.valid;
+        assign rd.node_addr[copy] = NODE_AW'({in.token.family, in.token.vrf});
+      end else begin : g_tied
+        assign rd.node_en[copy]   = 1'b0;
+        assign rd.node_addr[copy] = '0;
+      end
+    end
+  end else begin : g_child_read
+    // The previous stage forms the request from its own run read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_ahead;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused_ahead = ^{in.ahead_valid, in.ahead_token, in.ahead_node_en, in.ahead_node_addr};
+
+    for (genvar copy = 0; copy < NODE_READ_COPIES; copy++) begin : g_copy
+      if (copy < NODE_COPIES) begin : g_used
+        assign rd.node_en[copy]   = in.ahead_node_en[copy];
+        assign rd.node_addr[copy] = in.ahead_node_addr[copy];
+      end else begin : g_tied
+        assign rd.node_en[copy]   = 1'b0;
+        assign rd.node_addr[copy] = '0;
+      end
+    end
   end
 
   // Advance the valid bits
@@ -301,28 +338,60 @@ module gr_walk
     end
   end
 
-  // Register the parts
+  // Gather the run address operands
   // The bases are taken one lower here, and the tail base also less the
   // head size, so the next cycle adds the raw count to either.
-  always_ff @(posedge clk) begin
-    if (c2_valid) begin
-      c3_partial      <= c2_partial;
-      c3_base         <= dense_head(c2_node) - RUN_AW'(1);
-      c3_tail         <= dense_tail(c2_node) - RUN_AW'(1) -
-          RUN_AW'(COUNT_W'(1) << dense_order(c2_node));
-      c3_head_size    <= COUNT_W'(1) << dense_order(c2_node);
+  assign c2_operands = '{
+          partial: c2_partial,
+          base: dense_head(c2_node) - RUN_AW'(1),
+          tail: dense_tail(c2_node) - RUN_AW'(1) - RUN_AW'(COUNT_W'(1) << dense_order(c2_node)),
+          head_size: COUNT_W'(1) << dense_order(c2_node)
+      };
+
+  // Issue the run read
+  if (RUN_COPIES == 1) begin : g_run_single
+    operands_t c3_operands;
+
+    always_ff @(posedge clk) begin
+      if (c2_valid) begin
+        c3_operands <= c2_operands;
+      end
+    end
+
+    assign rd.run_en[0]   = stage_valid[PART] && stage_q[PART].fetch;
+    assign rd.run_addr[0] = run_address(c3_operands);
+  end else begin : g_run_copies
+    // Register the operands once per copy
+    // Each copy adds its own sum for the tile groups of one cluster, so the
+    // cluster level costs no cycle. The operand copies load in every cycle,
+    // so they need no enable net and agree from the first clock edge. Only
+    // the request flag is qualified by the token. Without the keep,
+    // synthesis would merge the copies back into one register.
+    for (genvar copy = 0; copy < RUN_COPIES; copy++) begin : g_copy
+      (* keep *) logic      request_q;
+      (* keep *) operands_t operands_q;
+
+      (* keep *) always_ff @(posedge clk) begin
+        if (rst) begin
+          request_q <= 1'b0;
+        end else begin
+          request_q <= c2_valid && c2_next.fetch;
+        end
+      end
+
+      (* keep *) always_ff @(posedge clk) begin
+        operands_q <= c2_operands;
+      end
+
+      assign rd.run_en[copy]   = request_q;
+      assign rd.run_addr[copy] = run_address(operands_q);
     end
   end
 
-  assign c3_valid = stage_valid[PART];
-  assign c3_fetch = stage_q[PART].fetch;
-
-  // Add the parts, form the head and tail addresses, issue the run read
-  // Run index count - 1 lies in the tail when it is at least the head size.
-  assign c3_count    = add_parts(c3_partial);
-  assign c3_in_tail  = (c3_count > c3_head_size);
-  assign rd.run_en   = c3_valid && c3_fetch;
-  assign rd.run_addr = c3_in_tail ? (c3_tail + RUN_AW'(c3_count)) : (c3_base + RUN_AW'(c3_count));
+  for (genvar copy = RUN_COPIES; copy < RUN_READ_COPIES; copy++) begin : g_run_tied
+    assign rd.run_en[copy]   = 1'b0;
+    assign rd.run_addr[copy] = '0;
+  end
 
   // Decode the run word into the outgoing token
   // A child found at the family's last level has no node below it, so the
@@ -350,5 +419,51 @@ module gr_walk
   assign out.token       = out_token;
   assign out.ahead_valid = c4_valid;
   assign out.ahead_token = c4_token;
+
+  // Request the next level's node
+  if (NEXT_COPIES == 1) begin : g_next_single
+    assign out.ahead_node_en[0]   = c4_valid && !c4_token.done && !c4_last;
+    assign out.ahead_node_addr[0] = run_as_child(c4_token.run);
+  end else begin : g_next_copies
+    // Repeat the run select and the child decode once per copy
+    // The run word then fans out to a few selects, and each select drives
+    // the tile groups of one cluster of the next level. Each copy has its
+    // own fetch flag, so that no select net spans the copies. The flags are
+    // reset to keep the copies equal before the first token.
+    for (genvar copy = 0; copy < NEXT_COPIES; copy++) begin : g_copy
+      (* keep *) logic               fetch_q;
+      (* keep *) run_t               run_word;
+      (* keep *) logic               cut;
+      (* keep *) logic               request;
+      (* keep *) logic [NODE_AW-1:0] address;
+
+      (* keep *) always_ff @(posedge clk) begin
+        if (rst) begin
+          fetch_q <= 1'b0;
+        end else if (stage_valid[LAST-1]) begin
+          fetch_q <= stage_q[LAST-1].fetch;
+        end
+      end
+
+      (* keep *) always_comb begin
+        run_word = fetch_q ? rd.run_rdata : c4_stage.token.run;
+        cut      = c4_stage.lookup && run_word.child && c4_last;
+        if (c4_stage.lookup) begin
+          request = c4_valid && run_word.child && !c4_last;
+        end else begin
+          request = c4_valid && !c4_stage.token.done && !c4_last;
+        end
+        address = cut ? '0 : run_as_child(run_word);
+      end
+
+      assign out.ahead_node_en[copy]   = request;
+      assign out.ahead_node_addr[copy] = address;
+    end
+  end
+
+  for (genvar copy = NEXT_COPIES; copy < NODE_READ_COPIES; copy++) begin : g_next_tied
+    assign out.ahead_node_en[copy]   = 1'b0;
+    assign out.ahead_node_addr[copy] = '0;
+  end
 
 endmodule

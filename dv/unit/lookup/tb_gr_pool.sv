@@ -287,15 +287,15 @@ module tb_gr_pool;
           issue.lane_node[lane] = expect_node(node_index, node_en && (active || !IS_ROOT));
           issue.lane_run[lane] = expect_run(run_addr, run_en);
           if (lane == 0) begin
-            rd_if[0].node_en   <= node_en;
-            rd_if[0].node_addr <= NODE_AW'(node_index);
-            rd_if[0].run_en    <= run_en;
-            rd_if[0].run_addr  <= RUN_AW'(run_addr);
+            rd_if[0].node_en   <= {NODE_READ_COPIES{node_en}};
+            rd_if[0].node_addr <= {NODE_READ_COPIES{NODE_AW'(node_index)}};
+            rd_if[0].run_en    <= {RUN_READ_COPIES{run_en}};
+            rd_if[0].run_addr  <= {RUN_READ_COPIES{RUN_AW'(run_addr)}};
           end else begin
-            rd_if[1].node_en   <= node_en;
-            rd_if[1].node_addr <= NODE_AW'(node_index);
-            rd_if[1].run_en    <= run_en;
-            rd_if[1].run_addr  <= RUN_AW'(run_addr);
+            rd_if[1].node_en   <= {NODE_READ_COPIES{node_en}};
+            rd_if[1].node_addr <= {NODE_READ_COPIES{NODE_AW'(node_index)}};
+            rd_if[1].run_en    <= {RUN_READ_COPIES{run_en}};
+            rd_if[1].run_addr  <= {RUN_READ_COPIES{RUN_AW'(run_addr)}};
           end
         end
 

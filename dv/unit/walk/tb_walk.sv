@@ -162,6 +162,19 @@ module tb_walk;
     end
   endtask
 
+  // Node read that the stage above presents for a token, one copy per cluster
+  task automatic show_solo_read(input bit valid, input bit done, input logic family, input run_t run);
+    for (int copy = 0; copy < NODE_READ_COPIES; copy++) begin
+      if (copy < node_read_copies(SOLO_LEVEL)) begin
+        solo_in_if.ahead_node_en[copy] = valid && !done && (SOLO_LEVEL < family_levels(family));
+        solo_in_if.ahead_node_addr[copy] = run_as_child(run);
+      end else begin
+        solo_in_if.ahead_node_en[copy]   = 1'b0;
+        solo_in_if.ahead_node_addr[copy] = '0;
+      end
+    end
+  endtask
+
   function automatic lookup_t solo_token();
     lookup_t token;
     token = random_token();
@@ -203,6 +216,7 @@ module tb_walk;
     solo_next_token = token;
     solo_in_if.ahead_valid = solo_valid;
     solo_in_if.ahead_token = token;
+    show_solo_read(solo_valid, token.done, token.family, token.run);
   endtask
 
   // Check the outputs, then drive the next inputs
@@ -227,6 +241,7 @@ module tb_walk;
     chain_if[0].valid = 1'b0;
     solo_in_if.valid = 1'b0;
     solo_in_if.ahead_valid = 1'b0;
+    show_solo_read(1'b0, 1'b0, FAMILY_V4, '0);
     solo_next_valid = 1'b0;
     repeat (cycles) begin
       @(negedge clk);
@@ -246,9 +261,12 @@ module tb_walk;
     chain_if[0].valid = 1'b0;
     chain_if[0].ahead_valid = 1'b0;
     chain_if[0].ahead_token = '0;
+    chain_if[0].ahead_node_en = '0;
+    chain_if[0].ahead_node_addr = '0;
     solo_in_if.valid = 1'b0;
     solo_in_if.ahead_valid = 1'b0;
     solo_in_if.ahead_token = '0;
+    show_solo_read(1'b0, 1'b0, FAMILY_V4, '0);
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end

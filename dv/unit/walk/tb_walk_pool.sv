@@ -19,10 +19,11 @@ module tb_walk_pool
   run_t      run_pipe [ RUN_LAT];
 
   // Answer after the pool's read latency, with junk where no read was presented
+  // The first copy of each read stands for all, which the walk checker compares.
   always @(posedge clk) begin
-    if (rd.node_en) begin
-      node_pipe[0] <= read_node(LEVEL, 32'(rd.node_addr), SYNTHETIC);
-      root_pipe[0] <= (LEVEL == 0) ? read_root(32'(rd.node_addr)) : random_root();
+    if (rd.node_en[0]) begin
+      node_pipe[0] <= read_node(LEVEL, 32'(rd.node_addr[0]), SYNTHETIC);
+      root_pipe[0] <= (LEVEL == 0) ? read_root(32'(rd.node_addr[0])) : random_root();
     end else begin
       node_pipe[0] <= random_node();
       root_pipe[0] <= random_root();
@@ -31,8 +32,8 @@ module tb_walk_pool
       node_pipe[stage] <= node_pipe[stage-1];
       root_pipe[stage] <= root_pipe[stage-1];
     end
-    if (rd.run_en) begin
-      run_pipe[0] <= read_run(LEVEL, 32'(rd.run_addr), SYNTHETIC);
+    if (rd.run_en[0]) begin
+      run_pipe[0] <= read_run(LEVEL, 32'(rd.run_addr[0]), SYNTHETIC);
     end else begin
       run_pipe[0] <= random_run();
     end
