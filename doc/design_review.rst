@@ -422,13 +422,17 @@ Findings
        cycle later, and with the level-3 run read as well the fixed
        latency reaches 88. Any third deep copy passes it.
      - High
-     - Not fixed. The wrappers have no cluster level yet, so no cycle has
-       been added. Counted with one cluster register level per 32 groups,
-       the full-size latency table gives 90 cycles in both builds (levels
-       2 to 6 each gain one or two cycles), so the operand replication of
-       the fix is needed before the cluster level can go in.
-     - None yet. The figure of 90 cycles comes from the latency functions
-       of rtl/pkg/gr_ram_pkg.sv evaluated with a cluster count, outside CI.
+     - Partly fixed. A lane read behind more than one cluster is given as
+       one copy per cluster. The run address operands are registered once
+       per copy and each copy adds its own address. The node read copies
+       come from copies of the previous stage's run select. The copies reach the wrappers in the
+       cycle of the single request, and the stage lengths and the fixed
+       latency of 86 cycles are unchanged. The wrappers have no cluster
+       level yet and serve every group from the first copy.
+     - test-walk and the top-level tests at full size, where a_run_copies
+       and a_node_copies of the walk and pool checkers compare every copy
+       with the first (levels 2 to 6). The small formal set has one copy
+       per read.
    * - T-2 (DR-23)
      - The level-5 run control copy is written through four stages and
        read through two. A row write at t and a read of another row at

@@ -146,6 +146,44 @@ latencies. Because the node read of levels 1 and up is presented one cycle
 ahead of the token, it sees the writes presented up to two cycles before
 the token enters the stage.
 
+Where a lane copy has more tile groups behind one request than a cluster
+holds (``RAM_CLUSTER_GROUPS``, 32 groups), the stage presents the read as
+one copy per cluster, and each copy reaches the groups of one cluster only.
+The copies are formed a cycle before the read, so they add no cycle. For a
+run read, the stage registers the popcount parts, the block bases and the
+head order once per copy, and each copy adds its own address and carries
+its own enable. Bank pair p of a level with C clusters per pair wrapper
+takes copies p C to p C + C - 1. For a node read, the stage above repeats
+its run select and child decode once per copy and passes the copies to
+the next stage with the token (``ahead_node_en`` and ``ahead_node_addr``
+of ``gr_lookup_if``). Every copy carries the same request in every cycle,
+and the walk and pool checkers assert it. At full size the copies are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Node read copies
+     - Run read copies
+   * - 2
+     - 3
+     - 8 (2 per bank pair)
+   * - 3
+     - 6
+     - 1
+   * - 4
+     - 2
+     - 1
+   * - 5
+     - 4
+     - 1
+   * - 6
+     - 2
+     - 1
+
+Every other level reads through one copy. The package gives the counts
+(``node_read_copies``, ``run_read_copies``).
+
 Pool sizes
 ----------
 
