@@ -38,18 +38,20 @@ module gr_nhop_chk
   end
 
   localparam int unsigned COUNT_W = $clog2(RESULT_QUEUE_DEPTH + 1);
-  // The next hop is presented two cycles after arrival and sampled
-  // NH_WR_LAT - 1 cycles later, which is where the epoch is released.
-  localparam int unsigned RELEASE_DELAY = 2 + NH_WR_LAT - 1;
+  // The next hop is presented two cycles after arrival and sampled one
+  // cycle less than the lower of its two latencies later, which is where
+  // the epoch is released.
+  localparam int unsigned NH_SAMPLE = ((NH_RD_LAT < NH_WR_LAT) ? NH_RD_LAT : NH_WR_LAT) - 1;
+  localparam int unsigned RELEASE_DELAY = 2 + NH_SAMPLE;
   localparam int unsigned RESQ_LAT = ram_1r1w_lat(RESULT_W, RESULT_QUEUE_DEPTH);
 
   // Check the latencies that the resolve stage and the result queue support
   initial begin
     a_bucket_latency :
-    assert (BKT_WR_LAT >= 1 && BKT_WR_LAT <= BKT_RD_LAT && BKT_RD_LAT <= 2)
+    assert (BKT_WR_LAT >= 1 && BKT_RD_LAT >= 1 && BKT_RD_LAT <= 2)
     else $error("bucket latencies %0d and %0d do not fit the resolve stage", BKT_WR_LAT, BKT_RD_LAT);
     a_nh_latency :
-    assert (NH_WR_LAT >= 1 && NH_WR_LAT <= NH_RD_LAT && NH_RD_LAT <= 2)
+    assert (NH_WR_LAT >= 1 && NH_RD_LAT >= 1 && NH_RD_LAT <= 2)
     else $error("next-hop latencies %0d and %0d do not fit the resolve stage", NH_WR_LAT, NH_RD_LAT);
     a_resq_latency :
     assert (RESQ_LAT == 1)

@@ -48,9 +48,14 @@ package gr_acl_pkg;
 
   // Bucket read timing, in cycles after the key
   // The bucket index is formed from the hash's CRC register three cycles
-  // after the key, and the tables' group registers take it from there.
+  // after the key, and the tables' group registers take it from there. A
+  // read reaches the array with the writes of its cycle when its latency is
+  // at least the write latency, and RD_LAT - 1 cycles after the index when
+  // it is lower. The stash and the committed generation are sampled in that
+  // cycle too.
   localparam int unsigned ACL_ADDR_CYCLES = 3;
-  localparam int unsigned ACL_SAMPLE_CYCLES = ACL_ADDR_CYCLES + ACL_WR_LAT - 1;
+  localparam int unsigned ACL_SAMPLE_CYCLES =
+      ACL_ADDR_CYCLES + ((ACL_RD_LAT < ACL_WR_LAT) ? ACL_RD_LAT : ACL_WR_LAT) - 1;
   localparam int unsigned ACL_DATA_CYCLES = ACL_ADDR_CYCLES + ACL_RD_LAT;
   localparam int unsigned ACL_TREE_CYCLES = ACL_DATA_CYCLES + 2;
   localparam int unsigned ACL_WIN_CYCLES = ACL_TREE_CYCLES + ACL_TREE_STAGES;

@@ -26,13 +26,15 @@ module gr_nhop
 
   // Table latencies
   // The lane copies and the control copy of the buckets share one write
-  // latency, so every copy takes a bucket write in the same cycle.
+  // latency, so every copy takes a bucket write in the same cycle. The lane
+  // copies read at the natural latency of one read copy, which the resolve
+  // stage must fit. The control copy reads through its write pipe.
   localparam int unsigned BKT_WR_LAT = max_lat(
       ram_pack_lat(NH_W, BUCKET_WORDS, BUCKET_SLOTS), ram_sp_lat(NH_W, BUCKET_ROWS)
   );
-  localparam int unsigned BKT_RD_LAT = BKT_WR_LAT;
+  localparam int unsigned BKT_RD_LAT = ram_pack_rd_lat(NH_W, BUCKET_WORDS, BUCKET_SLOTS, 1);
   localparam int unsigned NH_WR_LAT = ram_1r1w_lat(NH_DATA_W, NEXT_HOPS);
-  localparam int unsigned NH_RD_LAT = NH_WR_LAT;
+  localparam int unsigned NH_RD_LAT = ram_1r1w_rd_lat(NH_DATA_W, NEXT_HOPS, 1);
 
   gr_nhop_wr_if wr_if ();
 

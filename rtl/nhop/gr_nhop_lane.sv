@@ -8,9 +8,9 @@ module gr_nhop_lane
     parameter int unsigned BKT_WR_LAT = max_lat(
         ram_pack_lat(NH_W, GROUPS * BUCKETS / 4, 4), ram_sp_lat(NH_W, GROUPS * BUCKETS / RUN_BANKS)
     ),
-    parameter int unsigned BKT_RD_LAT = BKT_WR_LAT,
+    parameter int unsigned BKT_RD_LAT = ram_pack_rd_lat(NH_W, GROUPS * BUCKETS / 4, 4, 1),
     parameter int unsigned NH_WR_LAT = ram_1r1w_lat(NH_DATA_W, NEXT_HOPS),
-    parameter int unsigned NH_RD_LAT = NH_WR_LAT
+    parameter int unsigned NH_RD_LAT = ram_1r1w_rd_lat(NH_DATA_W, NEXT_HOPS, 1)
 ) (
     input logic clk,
     input logic rst,
@@ -60,11 +60,24 @@ module gr_nhop_lane
   // Place the table reads in the four resolve cycles
   // The bucket is read on arrival and the next hop two cycles later, with
   // each read's data used in the cycle it returns. Data that returns a
-  // cycle early is held.
-  localparam bit GUARD_AT_MERGE = (BKT_WR_LAT == 1);
+  // cycle early is held. A tile samples a read with the writes of its cycle
+  // when the read latency is at least the write latency, and RD_LAT - 1
+  // cycles after the read when it is lower.
+  localparam int unsigned BKT_SAMPLE = ((BKT_RD_LAT < BKT_WR_LAT) ? BKT_RD_LAT : BKT_WR_LAT) - 1;
+  localparam int unsigned NH_SAMPLE = ((NH_RD_LAT < NH_WR_LAT) ? NH_RD_LAT : NH_WR_LAT) - 1;
+  localparam bit GUARD_AT_MERGE = (BKT_SAMPLE == 0);
   localparam bit BUCKET_HELD = (BKT_RD_LAT == 1);
   localparam bit NH_HELD = (NH_RD_LAT == 1);
-  localparam bit RELEASE_AT_READ = (NH_WR_LAT == 1);
+  localparam bit RELEASE_AT_READ = (NH_SAMPLE == 0);
+
+  // Stop the build where a read would not fit the resolve stage
+  if ((BKT_RD_LAT == 0) || (BKT_RD_LAT > 2)) begin : g_bad_bucket_latency
+    $error("bucket read latency %0d does not fit the resolve stage", BKT_RD_LAT);
+  end
+
+  if ((NH_RD_LAT == 0) || (NH_RD_LAT > 2)) begin : g_bad_nh_latency
+    $error("next-hop read latency %0d does not fit the resolve stage", NH_RD_LAT);
+  end
 
   leaf_t                    leaf;
   logic                     route_found;

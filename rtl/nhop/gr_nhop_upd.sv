@@ -23,8 +23,8 @@ module gr_nhop_upd
   localparam int unsigned STEP_W = BUCKET_W + 1;
 
   // Latencies of the control copy and of the engine's own RAMs
-  // The control copy has no read-tree register, so a row read returns with
-  // the write latency.
+  // The control copy is single-port, so a row read passes the write pipe
+  // and returns with the write latency.
   localparam int unsigned ROW_LAT = BKT_WR_LAT;
   localparam int unsigned SLOT_LAT = ram_1r1w_lat(BUCKET_W, BUCKETS);
   localparam int unsigned COUNT_LAT = ram_sp_lat(COUNT_W, GROUPS);

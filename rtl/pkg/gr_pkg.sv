@@ -459,7 +459,9 @@ package gr_pkg;
 
   // ACL bucket table latencies
   // The lane copies and the control copy share one write latency, so they
-  // are written in one cycle. The control copy has no read tree register.
+  // are written in one cycle. The lane copies read at the natural latency
+  // of one read copy, which can be a cycle below the write latency. The
+  // control copy is single-port and reads through its write pipe.
 `ifdef GR_FORMAL_LAT
   localparam int unsigned ACL_WR_LAT = 2;
   localparam int unsigned ACL_RD_LAT = 3;
@@ -470,7 +472,7 @@ package gr_pkg;
 `else
   localparam int unsigned ACL_WR_LAT = max_lat(ram_1r1w_lat(ACL_BUCKET_BITS, ACL_BUCKETS),
                                                ram_sp_lat(ACL_BUCKET_BITS, ACL_BUCKETS));
-  localparam int unsigned ACL_RD_LAT = ACL_WR_LAT;
+  localparam int unsigned ACL_RD_LAT = ram_1r1w_rd_lat(ACL_BUCKET_BITS, ACL_BUCKETS, 1);
 `endif
   localparam int unsigned ACL_CTL_RD_LAT = ACL_WR_LAT;
 

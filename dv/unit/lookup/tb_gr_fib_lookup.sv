@@ -37,8 +37,10 @@ module tb_gr_fib_lookup;
   } admit_t;
 
   // Admission to the next-hop tile's sample of the read
+  localparam int unsigned NH_WR_LAT = ram_1r1w_lat(NH_DATA_W, NEXT_HOPS);
+  localparam int unsigned NH_RD_LAT = ram_1r1w_rd_lat(NH_DATA_W, NEXT_HOPS, 1);
   localparam int unsigned RELEASE_DELAY =
-      WALK_CYCLES + 2 + ram_1r1w_lat(NH_DATA_W, NEXT_HOPS) - 1;
+      WALK_CYCLES + 2 + ((NH_RD_LAT < NH_WR_LAT) ? NH_RD_LAT : NH_WR_LAT) - 1;
 
   /* verilator lint_off PROCASSINIT */
   logic clk = 1'b0;

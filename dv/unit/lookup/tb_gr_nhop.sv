@@ -18,14 +18,17 @@ module tb_gr_nhop;
 
   // Table latencies, worked out from the geometry apart from the unit
   // A lookup presents its bucket read on arrival and samples the bucket tile
-  // and the live bit BKT_WR_LAT - 1 cycles later. It presents the next-hop
-  // read two cycles after arrival and is released when the tile samples it.
+  // and the live bit one cycle less than the lower of the bucket latencies
+  // later. It presents the next-hop read two cycles after arrival and is
+  // released when the tile samples it.
   localparam int unsigned BKT_WR_LAT = max_lat(
       ram_pack_lat(NH_W, GROUPS * BUCKETS / 4, 4), ram_sp_lat(NH_W, GROUPS * BUCKETS / RUN_BANKS)
   );
+  localparam int unsigned BKT_RD_LAT = ram_pack_rd_lat(NH_W, GROUPS * BUCKETS / 4, 4, 1);
   localparam int unsigned NH_WR_LAT = ram_1r1w_lat(NH_DATA_W, NEXT_HOPS);
-  localparam int unsigned SAMPLE_DELAY = BKT_WR_LAT - 1;
-  localparam int unsigned RELEASE_DELAY = 2 + NH_WR_LAT - 1;
+  localparam int unsigned NH_RD_LAT = ram_1r1w_rd_lat(NH_DATA_W, NEXT_HOPS, 1);
+  localparam int unsigned SAMPLE_DELAY = ((BKT_RD_LAT < BKT_WR_LAT) ? BKT_RD_LAT : BKT_WR_LAT) - 1;
+  localparam int unsigned RELEASE_DELAY = 2 + ((NH_RD_LAT < NH_WR_LAT) ? NH_RD_LAT : NH_WR_LAT) - 1;
 
   // A guard-group token may give the old or the new answer of the command
   // in flight, and it must give what the tables held at its bucket sample.
