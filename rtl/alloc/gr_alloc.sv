@@ -190,6 +190,7 @@ module gr_alloc
       assign node_reserve = '0;
     end else begin : g_node
       localparam int unsigned NODE_LEVEL_AW = $clog2(NODE_DEPTH[level]);
+      // Read the list at its write latency, which a refill after a push needs
       localparam int unsigned NODE_LIST_LAT = ram_1r1w_lat(NODE_LEVEL_AW, NODE_DEPTH[level]);
 
       // Size the head registers for one request every four cycles

@@ -32,6 +32,13 @@ module gr_alloc_node
   localparam int unsigned SLOT_W = $clog2(PREFETCH + 1);
   localparam int unsigned HEAD_W = (PREFETCH > 1) ? $clog2(PREFETCH) : 1;
 
+  // Stop the build where a refill could overtake a push
+  // A refill can read the word pushed in the cycle before, so the read must
+  // not reach the array ahead of the write.
+  if (RD_LAT < WR_LAT) begin : g_bad_latency
+    $error("free list read latency %0d is below its write latency %0d", RD_LAT, WR_LAT);
+  end
+
   logic [   CNT_W-1:0]         mark_q;
   logic [   CNT_W-1:0]         stored_q;
   logic [  SLOT_W-1:0]         held_q;

@@ -272,7 +272,8 @@ module gr_cnt
       gr_ram_1r1w #(
           .WIDTH (COUNT_W),
           .DEPTH (1 << LOCAL_W),
-          .WR_LAT(SLICE_LAT)
+          .WR_LAT(SLICE_LAT),
+          .RD_LAT(SLICE_LAT)
       ) u_count (
           .clk  (clk),
           .rst  (rst),
@@ -287,7 +288,8 @@ module gr_cnt
       gr_ram_1r1w #(
           .WIDTH (COUNT_W),
           .DEPTH (1 << LOCAL_W),
-          .WR_LAT(SLICE_LAT)
+          .WR_LAT(SLICE_LAT),
+          .RD_LAT(SLICE_LAT)
       ) u_replica (
           .clk  (clk),
           .rst  (rst),
