@@ -57,6 +57,12 @@ module tb_gr_pool;
     localparam int unsigned HISTORY =
         max_lat(max_lat(NODE_LAT, NODE_CTL_LAT), max_lat(RUN_LAT, RUN_CTL_LAT)) + 1;
 
+    // Steps by which a lane copy sees a write later than the control copy
+    // A lane read below the write latency samples its array before the
+    // writes of the same cycle arrive there.
+    localparam int unsigned NODE_LAG = (NODE_WR_LAT[LEVEL] > NODE_LAT) ? NODE_WR_LAT[LEVEL] - NODE_LAT : 0;
+    localparam int unsigned RUN_LAG = (RUN_WR_LAT[LEVEL] > RUN_LAT) ? RUN_WR_LAT[LEVEL] - RUN_LAT : 0;
+
     typedef struct packed {
       root_ext_t ext;
       node_t     node;
@@ -95,19 +101,49 @@ module tb_gr_pool;
       run_check_t  ctl_run[RUN_BANKS];
     } reads_t;
 
+    typedef struct {
+      int          due;
+      bit          forget;
+      int unsigned index;
+      entry_t      entry;
+    } node_landing_t;
+
+    typedef struct {
+      int          due;
+      bit          forget;
+      int unsigned addr;
+      run_t        word;
+    } run_landing_t;
+
+    typedef struct {
+      int          step;
+      int unsigned index;
+    } node_write_t;
+
+    typedef struct {
+      int                   step;
+      int unsigned          row;
+      logic [RUN_BANKS-1:0] mask;
+    } run_write_t;
+
     // Reference contents, only entries that were written or swept
-    entry_t node_model[int unsigned];
-    run_t   run_model [int unsigned];
+    // The lane models take each write when the lane copies can first see it.
+    entry_t        node_model     [int unsigned];
+    run_t          run_model      [int unsigned];
+    entry_t        lane_node_model[int unsigned];
+    run_t          lane_run_model [int unsigned];
+    node_landing_t node_landing   [$];
+    run_landing_t  run_landing    [$];
+    int            step;
 
     // Reads in flight, index j issued j + 1 edges ago
     // A read of latency L issued at edge c answers in cycle c + L, which is
     // seen at edge c + L + 1.
     reads_t past[HISTORY];
 
-    // Writes issued at the last edge, lost if reset was high in their cycle
-    int     last_node_write;
-    int     last_run_row;
-    logic   [RUN_BANKS-1:0] last_run_mask;
+    // Writes still in the input stages, lost if reset is high before they land
+    node_write_t recent_node[$];
+    run_write_t  recent_run [$];
 
     function automatic int unsigned pick_index(input int unsigned depth);
       return $urandom_range(WINDOW - 1) % depth;
@@ -127,6 +163,65 @@ module tb_gr_pool;
       result.known = run_model.exists(addr);
       result.word  = result.known ? run_model[addr] : '0;
       return result;
+    endfunction
+
+    function automatic node_check_t expect_lane_node(input int unsigned index, input bit valid);
+      node_check_t result;
+      result.valid = valid;
+      result.known = lane_node_model.exists(index);
+      result.entry = result.known ? lane_node_model[index] : '0;
+      return result;
+    endfunction
+
+    function automatic run_check_t expect_lane_run(input int unsigned addr, input bit valid);
+      run_check_t result;
+      result.valid = valid;
+      result.known = lane_run_model.exists(addr);
+      result.word  = result.known ? lane_run_model[addr] : '0;
+      return result;
+    endfunction
+
+    // Forget a write that reset stopped, also where the lane copies still wait for it
+    function automatic void forget_node(input int unsigned index);
+      node_model.delete(index);
+      lane_node_model.delete(index);
+      for (int slot = 0; slot < node_landing.size(); slot++) begin
+        if (node_landing[slot].index == index) begin
+          node_landing[slot].forget = 1'b1;
+        end
+      end
+    endfunction
+
+    function automatic void forget_run(input int unsigned addr);
+      run_model.delete(addr);
+      lane_run_model.delete(addr);
+      for (int slot = 0; slot < run_landing.size(); slot++) begin
+        if (run_landing[slot].addr == addr) begin
+          run_landing[slot].forget = 1'b1;
+        end
+      end
+    endfunction
+
+    // Apply the writes that the lane copies see from this step on
+    function automatic void land_lane_writes();
+      while (node_landing.size() != 0 && node_landing[0].due <= step) begin
+        node_landing_t landing;
+        landing = node_landing.pop_front();
+        if (landing.forget) begin
+          lane_node_model.delete(landing.index);
+        end else begin
+          lane_node_model[landing.index] = landing.entry;
+        end
+      end
+      while (run_landing.size() != 0 && run_landing[0].due <= step) begin
+        run_landing_t landing;
+        landing = run_landing.pop_front();
+        if (landing.forget) begin
+          lane_run_model.delete(landing.addr);
+        end else begin
+          lane_run_model[landing.addr] = landing.word;
+        end
+      end
     endfunction
 
     function automatic reads_t no_reads();
@@ -161,9 +256,7 @@ module tb_gr_pool;
       for (int index = 0; index < HISTORY; index++) begin
         past[index] = no_reads();
       end
-      last_node_write = -1;
-      last_run_row = -1;
-      last_run_mask = '0;
+      step = 0;
       ctl_if.node_en <= 1'b0;
       ctl_if.run_en <= 1'b0;
       ctl_if.node_we <= 1'b0;
@@ -178,6 +271,7 @@ module tb_gr_pool;
         reads_t issue;
         bit     active;
         @(posedge clk);
+        step++;
         // Compare the answers that are due at this edge
         for (int lane = 0; lane < LANES; lane++) begin
           node_t     node_rdata;
@@ -220,6 +314,16 @@ module tb_gr_pool;
         issue = no_reads();
         active = traffic && init_done[pool] && !rst;
 
+        // Keep the writes that are still in the input stages
+        // A write issued at step w passes WR_LAT - 1 stage registers and is
+        // lost to reset seen up to step w + WR_LAT - 1.
+        while (recent_node.size() != 0 && step - recent_node[0].step >= int'(NODE_WR_LAT[LEVEL])) begin
+          void'(recent_node.pop_front());
+        end
+        while (recent_run.size() != 0 && step - recent_run[0].step >= int'(RUN_WR_LAT[LEVEL])) begin
+          void'(recent_run.pop_front());
+        end
+
         // Drop what reset stops in the RAM stages
         // Reset clears the stage enables, so a read whose first L - 1
         // cycles saw reset returns nothing, and a write in the input stage
@@ -243,21 +347,23 @@ module tb_gr_pool;
               end
             end
           end
-          if (NODE_WR_LAT[LEVEL] > 1 && last_node_write >= 0) begin
-            node_model.delete(last_node_write);
+          for (int slot = 0; slot < recent_node.size(); slot++) begin
+            forget_node(recent_node[slot].index);
           end
-          for (int bank = 0; bank < RUN_BANKS; bank++) begin
-            if (RUN_WR_LAT[LEVEL] > 1 && last_run_row >= 0 && last_run_mask[bank]) begin
-              run_model.delete(last_run_row * RUN_BANKS + bank);
+          for (int slot = 0; slot < recent_run.size(); slot++) begin
+            for (int bank = 0; bank < RUN_BANKS; bank++) begin
+              if (recent_run[slot].mask[bank]) begin
+                forget_run(recent_run[slot].row * RUN_BANKS + bank);
+              end
             end
           end
         end
-        last_node_write = -1;
-        last_run_row = -1;
 
         // Drop the root reads in flight at reset, because the sweep clears the table again
         if (rst && IS_ROOT) begin
           node_model.delete();
+          lane_node_model.delete();
+          node_landing.delete();
           for (int index = 0; index < HISTORY; index++) begin
             for (int lane = 0; lane < LANES; lane++) begin
               past[index].lane_node[lane].valid = 1'b0;
@@ -270,8 +376,11 @@ module tb_gr_pool;
         if (IS_ROOT && active && node_model.num() == 0) begin
           for (int unsigned index = 0; index < ROOTS; index++) begin
             node_model[index] = '0;
+            lane_node_model[index] = '0;
           end
         end
+
+        land_lane_writes();
 
         // Lane reads, also during reset and the sweep
         for (int lane = 0; lane < LANES; lane++) begin
@@ -284,8 +393,8 @@ module tb_gr_pool;
           node_en = traffic && ($urandom_range(99) < 70);
           run_en = traffic && ($urandom_range(99) < 70);
           // Only the root table is unknown during reset and the sweep
-          issue.lane_node[lane] = expect_node(node_index, node_en && (active || !IS_ROOT));
-          issue.lane_run[lane] = expect_run(run_addr, run_en);
+          issue.lane_node[lane] = expect_lane_node(node_index, node_en && (active || !IS_ROOT));
+          issue.lane_run[lane] = expect_lane_run(run_addr, run_en);
           if (lane == 0) begin
             rd_if[0].node_en   <= node_en;
             rd_if[0].node_addr <= NODE_AW'(node_index);
@@ -325,7 +434,11 @@ module tb_gr_pool;
             ctl_if.node_wdata <= entry.node;
             ctl_if.root_wdata <= IS_ROOT ? entry.ext : root_ext_t'($urandom);
             node_model[node_index] = entry;
-            last_node_write = node_index;
+            node_landing.push_back('{due: step + 1 + int'(NODE_LAG), forget: 1'b0, index: node_index,
+                                     entry: entry});
+            if (NODE_WR_LAT[LEVEL] > 1) begin
+              recent_node.push_back('{step: step, index: node_index});
+            end
           end
 
           row = pick_index(ROWS);
@@ -344,14 +457,17 @@ module tb_gr_pool;
               words[bank] = run_t'($urandom);
               if (mask[bank]) begin
                 run_model[row*RUN_BANKS+bank] = words[bank];
+                run_landing.push_back('{due: step + 1 + int'(RUN_LAG), forget: 1'b0,
+                                        addr: row * RUN_BANKS + bank, word: words[bank]});
               end
             end
             ctl_if.run_en <= 1'b1;
             ctl_if.run_we <= 1'b1;
             ctl_if.run_row <= RUN_ROW_AW'(row);
             ctl_if.run_wmask <= mask;
-            last_run_row = row;
-            last_run_mask = mask;
+            if (RUN_WR_LAT[LEVEL] > 1) begin
+              recent_run.push_back('{step: step, row: row, mask: mask});
+            end
             ctl_if.run_wdata <= words;
           end
         end
