@@ -560,6 +560,24 @@ test-ram:
 	  echo "test-ram: merging the coverage of both runs" && \
 	  verilator_coverage --write $(RAM_COV)/ram.dat $(RAM_COV)/ram_macro.dat $(RAM_COV)/ram_flop.dat)
 
+# RAM wrapper trees against a flat array model at a shrunken tile geometry
+# One tile a group and two groups a cluster give the small wrappers of the
+# testbench two or three clusters. The same cases run on the tile models and
+# as flop arrays, which must update and sample in the same cycles.
+RAM_TREE_SOURCES := rtl/lint.vlt rtl/pkg/gr_ram_pkg.sv $(wildcard rtl/prim/gr_ram_*.sv) \
+	$(wildcard dv/chk/gr_ram_*_chk.sv) dv/unit/ram/tree/*.sv
+RAM_TREE_BUILD = $(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) \
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_GLOBAL=-O0" -DGR_RAM_GROUP_TILES=1 -DGR_RAM_CLUSTER_GROUPS=2 \
+	--top-module tb_gr_ram_tree $(RAM_TREE_SOURCES) -o tb_gr_ram_tree
+
+test-ram_tree:
+	$(call run_test,ram_tree,ram_tree,echo "test-ram_tree: tile models" && \
+	  $(RAM_TREE_BUILD) -DGR_ASAP7_MACROS $(TILE_MODELS) --Mdir $(BUILD)/ram_tree/obj_macro && \
+	  $(BUILD)/ram_tree/obj_macro/tb_gr_ram_tree +verilator+rand+reset+2 +verilator+seed+1 && \
+	  echo "test-ram_tree: flop arrays" && \
+	  $(RAM_TREE_BUILD) --Mdir $(BUILD)/ram_tree/obj_flop && \
+	  $(BUILD)/ram_tree/obj_flop/tb_gr_ram_tree +verilator+rand+reset+2 +verilator+seed+1)
+
 # FIFO and skid buffer at the depths and widths of their instances
 # The testbench stops itself on a cycle watchdog.
 PRIM_SOURCES := rtl/lint.vlt rtl/pkg/gr_ram_pkg.sv rtl/pkg/gr_pkg.sv rtl/prim/gr_fifo.sv rtl/prim/gr_skid.sv dv/unit/prim/*.sv
