@@ -565,7 +565,8 @@ test-ram:
 # testbench two or three clusters. The same cases run on the tile models and
 # as flop arrays, which must update and sample in the same cycles.
 RAM_TREE_SOURCES := rtl/lint.vlt rtl/pkg/gr_ram_pkg.sv $(wildcard rtl/prim/gr_ram_*.sv) \
-	$(wildcard dv/chk/gr_ram_*_chk.sv) dv/unit/ram/tree/*.sv
+	$(wildcard dv/chk/gr_ram_*_chk.sv) dv/unit/ram/tree/tb_ram_tree_pkg.sv dv/unit/ram/tree/tb_ram_tree_case.sv \
+	dv/unit/ram/tree/tb_gr_ram_tree.sv
 RAM_TREE_BUILD = $(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique -j $(JOBS) \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_GLOBAL=-O0" -DGR_RAM_GROUP_TILES=1 -DGR_RAM_CLUSTER_GROUPS=2 \
 	--top-module tb_gr_ram_tree $(RAM_TREE_SOURCES) -o tb_gr_ram_tree
