@@ -287,6 +287,7 @@ package tb_ram_tree_pkg;
 
         2: begin
           // Write and read one word in bursts
+          // The idle cycles after a burst show a read that is issued again.
           for (int burst = 0; burst < 48; burst++) begin
             int unsigned address = pick_address();
             int unsigned length = $urandom_range(8, 2);
@@ -295,6 +296,7 @@ package tb_ram_tree_pkg;
               read_word(address);
               next_cycle();
             end
+            repeat ($urandom_range(2, 1)) next_cycle();
           end
         end
 
