@@ -571,13 +571,20 @@ RAM_TREE_BUILD = $(VERILATOR) --binary --timing --assert -Wall --x-assign unique
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_GLOBAL=-O0" -DGR_RAM_GROUP_TILES=1 -DGR_RAM_CLUSTER_GROUPS=2 \
 	--top-module tb_gr_ram_tree $(RAM_TREE_SOURCES) -o tb_gr_ram_tree
 
+# Each run takes about a second. The cycle watchdog cannot see a loop that
+# never advances time, so a run is also stopped after RAM_TREE_TIMEOUT
+# seconds, and its output is line buffered so that the log of a stopped run
+# still shows how far it came.
+RAM_TREE_TIMEOUT ?= 300
+RAM_TREE_RUN = timeout $(RAM_TREE_TIMEOUT) stdbuf -oL $(1)/tb_gr_ram_tree +verilator+rand+reset+2 +verilator+seed+1
+
 test-ram_tree:
 	$(call run_test,ram_tree,ram_tree,echo "test-ram_tree: tile models" && \
 	  $(RAM_TREE_BUILD) -DGR_ASAP7_MACROS $(TILE_MODELS) --Mdir $(BUILD)/ram_tree/obj_macro && \
-	  $(BUILD)/ram_tree/obj_macro/tb_gr_ram_tree +verilator+rand+reset+2 +verilator+seed+1 && \
+	  $(call RAM_TREE_RUN,$(BUILD)/ram_tree/obj_macro) && \
 	  echo "test-ram_tree: flop arrays" && \
 	  $(RAM_TREE_BUILD) --Mdir $(BUILD)/ram_tree/obj_flop && \
-	  $(BUILD)/ram_tree/obj_flop/tb_gr_ram_tree +verilator+rand+reset+2 +verilator+seed+1)
+	  $(call RAM_TREE_RUN,$(BUILD)/ram_tree/obj_flop))
 
 # FIFO and skid buffer at the depths and widths of their instances
 # The testbench stops itself on a cycle watchdog.
