@@ -418,6 +418,63 @@ The node word is 303 bits since dense nodes hold a head and a tail block. A node
      - Three groups of 10, 10 and 4 rows of three columns
      - Default (2, 2)
 
+``make test-ram_tree`` checks the request trees of the three wrappers against a flat array with the same latencies. Its testbench is built with ``GR_RAM_GROUP_TILES=1`` and ``GR_RAM_CLUSTER_GROUPS=2``, so that wrappers of a few tile rows have two or three clusters of up to two groups, once with the tile models and ``GR_ASAP7_MACROS`` and once with the flop arrays. Both builds run the same 16 cases and must give the same results, because the flop build updates and samples its array in the same cycles as the tile build. A case whose shape has fewer than two clusters fails, so the test cannot pass at the shipped geometry.
+
+The model applies a write presented in cycle t at the clock edge that ends cycle t + WR_LAT - 1. A read presented in cycle t samples the array at the edge that ends cycle t + min(RD_LAT, WR_LAT) - 1, before the write of that edge, and its data must show from cycle t + RD_LAT until the data of the next read arrives. Words are compared in every cycle, so a read that is early, late, issued twice or served from another cluster is counted as a mismatch. The two-port wrappers get the same request on every read copy.
+
+Every case fills the array and then runs six phases of traffic, each reported as it ends with its read, check and error counts:
+
+* random reads and writes in three cycles of four, with random bank masks, at the first and last words of every group, at recently written words and at any word
+* bursts that write and read one word in every cycle, followed by one or two idle cycles
+* bursts that alternate between clusters and between the groups of one cluster, each reading the word written in the cycle before
+* writes and reads on both sides of every group boundary, and between the last and the first word
+* a write followed one, two or three cycles later by a read of the same word, of a word in another cluster or of a word in another group of the same cluster
+* a read followed by up to RD_LAT + 3 cycles without a read, with writes to the same word, during which the data must hold
+
+A single-port case keeps one of the two requests where a phase plans both in one cycle. The run stops on a cycle watchdog at 60,000 cycles and, because a loop that never advances time is not seen by the watchdog, after ``RAM_TREE_TIMEOUT`` seconds (300 by default).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cases
+     - Wrapper and shape
+     - Tree at the test geometry
+     - Read copies and latencies
+   * - narrow
+     - ``gr_ram_1r1w`` 40 x 512
+     - Four groups of one row, two clusters
+     - One copy and one per cluster, each at the natural latencies and at a larger pair
+   * - wide
+     - ``gr_ram_1r1w`` 70 x 600
+     - Five groups of one row of two columns, three clusters, the last row and cluster short
+     - As narrow
+   * - pair
+     - ``gr_ram_1r1w_pack`` 26 x 400, two banks
+     - Four groups of one row, two clusters, the last row short
+     - As narrow
+   * - narrow and wide single-port
+     - ``gr_ram_sp`` 39 x 8,192 and 50 x 5,000
+     - Four groups in two clusters, and three groups of two columns in two clusters
+     - Natural latency and a larger pair
+
+The natural latencies are those of ``ram_1r1w_lat``, ``ram_1r1w_rd_lat``, ``ram_pack_lat``, ``ram_pack_rd_lat`` and ``ram_sp_lat``. The larger pair takes the natural write latency plus one for writes and plus three for reads.
+
+On the sources of this tree both builds pass with seed 1, the tile build with 85,429 checks and the flop build with 85,317. The whole step took 26 s and 34 CPU seconds with an empty compiler cache. Three faults were planted, each in a copy of the sources through a module that takes the name and ports of a wrapper and feeds the renamed wrapper, and the tile build of the test failed on each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Result
+   * - ``gr_ram_1r1w`` serves every read of the second cluster from the same word of the first
+     - 18,519 mismatches in the 8 narrow and wide cases
+   * - ``gr_ram_1r1w`` issues a read again in the next cycle when no read follows it
+     - 705 mismatches in the 8 narrow and wide cases
+   * - ``gr_ram_1r1w_pack`` and ``gr_ram_sp`` present every write one cycle late, and ``gr_ram_sp`` drops a read that meets the late write
+     - 11,024 mismatches in the 4 pair and the 4 single-port cases
+
+A read issued again is not visible at the ports of ``gr_ram_sp``, because no write can reach its array between the two samples.
+
 Two trees of the full-size design are timed on their own, with the wrapper ports budgeted like the ports of a unit. ``make synth UNIT=gr_node_lane`` takes one lane copy of the level-8 node pool, and ``make synth UNIT=gr_run_pair`` one bank pair of the level-2 run pool, both at their default latencies of 2.
 
 .. list-table::
