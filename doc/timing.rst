@@ -431,7 +431,7 @@ Every case fills the array and then runs six phases of traffic, each reported as
 * a write followed one, two or three cycles later by a read of the same word, of a word in another cluster or of a word in another group of the same cluster
 * a read followed by up to RD_LAT + 3 cycles without a read, with writes to the same word, during which the data must hold
 
-A single-port case keeps one of the two requests where a phase plans both in one cycle. The run stops on a cycle watchdog at 60,000 cycles and, because a loop that never advances time is not seen by the watchdog, after ``RAM_TREE_TIMEOUT`` seconds (300 by default).
+A single-port case keeps one of the two requests where a phase plans both in one cycle. Every case counts the reads that sample a word at the edge of its write and one, two and three edges after it, and fails if any of these counts is zero (the first is not counted for a single-port case, where it cannot occur). The run stops on a cycle watchdog at 60,000 cycles and, because a loop that never advances time is not seen by the watchdog, after ``RAM_TREE_TIMEOUT`` seconds (300 by default).
 
 .. list-table::
    :header-rows: 1

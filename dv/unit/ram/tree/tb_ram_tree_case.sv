@@ -202,6 +202,15 @@ module tb_ram_tree_case
                plan.phase_name(phase), cycle, model.reads, model.checks, model.errors);
     end
 
+    // Fail a case whose traffic missed a write and read hazard
+    $display("tb_ram_tree: %s, reads at the edge of their write %0d, one to three edges after it %0d, %0d and %0d",
+             shape.label, model.same_edge, model.after_write[1], model.after_write[2], model.after_write[3]);
+    if (((model.same_edge == 0) && !SINGLE) || (model.after_write[1] == 0) || (model.after_write[2] == 0) ||
+        (model.after_write[3] == 0)) begin
+      $display("tb_ram_tree: %s, traffic missed a hazard", shape.label);
+      refused++;
+    end
+
     // Give the counts a cycle to reach the ports before done
     errors = model.errors + refused;
     checks = model.checks;

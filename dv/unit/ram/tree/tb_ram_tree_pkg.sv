@@ -43,6 +43,7 @@ package tb_ram_tree_pkg;
     shape_t      shape;
     word_t       words         [];
     bit          known         [];
+    int          last_write    [];
 
     bit          write_due     [SLOTS];
     int unsigned write_address [SLOTS];
@@ -65,14 +66,22 @@ package tb_ram_tree_pkg;
     int          checks;
     int          errors;
 
+    // Reads that sample a word in the edge of its write, or one to three edges after it
+    int unsigned same_edge;
+    int unsigned after_write   [1:3];
+
     function new(input shape_t setup);
       shape      = setup;
       words      = new[shape.depth];
       known      = new[shape.depth];
+      last_write = new[shape.depth];
       foreach (known[address]) begin
-        words[address] = '0;
-        known[address] = 1'b0;
+        words[address]      = '0;
+        known[address]      = 1'b0;
+        last_write[address] = -1;
       end
+      same_edge = 0;
+      foreach (after_write[distance]) after_write[distance] = 0;
       for (int slot = 0; slot < SLOTS; slot++) begin
         write_due[slot]  = 1'b0;
         sample_due[slot] = 1'b0;
@@ -115,6 +124,9 @@ package tb_ram_tree_pkg;
       if (sample_due[cycle%SLOTS]) begin
         int unsigned address = sample_address[cycle%SLOTS];
         int unsigned presented = sample_cycle[cycle%SLOTS];
+        int distance = int'(cycle) - last_write[address];
+        if (write_due[cycle%SLOTS] && (write_address[cycle%SLOTS] == address)) same_edge++;
+        else if ((last_write[address] >= 0) && (distance <= 3)) after_write[distance]++;
         sample_due[cycle%SLOTS]                         = 1'b0;
         data_due[(presented+shape.read_latency)%SLOTS]     = 1'b1;
         data_known[(presented+shape.read_latency)%SLOTS]   = known[address];
@@ -126,6 +138,7 @@ package tb_ram_tree_pkg;
         int unsigned address = write_address[cycle%SLOTS];
         word_t bits = bank_bits(write_mask[cycle%SLOTS]);
         write_due[cycle%SLOTS] = 1'b0;
+        last_write[address]    = int'(cycle);
         words[address]         = (words[address] & ~bits) | (write_data[cycle%SLOTS] & bits);
         if (bits == bank_bits('1)) known[address] = 1'b1;
       end
