@@ -12,7 +12,7 @@ UNIT_TESTS := cmd nhop_upd lookup walk alloc build build_model build_lat ram pri
 	aclupd_lat1 aclupd_lat5
 TOP_TESTS := registers smoke lookup route errors ecmp barrier reset random1 random2 random3 fill fanout dense \
 	blocks_v4 blocks_v6 blocks_cover ecmp_race hash_change ipv4_upper ready_valid init_time unsupported \
-	field_limits reset_values held_beats group_limits reset_command
+	field_limits reset_values held_beats group_limits reset_command churn_worst
 ACL_TOP_TESTS := smoke lookup random1 reset registers actions priority ranges tuple stash commit \
 	discard generation stage counters reset_traffic fill edges exact counter_ids limits order \
 	stash_race stash_moves commit_race
@@ -344,6 +344,7 @@ TOP_ARGS_reset_values := +test=reset_values +seed=1
 TOP_ARGS_held_beats := +test=held_beats +seed=1
 TOP_ARGS_group_limits := +test=group_limits +seed=1
 TOP_ARGS_reset_command := +test=reset_command +seed=1
+TOP_ARGS_churn_worst := +test=churn_worst +seed=1 +table=$(TABLES)/small.routes +churn_file=$(TABLES)/small_churn.cmds
 $(foreach name,$(COVER_TOP_TESTS),$(eval TOP_ARGS_$(name) := +test=$(name) +seed=1))
 
 # Route-ACL top-level tests and their summary

@@ -400,6 +400,7 @@ module gr_fib_tb;
   `include "gr_fib_block_tests.svh"
   `include "gr_fib_race_tests.svh"
   `include "gr_fib_port_tests.svh"
+  `include "gr_fib_churn_tests.svh"
 `endif
 
   initial begin
