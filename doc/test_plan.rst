@@ -171,70 +171,74 @@ so both are checked.
 Tests
 -----
 
-=============  ====================================================  ================================
-Test           What it checks                                        Stimulus
-=============  ====================================================  ================================
-``smoke``      One route change at a time with keys sent only after  Directed
-               its completion: a /16, a /24 below it and their
-               deletes in both orders, an IPv6 /32, the VRF default
-``fill``       A growing table in one VRF, every installed route     Random /16 to /24 and /32 to /48
-               probed after each batch of 50 adds                    routes on the fixed seed
-``registers``  Reset values, identity, strobes, unmapped addresses   Directed
-               (0 and SLVERR), ERR_LOG, ERR_COUNT, IRQ_STATUS
-               write-one-to-clear, ``irq`` against IRQ_ENABLE,
-               lookup and completion counters
-``lookup``     Longest match, defaults, ECMP and next-hop data on a  Generated medium table loaded by
-               loaded table. Keys at both ends of routes, random     the backdoor, its groups added
-               keys on both lanes at full rate, random and long      by command, random keys on the
-               result stalls, one lane stalled with its queue and    fixed seed
-               intake full (130 keys) while the other runs, bursty
-               sources. Latency per lane and family
-``route``      Add and delete with covering routes, /0 add and       Directed, with keys streaming on
-               delete in a loaded VRF, root swaps, a result stall    both lanes at the prefixes under
-               held across 24 swaps, deletes that change nothing,    change and random backpressure
-               the node collapse of 10.1.0.0/17 and 10.1.128.0/17,
-               a /8 delete with about 190 longer routes below it,
-               next-hop reuse right after a delete, a lane paused
-               while routes change, a /0 add followed at once by a
-               /128 delete in a VRF without a default
-``errors``     Every error code the route build can reach (1, 2, 3,  Directed, keys streaming at the
-               6, 10, 11, 12) with no effect on the tables, the      installed routes
-               order of the checks, ERR_LOG and ERR_COUNT, and the
-               stream back in step after discarded beats
-``ecmp``       Member commands right after initialization, bucket    Directed. One key per bucket,
-               write to an empty and a non-empty group, member add,  found by the flow hash, so every
-               remove and replace with every bucket checked through  bucket is checked after every
-               lookups, HASH_SEED and HASH_ROTATE, next-hop and      change
-               bucket writes under lookups, lookups through empty
-               and never populated groups
-``barrier``    Barrier ordering across the two engines, the command  Directed and random commands,
-               port stopping while completions are held, completion  completion sink paused and
-               backpressure                                          throttled
-``reset``      A reset alone and one with keys, commands and         Four rounds: alone and in
-               results in flight, each of one cycle and of 2 to 8    traffic with a one-cycle reset,
-               cycles. A key on each lane, a next-hop write, a       then in traffic and alone with
-               HASH_SEED write and an ID read are offered in cycle   2 to 8 cycles. In traffic, reset
-               4. Both register channels must be taken in that       is sampled four cycles after a
-               cycle, and the keys and the command wait for          route add is taken, after 500 to
-               initialization. Tables and registers return to        3,500 cycles of keys
-               their initial state
-``random``     Random route, next-hop, ECMP, barrier and malformed   Fixed seeds, backpressure on
-               commands with keys on both lanes                      every output
-``perf``       Measured targets (see below)                          Generated small table installed
-                                                                     by command, then its generated
-                                                                     churn trace, or a random table
-                                                                     and churn without the files
-``fanout``     28 IPv4 routes under 27 first bytes of one VRF,       Directed, a minimal failing
-               added one at a time, then every route probed          subset of the fill test (seed 1)
-``dense``      Single route adds and deletes into a node of 256      Directed. An IPv4 /16 holding 256
-               runs, with every result checked, and the time of      /24s and an IPv6 /40 holding 256
-               each change (see below). The changes are /24 and      /48s, with alternating next hops,
-               /20 routes in the IPv4 node and /48 and /44 routes    keys streaming on both lanes and
-               in the IPv6 node, including a /20 and a /44 that the  random result backpressure
-               longer routes hide
-``replay``     A command file in the churn trace format, sent one    Any trace, used to shrink
-               command at a time, then every route probed            failing cases
-=============  ====================================================  ================================
+===============  ====================================================  ================================
+Test             What it checks                                        Stimulus
+===============  ====================================================  ================================
+``smoke``        One route change at a time with keys sent only after  Directed
+                 its completion: a /16, a /24 below it and their
+                 deletes in both orders, an IPv6 /32, the VRF default
+``fill``         A growing table in one VRF, every installed route     Random /16 to /24 and /32 to /48
+                 probed after each batch of 50 adds                    routes on the fixed seed
+``registers``    Reset values, identity, strobes, unmapped addresses   Directed
+                 (0 and SLVERR), ERR_LOG, ERR_COUNT, IRQ_STATUS
+                 write-one-to-clear, ``irq`` against IRQ_ENABLE,
+                 lookup and completion counters
+``lookup``       Longest match, defaults, ECMP and next-hop data on a  Generated medium table loaded by
+                 loaded table. Keys at both ends of routes, random     the backdoor, its groups added
+                 keys on both lanes at full rate, random and long      by command, random keys on the
+                 result stalls, one lane stalled with its queue and    fixed seed
+                 intake full (130 keys) while the other runs, bursty
+                 sources. Latency per lane and family
+``route``        Add and delete with covering routes, /0 add and       Directed, with keys streaming on
+                 delete in a loaded VRF, root swaps, a result stall    both lanes at the prefixes under
+                 held across 24 swaps, deletes that change nothing,    change and random backpressure
+                 the node collapse of 10.1.0.0/17 and 10.1.128.0/17,
+                 a /8 delete with about 190 longer routes below it,
+                 next-hop reuse right after a delete, a lane paused
+                 while routes change, a /0 add followed at once by a
+                 /128 delete in a VRF without a default
+``errors``       Every error code the route build can reach (1, 2, 3,  Directed, keys streaming at the
+                 6, 10, 11, 12) with no effect on the tables, the      installed routes
+                 order of the checks, ERR_LOG and ERR_COUNT, and the
+                 stream back in step after discarded beats
+``ecmp``         Member commands right after initialization, bucket    Directed. One key per bucket,
+                 write to an empty and a non-empty group, member add,  found by the flow hash, so every
+                 remove and replace with every bucket checked through  bucket is checked after every
+                 lookups, HASH_SEED and HASH_ROTATE, next-hop and      change
+                 bucket writes under lookups, lookups through empty
+                 and never populated groups
+``barrier``      Barrier ordering across the two engines, the command  Directed and random commands,
+                 port stopping while completions are held, completion  completion sink paused and
+                 backpressure                                          throttled
+``reset``        A reset alone and one with keys, commands and         Four rounds: alone and in
+                 results in flight, each of one cycle and of 2 to 8    traffic with a one-cycle reset,
+                 cycles. A key on each lane, a next-hop write, a       then in traffic and alone with
+                 HASH_SEED write and an ID read are offered in cycle   2 to 8 cycles. In traffic, reset
+                 4. Both register channels must be taken in that       is sampled four cycles after a
+                 cycle, and the keys and the command wait for          route add is taken, after 500 to
+                 initialization. Tables and registers return to        3,500 cycles of keys
+                 their initial state
+``random``       Random route, next-hop, ECMP, barrier and malformed   Fixed seeds, backpressure on
+                 commands with keys on both lanes                      every output
+``perf``         Measured targets (see below)                          Generated small table installed
+                                                                       by command, then its generated
+                                                                       churn trace, or a random table
+                                                                       and churn without the files
+``churn_worst``  Route changes above hundreds of covered nodes, each   Generated small table installed
+                 timed alone, then spread through the churn trace      by command, 384 IPv6 /48s and 256
+                 with keys at two per clock (see below)                IPv4 /28s in VRF 100, then the
+                                                                       small table's churn trace
+``fanout``       28 IPv4 routes under 27 first bytes of one VRF,       Directed, a minimal failing
+                 added one at a time, then every route probed          subset of the fill test (seed 1)
+``dense``        Single route adds and deletes into a node of 256      Directed. An IPv4 /16 holding 256
+                 runs, with every result checked, and the time of      /24s and an IPv6 /40 holding 256
+                 each change (see below). The changes are /24 and      /48s, with alternating next hops,
+                 /20 routes in the IPv4 node and /48 and /44 routes    keys streaming on both lanes and
+                 in the IPv6 node, including a /20 and a /44 that the  random result backpressure
+                 longer routes hide
+``replay``       A command file in the churn trace format, sent one    Any trace, used to shrink
+                 command at a time, then every route probed            failing cases
+===============  ====================================================  ================================
 
 Port rule tests
 ~~~~~~~~~~~~~~~
@@ -352,10 +356,58 @@ Fixed latency, both lanes and families      86 cycles      ``make test``: every 
 Order per lane                              Kept           ``make test``: the model matches
                                                            results to keys in order
 Average route command time over the churn   960 cycles     ``make perf``: ``perf`` test
+Average route command time over the churn   960 cycles     ``make test-top_churn_worst``: the
+with changes above hundreds of covered                     trace with 12 such changes, the
+nodes                                                      worst single command printed
 Time of one route change into a node of     960 cycles     ``make test``: ``dense`` test, from
 256 runs, with the completion port ready                   the first beat to the completion,
                                                            each printed with the average
 ==========================================  =============  ==================================
+
+Churn above covered nodes
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A route change above a subtree rebuilds every node of it that holds a
+pushed leaf, and it reads each of those nodes and their runs from the
+control copies first. The ``churn_worst`` test measures this cost. It
+installs the small table of ``make perf`` by command and then builds two
+subtrees in VRF 100. Under 2001:db8::/32 it adds a /48 in each of the 256
+/40s, and a second /48 in every other one, so the /32 lies above 256
+level-5 nodes. Under 10.200.0.0/16 it adds a /28 in each of the 256 /24s,
+so the /16 lies above 256 level-3 nodes. The NODE_USED counts of levels 3
+and 5 must each grow by at least 256.
+
+The heavy set has 12 commands inside the churn length ranges: the /32 and
+the /16 are added, given a new target and deleted, and a /33, a /36 and a
+/20 below them are added and deleted. Each command is first timed alone,
+from its first beat to its completion. The churn trace of ``make perf``
+(500 commands) then runs with keys at two per clock on both lanes, and one
+heavy command follows every 40th trace command. Each route command of this
+stream is timed from its last beat, or from the previous completion if that
+is later, to its own completion. The test prints the average over the
+whole stream, which must be 960 cycles or less, the average of the heavy
+commands and the worst single command. One key port bubble fails the run.
+Every key result is checked by the model, and the routes of VRF 100 are
+probed on both lanes after every heavy command alone and after the stream.
+
+==============================================  =============================
+Figure (route build, flop arrays)               Result
+==============================================  =============================
+Route commands of the stream                    143 cycles on average over 512
+Heavy commands of the stream                    1,853 cycles on average over 12
+Worst single command of the stream              3,023 cycles (the /32 add)
+/32 add, target change or delete alone          3,111 cycles
+/16 add, target change or delete alone          3,097 cycles
+/33 add or delete alone                         1,651 cycles
+/36 add or delete alone                         349 cycles
+/20 add or delete alone                         335 cycles
+Key port bubbles                                0 on either lane over 200,000 keys
+Checks                                          424,208 passed, 0 failed
+==============================================  =============================
+
+The figures are from the sources whose wrappers still serve every tile
+group from one request register, so they do not yet contain the cluster
+level of the request trees.
 
 Head and tail block tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~
