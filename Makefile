@@ -481,6 +481,15 @@ test-top_pool_%: $(POOL_TOP_TB)
 TILE_TOP_DIR := $(BUILD)/top_tiles
 TILE_TOP_TB := $(TILE_TOP_DIR)/obj/Vgr_fib_tb
 TILE_MODELS := dv/unit/ram/fakeregfile_128x64.sv dv/unit/ram/fakeram7_2048x39.sv
+
+# One tile group per cluster
+# At the shipped cluster size every tree of this build fits in one cluster.
+# With one group per cluster the root table, the level-1 node pool (lane
+# and control copies), the level-2 run pool, the next-hop and ECMP bucket
+# tables and the ACL bucket lane copies have several clusters. Smaller
+# groups would give clusters of several groups, but they also give the
+# level-0 run pool a group register and the lookup a latency of 87 cycles.
+TILE_TREE_DEFINES := -DGR_RAM_CLUSTER_GROUPS=1
 RUN_TILE_TOP = $(TILE_TOP_TB) +verilator+rand+reset+2
 
 # Build the model code at -Og
@@ -493,7 +502,7 @@ $(TILE_TOP_TB): $(TB_DEPENDS) $(TILE_MODELS)
 	@start=$$(date +%s); \
 	  VERILATOR_OPT_FAST=-Og $(VERILATOR) --binary --timing --timescale 1ns/1ps --assert \
 	  --x-assign unique --x-initial unique $(COVERAGE_FLAGS) -j $(TOP_JOBS) --output-groups $(TOP_GROUPS) \
-	  -MAKEFLAGS "OPT_SLOW=-O0" -Wno-fatal -DGR_TB_ACL -DGR_ASAP7_MACROS -DGR_TREE_POOLS \
+	  -MAKEFLAGS "OPT_SLOW=-O0" -Wno-fatal -DGR_TB_ACL -DGR_ASAP7_MACROS -DGR_TREE_POOLS $(TILE_TREE_DEFINES) \
 	  rtl/lint.vlt +incdir+dv/tests --top-module gr_fib_tb --Mdir $(TILE_TOP_DIR)/obj \
 	  $(TILE_MODELS) $(ACL_TOP_SOURCES) $(ROUTE_COVERS) $(ACL_COVERS) \
 	  > $(TILE_TOP_DIR)/build.log 2>&1 || { tail -n 40 $(TILE_TOP_DIR)/build.log; exit 1; }; \

@@ -567,18 +567,37 @@ one cycle to the read latency of the level-1 node lane copies, so that one
 table has a register inside its read tree. The latencies follow from the
 geometry, so the fixed latency stays at 86 cycles.
 
+The build also sets ``GR_RAM_CLUSTER_GROUPS`` to 1, so every tile group of
+a tree is a cluster of its own. With the shipped 32 groups per cluster,
+every tree of this geometry would be a single cluster. The group size stays
+at 32 tiles, because groups of 16 tiles (with clusters of two groups) give
+the level-0 run pool a group register, which makes the lookup latency 87
+cycles against the 86 of the port checker. With one group per cluster, each
+run read reaches more groups than a cluster holds, so the package gives
+every level four run read copies (one per bank pair) and the level-2 run
+reads 12. The level-1 node reads get 11 copies and the root table reads 4.
+
+When a run starts, the testbench prints the tiles per group and the groups
+per cluster, and for each level the lane and control clusters, the read
+copies and the write and read latencies of the node and run pools, followed
+by the lookup latency. All of them come from the package functions. The
+run fails unless some lane copy and some control copy have more than one
+cluster.
+
 =====================  ===================================  ================  ========================
 Table                  Lane copy                            Control copy      Latency (read, write)
 =====================  ===================================  ================  ========================
-Root table             96 tiles in 4 groups                 9 tiles, 1 group  2, 2
-Level-1 node pool      325 tiles in 11 groups, with the     40 tiles, 2       3, 2 (lane), 2, 2
-(8,320 nodes)          group read register                  groups            (control)
+Root table             96 tiles in 4 groups and 4 clusters  9 tiles, 1 group  2, 2
+Level-1 node pool      325 tiles in 11 groups and 11        40 tiles, 2       3, 2 (lane), 2, 2
+(8,320 nodes)          clusters, with the group read        groups and 2      (control)
+                       register                             clusters
 Level-2 run pool       Per bank pair, 96 tiles in 3 groups  Per bank, 6       2, 2
-(98,304 words)                                              tiles, 1 group
-Next-hop table         512 tiles in 16 groups               None              2, 2
-ECMP buckets           1,024 tiles in 32 groups             Per bank, 32      2, 2
-                                                            tiles, 1 group
-ACL buckets (each      54 tiles in 2 groups                 44 tiles,         2, 2
+(98,304 words)         and 3 clusters                       tiles, 1 group
+Next-hop table         512 tiles in 16 groups and 16        None              2, 2
+                       clusters
+ECMP buckets           1,024 tiles in 32 groups and 32      Per bank, 32      2, 2
+                       clusters                             tiles, 1 group
+ACL buckets (each      54 tiles in 2 groups and 2 clusters  44 tiles,         2, 2
 table and way)                                              1 group
 =====================  ===================================  ================  ========================
 

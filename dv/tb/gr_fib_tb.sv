@@ -417,6 +417,11 @@ module gr_fib_tb;
     plan.error_print_limit = 0;
     model.trace = $test$plusargs("trace");
     if (!$value$plusargs("print_limit=%d", model.error_print_limit)) model.error_print_limit = 40;
+`ifdef GR_ASAP7_MACROS
+`ifdef GR_TREE_POOLS
+    report_clusters();
+`endif
+`endif
     random = new(seed);
     keys[0] = new(key_if[0], seed * 8 + 1);
     keys[1] = new(key_if[1], seed * 8 + 2);

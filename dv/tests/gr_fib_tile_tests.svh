@@ -1,5 +1,55 @@
 // Tile-model tests
 
+// Cluster levels of the tile trees
+// This build shrinks the clusters, so the level-1 node pool and the level-2
+// run pool sit behind cluster registers. A build in which no lane copy or
+// no control copy has a cluster level would leave that level untested, so
+// the run fails.
+function automatic void report_clusters();
+  int unsigned lane_trees;
+  int unsigned control_trees;
+  lane_trees = 0;
+  control_trees = 0;
+  $display("tiles: %0d tiles per group, %0d groups per cluster", gr_ram_pkg::RAM_GROUP_TILES,
+           gr_ram_pkg::RAM_CLUSTER_GROUPS);
+
+  // Report each level from the package functions
+  for (int unsigned level = 0; level < gr_pkg::LEVELS; level++) begin
+    int unsigned width;
+    int unsigned depth;
+    int unsigned node_lane;
+    int unsigned node_control;
+    int unsigned run_lane;
+    int unsigned run_control;
+    int unsigned run_depth;
+    width = (level == 0) ? gr_pkg::ROOT_ENTRY_W : gr_pkg::NODE_W;
+    depth = (level == 0) ? gr_pkg::ROOTS : gr_pkg::NODE_DEPTH[level];
+    run_depth = gr_pkg::RUN_DEPTH[level] / gr_pkg::RUN_BANKS;
+    node_lane = gr_ram_pkg::ram_1r1w_clusters(width, depth);
+    node_control = gr_ram_pkg::ram_clusters(gr_ram_pkg::ram_sp_cols(width, depth),
+                                            gr_ram_pkg::ram_sp_rows(width, depth));
+    run_lane = gr_ram_pkg::ram_pack_clusters(gr_pkg::RUN_W, run_depth, 2);
+    run_control = gr_ram_pkg::ram_clusters(gr_ram_pkg::ram_sp_cols(gr_pkg::RUN_W, run_depth),
+                                           gr_ram_pkg::ram_sp_rows(gr_pkg::RUN_W, run_depth));
+    $display("tiles: level %0d nodes, %0d lane and %0d control clusters, %0d read copies, latency write %0d read %0d",
+             level, node_lane, node_control, gr_pkg::node_read_copies(level),
+             gr_pkg::NODE_WR_LAT[level], gr_pkg::NODE_RD_LAT[level]);
+    $display("tiles: level %0d runs, %0d lane and %0d control clusters, %0d read copies, latency write %0d read %0d",
+             level, run_lane, run_control, gr_pkg::run_read_copies(level),
+             gr_pkg::RUN_WR_LAT[level], gr_pkg::RUN_RD_LAT[level]);
+    if (node_lane > 1) lane_trees++;
+    if (run_lane > 1) lane_trees++;
+    if (node_control > 1) control_trees++;
+    if (run_control > 1) control_trees++;
+  end
+
+  // Require a cluster level on both sides
+  $display("tiles: lookup latency %0d cycles, %0d lane and %0d control tables with clusters",
+           gr_pkg::LATENCY, lane_trees, control_trees);
+  model.check(lane_trees != 0, "a lane copy of a pool has a cluster level");
+  model.check(control_trees != 0, "a control copy of a pool has a cluster level");
+endfunction
+
 // Level-1 nodes in the second group of their control copy
 // The backdoor cannot write the tiles, so the table is loaded by command
 // after the level-1 node mark is moved to the first node of the second
