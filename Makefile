@@ -537,7 +537,7 @@ test-build_model:
 # RAM wrappers in the macro mapping, with behavioural tile models, and as flops
 RAM_SOURCES := rtl/lint.vlt rtl/pkg/gr_ram_pkg.sv rtl/prim/gr_ram_or_tree.sv rtl/prim/gr_ram_rf_group.sv \
 	rtl/prim/gr_ram_sp_group.sv rtl/prim/gr_ram_1r1w.sv rtl/prim/gr_ram_sp.sv rtl/prim/gr_ram_1r1w_pack.sv \
-	dv/chk/gr_ram_sp_chk.sv dv/unit/ram/*.sv
+	$(wildcard dv/chk/gr_ram_*_chk.sv) dv/unit/ram/*.sv
 # Build both models without C++ optimization and in 8 files. Each run takes
 # about two seconds, so the compile time is nearly all of the test, and most
 # of it went into loading the precompiled header once per generated file.
