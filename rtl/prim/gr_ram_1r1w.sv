@@ -13,11 +13,11 @@ module gr_ram_1r1w
     input  logic                           clk,
     input  logic                           rst,
     input  logic                           we,
-    input  logic [AW-1:0]                  waddr,
-    input  logic [WIDTH-1:0]               wdata,
+    input  logic [         AW-1:0]         waddr,
+    input  logic [      WIDTH-1:0]         wdata,
     input  logic [READ_COPIES-1:0]         re,
     input  logic [READ_COPIES-1:0][AW-1:0] raddr,
-    output logic [WIDTH-1:0]               rdata
+    output logic [      WIDTH-1:0]         rdata
 );
 
   // Reset clears only the enables of stage registers, where there are any
@@ -64,12 +64,12 @@ module gr_ram_1r1w
 
   assign unused_copies = ^{re, raddr};
 
-  logic                      array_we;
-  logic [   AW-1:0]          array_waddr;
-  logic [WIDTH-1:0]          array_wdata;
-  logic [PIPES-1:0]          array_re;
-  logic [PIPES-1:0][AW-1:0]  array_raddr;
-  logic [WIDTH-1:0]          array_rdata;
+  logic                     array_we;
+  logic [   AW-1:0]         array_waddr;
+  logic [WIDTH-1:0]         array_wdata;
+  logic [PIPES-1:0]         array_re;
+  logic [PIPES-1:0][AW-1:0] array_raddr;
+  logic [WIDTH-1:0]         array_rdata;
 
   // Register the writes on their way to the array
   if (WR_STAGES == 0) begin : g_wr_direct
@@ -144,8 +144,8 @@ module gr_ram_1r1w
     localparam bit TREE_REG = OUT_STAGES > 0;
     localparam int unsigned TAIL_STAGES = TREE_REG ? OUT_STAGES - 1 : 0;
 
-    logic [AW+TILE_AW-1:0]              waddr_wide;
-    logic [     ROW_W-1:0]              write_row;
+    logic [ AW+TILE_AW-1:0]             waddr_wide;
+    logic [      ROW_W-1:0]             write_row;
     logic [TILE_GROUPS-1:0][DATA_W-1:0] group_rdata;
     // The padding bits of the last tile column are never read
     /* verilator lint_off UNUSEDSIGNAL */
@@ -163,17 +163,19 @@ module gr_ram_1r1w
       localparam int unsigned COPY = (READ_COPIES > 1) ? cluster : 0;
 
       logic                  write_in;
-      logic [       AW-1:0]  waddr_q;
-      logic [    WIDTH-1:0]  wdata_q;
+      logic [        AW-1:0] waddr_q;
+      logic [     WIDTH-1:0] wdata_q;
       logic [AW+TILE_AW-1:0] waddr_q_wide;
       logic                  read_any;
       logic                  read_here;
-      logic [       AW-1:0]  read_addr;
+      logic [        AW-1:0] read_addr;
       logic [AW+TILE_AW-1:0] raddr_wide;
 
       // Load the cluster's write register only on its own writes
       // The attribute keeps the registers of the copies of a table apart.
-      assign write_in = array_we && ram_row_in(32'(write_row), FIRST_ROW, GROUPS_IN * GROUP_ROWS, ROWS);
+      assign write_in = array_we && ram_row_in(
+          32'(write_row), FIRST_ROW, GROUPS_IN * GROUP_ROWS, ROWS
+      );
 
       (* keep *)
       always_ff @(posedge clk) begin
@@ -190,9 +192,10 @@ module gr_ram_1r1w
         logic [AW+TILE_AW-1:0] raddr_in_wide;
 
         assign raddr_in_wide = (AW + TILE_AW)'(array_raddr[0]);
-        assign read_any      = array_re[0];
-        assign read_here     = array_re[0] &&
-            ram_row_in(32'(ROW_W'(raddr_in_wide >> TILE_AW)), FIRST_ROW, GROUPS_IN * GROUP_ROWS, ROWS);
+        assign read_any = array_re[0];
+        assign read_here = array_re[0] && ram_row_in(
+            32'(ROW_W'(raddr_in_wide >> TILE_AW)), FIRST_ROW, GROUPS_IN * GROUP_ROWS, ROWS
+        );
 
         always_ff @(posedge clk) begin
           if (read_here) begin

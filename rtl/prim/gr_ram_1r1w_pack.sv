@@ -11,14 +11,14 @@ module gr_ram_1r1w_pack
     parameter int unsigned READ_COPIES = 1,
     parameter int unsigned RD_LAT = ram_pack_rd_lat(WIDTH, DEPTH, BANKS, READ_COPIES)
 ) (
-    input  logic                        clk,
-    input  logic                        rst,
-    input  logic [BANKS-1:0]            we,
-    input  logic [   AW-1:0]            waddr,
-    input  logic [BANKS-1:0][WIDTH-1:0] wdata,
-    input  logic [READ_COPIES-1:0]         re,
-    input  logic [READ_COPIES-1:0][AW-1:0] raddr,
-    output logic [BANKS-1:0][WIDTH-1:0] rdata
+    input  logic                              clk,
+    input  logic                              rst,
+    input  logic [      BANKS-1:0]            we,
+    input  logic [         AW-1:0]            waddr,
+    input  logic [      BANKS-1:0][WIDTH-1:0] wdata,
+    input  logic [READ_COPIES-1:0]            re,
+    input  logic [READ_COPIES-1:0][   AW-1:0] raddr,
+    output logic [      BANKS-1:0][WIDTH-1:0] rdata
 );
 
   // Reset clears only the enables of stage registers, where there are any
@@ -216,9 +216,10 @@ module gr_ram_1r1w_pack
           logic [AW+TILE_AW-1:0] raddr_in_wide;
 
           assign raddr_in_wide = (AW + TILE_AW)'(array_raddr[0]);
-          assign read_any      = array_re[0];
-          assign read_here     = array_re[0] &&
-              ram_row_in(32'(ROW_W'(raddr_in_wide >> TILE_AW)), FIRST_ROW, GROUPS_IN * GROUP_ROWS, ROWS);
+          assign read_any = array_re[0];
+          assign read_here = array_re[0] && ram_row_in(
+              32'(ROW_W'(raddr_in_wide >> TILE_AW)), FIRST_ROW, GROUPS_IN * GROUP_ROWS, ROWS
+          );
 
           always_ff @(posedge clk) begin
             if (read_here) begin
@@ -343,10 +344,10 @@ module gr_ram_1r1w_pack
         assign array_rdata = tail_q[TAIL_STAGES-1];
       end
     end else begin : g_flat
-      logic [    ROWS-1:0][COLS-1:0][RF_TILE_W-1:0] tile_rdata;
-      logic [   ROW_W-1:0]                          read_row;
-      logic [   ROW_W-1:0]                          read_row_q;
-      logic [AW+TILE_AW-1:0]                        raddr_wide;
+      logic [      ROWS-1:0][COLS-1:0][RF_TILE_W-1:0] tile_rdata;
+      logic [     ROW_W-1:0]                          read_row;
+      logic [     ROW_W-1:0]                          read_row_q;
+      logic [AW+TILE_AW-1:0]                          raddr_wide;
 
       assign raddr_wide = (AW + TILE_AW)'(array_raddr[0]);
       assign read_row   = ROW_W'(raddr_wide >> TILE_AW);
@@ -426,7 +427,9 @@ module gr_ram_1r1w_pack
 `endif
   end else begin : g_banks
     // Flop arrays ignore the copies, and their cluster count can differ
-    localparam int unsigned BANK_COPIES = (READ_COPIES == ram_1r1w_clusters(WIDTH, DEPTH)) ? READ_COPIES : 1;
+    localparam int unsigned BANK_COPIES = (READ_COPIES == ram_1r1w_clusters(
+        WIDTH, DEPTH
+    )) ? READ_COPIES : 1;
 
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
       gr_ram_1r1w #(

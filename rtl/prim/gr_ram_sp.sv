@@ -121,8 +121,8 @@ module gr_ram_sp
       localparam int unsigned FIRST_ROW = FIRST_GROUP * GROUP_ROWS;
 
       logic                  access_here;
-      logic [       AW-1:0]  addr_q;
-      logic [    WIDTH-1:0]  wdata_q;
+      logic [        AW-1:0] addr_q;
+      logic [     WIDTH-1:0] wdata_q;
       logic [AW+TILE_AW-1:0] addr_q_wide;
 
       // Load the cluster's address on its own accesses and its data on its own writes

@@ -47,15 +47,15 @@ module tb_ram_1r1w_case #(
       .rdata(rdata)
   );
 
-  logic        [WIDTH-1:0] model     [DEPTH];
-  int unsigned             addresses [    $];
-  bit                      land_valid[SLOTS];
-  logic        [   AW-1:0] land_addr [SLOTS];
-  logic        [WIDTH-1:0] land_data [SLOTS];
+  logic        [WIDTH-1:0] model       [DEPTH];
+  int unsigned             addresses   [    $];
+  bit                      land_valid  [SLOTS];
+  logic        [   AW-1:0] land_addr   [SLOTS];
+  logic        [WIDTH-1:0] land_data   [SLOTS];
   bit                      sample_valid[SLOTS];
   logic        [   AW-1:0] sample_addr [SLOTS];
-  bit                      due_valid [SLOTS];
-  logic        [WIDTH-1:0] due_data  [SLOTS];
+  bit                      due_valid   [SLOTS];
+  logic        [WIDTH-1:0] due_data    [SLOTS];
   logic        [WIDTH-1:0] held;
   bit                      have_held;
   int unsigned             cycle;
@@ -98,7 +98,7 @@ module tb_ram_1r1w_case #(
     if (sample_valid[cycle%SLOTS]) begin
       sample_valid[cycle%SLOTS] = 1'b0;
       due_valid[(cycle+RD_LAT-SAMPLE_LAT+1)%SLOTS] = 1'b1;
-      due_data[(cycle+RD_LAT-SAMPLE_LAT+1)%SLOTS]  = model[sample_addr[cycle%SLOTS]];
+      due_data[(cycle+RD_LAT-SAMPLE_LAT+1)%SLOTS] = model[sample_addr[cycle%SLOTS]];
     end
     if (land_valid[cycle%SLOTS]) begin
       land_valid[cycle%SLOTS] = 1'b0;

@@ -49,15 +49,15 @@ module tb_ram_pack_case #(
       .rdata(rdata)
   );
 
-  logic        [BANKS-1:0][WIDTH-1:0] model     [DEPTH];
-  int unsigned                        addresses [    $];
-  logic        [BANKS-1:0]            land_we   [SLOTS];
-  logic        [   AW-1:0]            land_addr [SLOTS];
-  logic        [BANKS-1:0][WIDTH-1:0] land_data [SLOTS];
+  logic        [BANKS-1:0][WIDTH-1:0] model       [DEPTH];
+  int unsigned                        addresses   [    $];
+  logic        [BANKS-1:0]            land_we     [SLOTS];
+  logic        [   AW-1:0]            land_addr   [SLOTS];
+  logic        [BANKS-1:0][WIDTH-1:0] land_data   [SLOTS];
   bit                                 sample_valid[SLOTS];
   logic        [   AW-1:0]            sample_addr [SLOTS];
-  bit                                 due_valid [SLOTS];
-  logic        [BANKS-1:0][WIDTH-1:0] due_data  [SLOTS];
+  bit                                 due_valid   [SLOTS];
+  logic        [BANKS-1:0][WIDTH-1:0] due_data    [SLOTS];
   logic        [BANKS-1:0][WIDTH-1:0] held;
   bit                                 have_held;
   int unsigned                        cycle;
@@ -100,7 +100,7 @@ module tb_ram_pack_case #(
     if (sample_valid[cycle%SLOTS]) begin
       sample_valid[cycle%SLOTS] = 1'b0;
       due_valid[(cycle+RD_LAT-SAMPLE_LAT+1)%SLOTS] = 1'b1;
-      due_data[(cycle+RD_LAT-SAMPLE_LAT+1)%SLOTS]  = model[sample_addr[cycle%SLOTS]];
+      due_data[(cycle+RD_LAT-SAMPLE_LAT+1)%SLOTS] = model[sample_addr[cycle%SLOTS]];
     end
     for (int bank = 0; bank < BANKS; bank++) begin
       if (land_we[cycle%SLOTS][bank]) begin
