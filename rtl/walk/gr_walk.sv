@@ -428,32 +428,32 @@ module gr_walk
     // Repeat the run select and the child decode once per copy
     // The run word then fans out to a few selects, and each select drives
     // the tile groups of one cluster of the next level. Each copy has its
-    // own fetch flag, so that no select net spans the copies. The flags are
-    // reset to keep the copies equal before the first token.
+    // own fetch flag, so that no select net spans the copies. Each flag
+    // loads the next value of the token's flag in every cycle, so it equals
+    // that flag from the first clock edge on, also before this stage has
+    // been reset.
     for (genvar copy = 0; copy < NEXT_COPIES; copy++) begin : g_copy
       (* keep *) logic               fetch_q;
       (* keep *) run_t               run_word;
-      (* keep *) logic               cut;
+      (* keep *) run_t               next_run;
+      (* keep *) logic               done;
       (* keep *) logic               request;
       (* keep *) logic [NODE_AW-1:0] address;
 
       (* keep *) always_ff @(posedge clk) begin
-        if (rst) begin
-          fetch_q <= 1'b0;
-        end else if (stage_valid[LAST-1]) begin
-          fetch_q <= stage_q[LAST-1].fetch;
-        end
+        fetch_q <= stage_valid[LAST-1] ? stage_q[LAST-1].fetch : c4_stage.fetch;
       end
 
       (* keep *) always_comb begin
         run_word = fetch_q ? rd.run_rdata : c4_stage.token.run;
-        cut      = c4_stage.lookup && run_word.child && c4_last;
+        done     = c4_stage.token.done;
+        next_run = c4_stage.token.run;
         if (c4_stage.lookup) begin
-          request = c4_valid && run_word.child && !c4_last;
-        end else begin
-          request = c4_valid && !c4_stage.token.done && !c4_last;
+          done     = !run_word.child || c4_last;
+          next_run = (run_word.child && c4_last) ? EMPTY_LEAF : run_word;
         end
-        address = cut ? '0 : run_as_child(run_word);
+        request = c4_valid && !done && !c4_last;
+        address = run_as_child(next_run);
       end
 
       assign out.ahead_node_en[copy]   = request;
