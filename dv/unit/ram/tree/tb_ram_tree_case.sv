@@ -101,6 +101,7 @@ module tb_ram_tree_case
     );
   end
 
+  case_random  generator;
   flat_model   model;
   traffic      plan;
   step_t       step;
@@ -109,7 +110,7 @@ module tb_ram_tree_case
   function automatic logic [WIDTH-1:0] random_word();
     logic [WIDTH-1:0] word = '0;
     for (int part = 0; part < WORD_PARTS; part++) begin
-      word = WIDTH'({word, $urandom});
+      word = WIDTH'({word, generator.next()});
     end
     return word;
   endfunction
@@ -118,8 +119,8 @@ module tb_ram_tree_case
   task automatic idle();
     we    = '0;
     re    = 1'b0;
-    waddr = AW'($urandom_range(DEPTH - 1));
-    raddr = AW'($urandom_range(DEPTH - 1));
+    waddr = AW'(generator.range(DEPTH - 1));
+    raddr = AW'(generator.range(DEPTH - 1));
     for (int bank = 0; bank < BANKS; bank++) begin
       wdata[bank] = random_word();
     end
@@ -176,8 +177,9 @@ module tb_ram_tree_case
         read_latency: RD_LAT,
         cycles: CYCLES
     };
-    model   = new(shape);
-    plan    = new(shape);
+    generator = new(WIDTH * 7919 + DEPTH * 31 + READ_COPIES * 3 + int'(LARGER));
+    model     = new(shape);
+    plan      = new(shape, generator);
 
     // Refuse a shape without clusters or latencies past the model slots
     if ((CLUSTERS < 2) || (RD_LAT + 2 > SLOTS) || (WR_LAT == 0) || (RD_LAT == 0) || (BANKS * WIDTH > WORD_BITS)) begin

@@ -34,6 +34,29 @@ package tb_ram_tree_pkg;
     int unsigned cycles;
   } shape_t;
 
+  // Random numbers of one case
+  // Every case draws from a generator of its own, so that its traffic does
+  // not depend on the order in which the simulator runs the cases.
+  class case_random;
+    int unsigned state;
+
+    function new(input int unsigned seed);
+      state = (seed == 0) ? 1 : seed;
+    endfunction
+
+    function int unsigned next();
+      state ^= state << 13;
+      state ^= state >> 17;
+      state ^= state << 5;
+      return state;
+    endfunction
+
+    // Uniform from low to high
+    function int unsigned range(input int unsigned high, input int unsigned low = 0);
+      return low + next() % (high - low + 1);
+    endfunction
+  endclass
+
   // Flat array of the same latencies
   // A write presented in cycle t reaches the array at the edge that ends
   // cycle t + WR_LAT - 1. A read samples the array at the edge that ends
@@ -174,9 +197,11 @@ package tb_ram_tree_pkg;
     int unsigned recent [$];
     step_t       pending;
     step_t       steps  [$];
+    case_random  generator;
 
-    function new(input shape_t setup);
+    function new(input shape_t setup, input case_random source);
       shape         = setup;
+      generator     = source;
       cluster_words = shape.group_words * shape.cluster_groups;
       pending       = '{default: 0};
 
@@ -187,7 +212,7 @@ package tb_ram_tree_pkg;
         hot.push_back(first);
         hot.push_back(first + 1);
         hot.push_back(last);
-        hot.push_back($urandom_range(last, first));
+        hot.push_back(generator.range(last, first));
       end
       hot.push_back(shape.depth - 1);
     endfunction
@@ -206,12 +231,13 @@ package tb_ram_tree_pkg;
 
     // Any word of another cluster, or of another group where there is one cluster
     function int unsigned other_row(input int unsigned address);
+      int unsigned step;
       if (shape.clusters > 1) begin
-        return word_in_cluster((address / cluster_words + $urandom_range(shape.clusters - 1, 1)) % shape.clusters,
-                               $urandom);
+        step = generator.range(shape.clusters - 1, 1);
+        return word_in_cluster((address / cluster_words + step) % shape.clusters, generator.next());
       end
-      return word_in_group((address / shape.group_words + $urandom_range(shape.groups - 1, 1)) % shape.groups,
-                           $urandom);
+      step = generator.range(shape.groups - 1, 1);
+      return word_in_group((address / shape.group_words + step) % shape.groups, generator.next());
     endfunction
 
     // Another group of the same cluster where the cluster has one
@@ -220,20 +246,20 @@ package tb_ram_tree_pkg;
       int unsigned first = (address / cluster_words) * shape.cluster_groups;
       int unsigned count = (first + shape.cluster_groups < shape.groups) ? shape.cluster_groups : shape.groups - first;
       if (count < 2) return other_row(address);
-      return word_in_group(first + (group - first + $urandom_range(count - 1, 1)) % count, $urandom);
+      return word_in_group(first + (group - first + generator.range(count - 1, 1)) % count, generator.next());
     endfunction
 
     // Boundary words half the time, else any word or a recent write
     function int unsigned pick_address();
-      case ($urandom_range(3))
-        0, 1: return hot[$urandom_range(hot.size()-1)];
-        2: return $urandom_range(shape.depth - 1);
-        default: return (recent.size() > 0) ? recent[$urandom_range(recent.size()-1)] : 0;
+      case (generator.range(3))
+        0, 1: return hot[generator.range(hot.size()-1)];
+        2: return generator.range(shape.depth - 1);
+        default: return (recent.size() > 0) ? recent[generator.range(recent.size()-1)] : 0;
       endcase
     endfunction
 
     function int unsigned random_mask();
-      return $urandom_range((1 << shape.banks) - 1, 1);
+      return generator.range((1 << shape.banks) - 1, 1);
     endfunction
 
     function void write_word(input int unsigned address, input int unsigned mask);
@@ -253,7 +279,7 @@ package tb_ram_tree_pkg;
     // A single-port case keeps one of the two requests of a cycle.
     function void next_cycle();
       if (shape.single && pending.write && pending.read) begin
-        if ($urandom_range(1) == 0) pending.read = 1'b0;
+        if (generator.range(1) == 0) pending.read = 1'b0;
         else pending.write = 1'b0;
       end
       if (pending.write) begin
@@ -284,7 +310,7 @@ package tb_ram_tree_pkg;
           // Fill every word, reading behind the writes of a two-port case
           for (int address = 0; address < shape.depth; address++) begin
             write_word(address, all_banks);
-            if (!shape.single) read_word($urandom_range(address));
+            if (!shape.single) read_word(generator.range(address));
             next_cycle();
           end
         end
@@ -292,8 +318,8 @@ package tb_ram_tree_pkg;
         1: begin
           // Read and write every cycle at random words
           for (int step = 0; step < shape.cycles; step++) begin
-            if ($urandom_range(3) != 0) write_word(pick_address(), random_mask());
-            if ($urandom_range(3) != 0) read_word(pick_address());
+            if (generator.range(3) != 0) write_word(pick_address(), random_mask());
+            if (generator.range(3) != 0) read_word(pick_address());
             next_cycle();
           end
         end
@@ -303,13 +329,13 @@ package tb_ram_tree_pkg;
           // The idle cycles after a burst show a read that is issued again.
           for (int burst = 0; burst < 48; burst++) begin
             int unsigned address = pick_address();
-            int unsigned length = $urandom_range(8, 2);
+            int unsigned length = generator.range(8, 2);
             for (int step = 0; step < length; step++) begin
               write_word(address, random_mask());
               read_word(address);
               next_cycle();
             end
-            repeat ($urandom_range(2, 1)) next_cycle();
+            repeat (generator.range(2, 1)) next_cycle();
           end
         end
 
@@ -317,7 +343,7 @@ package tb_ram_tree_pkg;
           // Alternate between clusters and between the groups of one cluster
           // Each read is of the word written in the cycle before.
           for (int burst = 0; burst < 48; burst++) begin
-            int unsigned offset = $urandom;
+            int unsigned offset = generator.next();
             int unsigned previous = word_in_cluster(0, offset);
             for (int step = 0; step < 8; step++) begin
               int unsigned address;
@@ -366,10 +392,10 @@ package tb_ram_tree_pkg;
                 default: target = neighbour_group(address);
               endcase
               write_word(address, random_mask());
-              if ($urandom_range(1) == 0) read_word(other_row(address));
+              if (generator.range(1) == 0) read_word(other_row(address));
               next_cycle();
               for (int gap = 1; gap < distance; gap++) begin
-                if ($urandom_range(1) == 0) read_word(pick_address());
+                if (generator.range(1) == 0) read_word(pick_address());
                 next_cycle();
               end
               read_word(target);
@@ -389,8 +415,8 @@ package tb_ram_tree_pkg;
             int unsigned address = pick_address();
             read_word(address);
             next_cycle();
-            repeat ($urandom_range(shape.read_latency + 3, 1)) begin
-              if ($urandom_range(1) == 0) write_word(address, random_mask());
+            repeat (generator.range(shape.read_latency + 3, 1)) begin
+              if (generator.range(1) == 0) write_word(address, random_mask());
               next_cycle();
             end
             read_word(address);
