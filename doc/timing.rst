@@ -459,7 +459,7 @@ A single-port case keeps one of the two requests where a phase plans both in one
 
 The natural latencies are those of ``ram_1r1w_lat``, ``ram_1r1w_rd_lat``, ``ram_pack_lat``, ``ram_pack_rd_lat`` and ``ram_sp_lat``. The larger pair takes the natural write latency plus one for writes and plus three for reads.
 
-With the cluster registers in the wrappers, where every tree has a natural write latency of 3 and a natural read latency of 2 or 3, both builds pass with seed 1, the tile build with 85,597 checks and the flop build with 85,574. The whole step took 79 s and 50 CPU seconds with an empty compiler cache on a shared machine. The wrappers before the cluster level, at their natural latencies of 2, passed too. Three faults were planted in the wrappers with cluster registers, each in a copy of the sources through a module that takes the name and ports of a wrapper and feeds the renamed wrapper, and the tile build of the test failed on each.
+With the cluster registers in the wrappers, where every tree has a natural write latency of 3 and a natural read latency of 2 or 3, both builds pass with 85,714 checks each. The whole step took 23 s and 40 CPU seconds with an empty compiler cache. Each case draws its traffic from a generator of its own, so the two builds drive the same requests in the same cycles. The wrappers before the cluster level, at their natural latencies of 2, passed too. Three faults were planted in the wrappers with cluster registers, each in a copy of the sources through a module that takes the name and ports of a wrapper and feeds the renamed wrapper, and the tile build of the test failed on each.
 
 .. list-table::
    :header-rows: 1
@@ -467,11 +467,11 @@ With the cluster registers in the wrappers, where every tree has a natural write
    * - Fault
      - Result
    * - ``gr_ram_1r1w`` serves every read of the second cluster from the same word of the first
-     - 18,620 mismatches in the 8 narrow and wide cases
+     - 18,569 mismatches in the 8 narrow and wide cases
    * - ``gr_ram_1r1w`` issues a read again in the next cycle when no read follows it
-     - 791 mismatches in the 8 narrow and wide cases
+     - 883 mismatches in the 8 narrow and wide cases
    * - ``gr_ram_1r1w_pack`` and ``gr_ram_sp`` present every write one cycle late, and ``gr_ram_sp`` drops a read that meets the late write
-     - 10,821 mismatches in the 4 pair and the 4 single-port cases
+     - 10,771 mismatches in the 4 pair and the 4 single-port cases
 
 A read issued again is not visible at the ports of ``gr_ram_sp``, because no write can reach its array between the two samples.
 
