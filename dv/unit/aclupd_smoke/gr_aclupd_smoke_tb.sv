@@ -12,13 +12,16 @@ module gr_aclupd_smoke_tb;
   localparam int unsigned RANDOM_COMMANDS = 3000;
 
   // Documented command times, with a cycle for every control-copy read past
-  // the first cycle of read latency
+  // the first cycle of read latency and for every cycle of bucket write
+  // latency past the second
   localparam int unsigned READ_EXTRA = ACL_CTL_RD_LAT - 1;
-  localparam int unsigned INSERT_FREE_CYCLES = 8 + READ_EXTRA;
-  localparam int unsigned INSERT_BASE_CYCLES = 11 + 2 * READ_EXTRA;
+  localparam int unsigned LAND_EXTRA = (ACL_WR_LAT > 2) ? ACL_WR_LAT - 2 : 0;
+  localparam int unsigned INSERT_FREE_CYCLES = 8 + READ_EXTRA + LAND_EXTRA;
+  localparam int unsigned INSERT_BASE_CYCLES = 11 + 2 * READ_EXTRA + LAND_EXTRA;
   localparam int unsigned MOVE_CYCLES = 9 + 2 * READ_EXTRA;
   localparam int unsigned TABLE_FULL_CYCLES = 392 + (ACL_MAX_MOVES + 1) * READ_EXTRA;
-  localparam int unsigned DELETE_CYCLES = 5 + READ_EXTRA;
+  localparam int unsigned DELETE_CYCLES = 5 + READ_EXTRA + LAND_EXTRA;
+  localparam int unsigned COMMIT_CYCLES = 2 + LAND_EXTRA;
   localparam int unsigned ENTRY_CYCLES = 3 + READ_EXTRA;
 
   typedef enum int {
@@ -534,7 +537,7 @@ module gr_aclupd_smoke_tb;
         end
         OP_ACL_DELETE: check(cycles <= DELETE_CYCLES, "delete time");
         OP_ACL_TUPLE: check(cycles == 2, "tuple time");
-        default: check(cycles <= 2 + ENTRY_CYCLES * model_staged, "commit or discard time");
+        default: check(cycles <= COMMIT_CYCLES + ENTRY_CYCLES * model_staged, "commit or discard time");
       endcase
 
       if (command.opcode == OP_ACL_INSERT && completion.code == ERR_NONE) begin
