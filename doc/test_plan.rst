@@ -745,6 +745,25 @@ of ``dense_run_addr()``, the slice beyond the family's last level in
 ``level_slice()`` and the arms of ``acl_slot_visible()`` are shown unhit.
 Both holes are treated under Shared folders below.
 
+The six tests were run again after the build took one tile group per
+cluster, two at a time on the shared machine, on sources whose wrappers
+still serve every group of a tree from one request register. Every run
+printed a lookup latency of 86 cycles and three lane and one control table
+with clusters, and measured 86 cycles on both lanes and families.
+
+==============  ==============================================================
+Test            Result
+==============  ==============================================================
+``lookup``      47,971 checks passed, 0 failed, 631 s
+``random``      11,341 checks passed, 0 failed, 416 s
+``acl_commit``  47,703 checks passed, 0 failed, 208 s
+``churn``       62,455 checks passed, 0 failed, 343 s. 0 key bubbles, 91 cycles
+                per route command over 177 route commands
+``ecmp_race``   21,450 checks passed, 0 failed, 300 s
+``node_group``  22,979 checks passed, 0 failed, 691 s. 172 reads and 182 writes
+                in the second group of the level-1 node control copy
+==============  ==============================================================
+
 Cover points
 ------------
 
