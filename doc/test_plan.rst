@@ -390,24 +390,29 @@ commands and the worst single command. One key port bubble fails the run.
 Every key result is checked by the model, and the routes of VRF 100 are
 probed on both lanes after every heavy command alone and after the stream.
 
-==============================================  =============================
-Figure (route build, flop arrays)               Result
-==============================================  =============================
-Route commands of the stream                    143 cycles on average over 512
-Heavy commands of the stream                    1,853 cycles on average over 12
-Worst single command of the stream              3,023 cycles (the /32 add)
-/32 add, target change or delete alone          3,111 cycles
-/16 add, target change or delete alone          3,097 cycles
-/33 add or delete alone                         1,651 cycles
-/36 add or delete alone                         349 cycles
-/20 add or delete alone                         335 cycles
-Key port bubbles                                0 on either lane over 200,000 keys
-Checks                                          424,208 passed, 0 failed
-==============================================  =============================
+=======================================  ===========================  ===========================
+Figure (route build, flop arrays)        One request register         Request trees
+=======================================  ===========================  ===========================
+Route commands of the stream             143 cycles on average        153 cycles on average
+                                         over 512                     over 512
+Heavy commands of the stream             1,853 cycles on average      2,031 cycles on average
+                                         over 12                      over 12
+Worst single command of the stream       3,023 cycles (the /32 add)   3,316 cycles (the /32 add)
+/32 add, target change or delete alone   3,111 cycles                 3,404 cycles
+/16 add, target change or delete alone   3,097 cycles                 3,388 cycles
+/33 add or delete alone                  1,651 cycles                 1,801 cycles
+/36 add or delete alone                  349 cycles                   373 cycles
+/20 add or delete alone                  335 cycles                   357 cycles
+Key port bubbles over 200,000 keys       0 on either lane             0 on either lane
+Checks                                   424,208 passed, 0 failed     424,208 passed, 0 failed
+=======================================  ===========================  ===========================
 
-The figures are from the sources whose wrappers still serve every tile
-group from one request register, so they do not yet contain the cluster
-level of the request trees.
+The first column comes from the sources whose wrappers serve every tile
+group from one request register. The second comes from the same test on
+the sources with the request trees, where every tree write and the
+single-copy reads of a multi-cluster wrapper pass a cluster register. Each
+heavy change timed alone took 1.1 to 1.5 cycles more per covered node
+there.
 
 Head and tail block tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -121,7 +121,7 @@ Each figure names the make target whose run printed it.
 | Lookup rate, route build | Two per clock with no bubble over 200,000 mixed keys while commands run | 0 bubbles on either lane over 200,000 IPv4 and IPv6 keys while 500 churn commands run | `make perf` |
 | Lookup rate, route-ACL build | The same | 0 bubbles on either lane over 200,000 IPv4 and IPv6 keys while 500 route commands and 5,327 rule commands run, with a rule hit in 131,093 results | `make perf` (perf_acl) |
 | Fixed latency | 88 cycles or less, both lanes, families and builds | 86 cycles on both lanes and both families, in the route build and in the route-ACL build, with the RAM latencies of the tile-group wrappers, and in the route-ACL build on the tile models with the `GR_TREE_POOLS` depths | `make test` (top_lookup, top_acl_actions, top_acl_priority, tiles_lookup) |
-| Route command time | 960 cycles on average over /16 to /24 and /32 to /48 churn on a loaded table | 102 cycles over 500 churn commands on a 2,568-route table; 91 cycles over 177 route commands with rule commands between them on the tile models; 138.2 cycles over the rebuilder's own churn with the shipped allocator; 106 cycles over 2,000 churn commands, with 0 key bubbles on either lane, on the generated full-size table of 1,311,329 routes in 1,024 VRFs, loaded by backdoor into the pools and the allocator, with 935,098 checks and 0 failed; 143 cycles over the 500 churn commands of the 2,568-route table with 12 changes above 16 to 256 covered level-3 or level-5 nodes spread among them (worst single command 3,023 cycles, 0 key bubbles) | `make perf` (perf), `make test-tiles_churn`, `make test-build`, `make perf_loaded`, `make test` (top_churn_worst) |
+| Route command time | 960 cycles on average over /16 to /24 and /32 to /48 churn on a loaded table | 102 cycles over 500 churn commands on a 2,568-route table; 91 cycles over 177 route commands with rule commands between them on the tile models; 138.2 cycles over the rebuilder's own churn with the shipped allocator; 106 cycles over 2,000 churn commands, with 0 key bubbles on either lane, on the generated full-size table of 1,311,329 routes in 1,024 VRFs, loaded by backdoor into the pools and the allocator, with 935,098 checks and 0 failed; 143 cycles over the 500 churn commands of the 2,568-route table with 12 changes above 16 to 256 covered level-3 or level-5 nodes spread among them (worst single command 3,023 cycles, 0 key bubbles), and 153 cycles (worst 3,316) on the sources with the request trees | `make perf` (perf), `make test-tiles_churn`, `make test-build`, `make perf_loaded`, `make test` (top_churn_worst) |
 | Recompression | Eight entries per cycle | A dense node of 256 entries is streamed in 32 cycles plus a fill of 4, whatever its run count. A /24 change into a node of 256 runs completes in 208 cycles, a /48 in 229 | `make test` (top_dense) |
 | Short prefix over a loaded VRF | Succeeds | A /3 added, replaced and deleted over an IPv6 VRF of 2,000 routes in 3,291 nodes in 34,070 cycles each, with lookups running; a /8 added over 1,024 /32 routes in 12,956 cycles and deleted in 12,951 | `make test` (top_cover_v6), `make test-build` |
 | Run memory | Generated full-size table at 85% of 56 Mbit or less per lane copy | 77.3% with a head and a tail block per dense node (102.9% with one block per node), and the table fits the package's pool depths at every level | `make encoding` |
