@@ -602,8 +602,8 @@ the committed generation in one write and then, like a discard, rewrites
 every slot on the staged list to a plain live or free state before the
 engine takes the next command, which takes at most 5 cycles per staged
 change. An insert takes at most 1,200 cycles, including 64 moves. A
-delete, a commit, a discard or a tuple command takes at most 300 cycles
-before the drain.
+delete or a tuple command takes at most 300 cycles before the drain, and a
+commit or a discard at most 330.
 
 The engine's own times are counted from the cycle after it accepts a
 command to the first cycle in which it offers the completion. In the table,
@@ -612,12 +612,12 @@ m is the number of moves and n the number of staged-list entries.
 ======================================  ================================
 Command                                 Cycles
 ======================================  ================================
-Insert into a free slot of its buckets  9
-Insert with m moves, m up to 64         13 + 11m, so 717 for 64 moves
-Insert that fails with Table full       At most 457
+Insert into a free slot of its buckets  11
+Insert with m moves, m up to 64         16 + 13m, so 848 for 64 moves
+Insert that fails with Table full       At most 522
 Insert that fails an earlier check      6
-Delete                                  6                               
-Commit or discard of n entries          At most 2 + 4n, so 258 for 64
+Delete                                  8
+Commit or discard of n entries          At most 3 + 5n, so 323 for 64
 Commit or discard with nothing staged   1
 Tuple                                   2
 ======================================  ================================
@@ -626,8 +626,9 @@ A command offers its completion only from the cycle in which its last
 bucket or stash write lands in the tables, so a lookup admitted after the
 completion sees every change of the command, and the next command is
 accepted only after that cycle. The times above hold at the shipped bucket
-write latency of 2. At a write latency L above 2, an insert that succeeds,
-a delete and a commit or discard take up to L - 2 more cycles.
+write latency of 3 and control-copy read latency of 3. At a write latency L
+above 3, an insert that succeeds, a delete and a commit or discard take up
+to L - 3 more cycles.
 
 After reset the rule engine clears its rule directory, and its command
 ready rises in cycle 4,102.

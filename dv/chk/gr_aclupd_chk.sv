@@ -38,12 +38,12 @@ module gr_aclupd_chk
     if (rst) reset_seen <= 1'b1;
   end
 
-  // Give each staged or moved write the bucket latency beyond the shipped 2
+  // Give each staged or moved write the bucket latency beyond the shipped 3
   // cycles, so that the command bounds also hold in the unit runs at other
-  // latencies.
-  localparam int unsigned EXTRA_CYCLES = (ACL_WR_LAT > 2) ? ACL_STAGE_DEPTH * (ACL_WR_LAT - 2) : 0;
+  // latencies. The other bound is that of a commit or discard.
+  localparam int unsigned EXTRA_CYCLES = (ACL_WR_LAT > 3) ? ACL_STAGE_DEPTH * (ACL_WR_LAT - 3) : 0;
   localparam int unsigned INSERT_CYCLES = 1200 + EXTRA_CYCLES;
-  localparam int unsigned OTHER_CYCLES = 300 + EXTRA_CYCLES;
+  localparam int unsigned OTHER_CYCLES = 330 + EXTRA_CYCLES;
   localparam int unsigned AGE_W = $clog2(INSERT_CYCLES + 2);
   localparam int unsigned SLOT_ID_W = LOC_W - ACL_TABLE_W;
   localparam int unsigned BUCKET_SLOTS = 2 * ACL_BUCKETS * ACL_SLOTS;

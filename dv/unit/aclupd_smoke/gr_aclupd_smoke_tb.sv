@@ -5,6 +5,7 @@ module gr_aclupd_smoke_tb;
 
   localparam int unsigned INSERT_BOUND = 1200;
   localparam int unsigned OTHER_BOUND = 300;
+  localparam int unsigned STAGED_BOUND = 330;
   localparam int unsigned INIT_BOUND = 6500;
   localparam int unsigned TIMEOUT = 20000;
   localparam int unsigned COMMIT_EVERY = 60;
@@ -503,7 +504,11 @@ module gr_aclupd_smoke_tb;
       last_code = completion.code;
       name = command.opcode.name();
       note_cycles(name, cycles);
-      bound = (command.opcode == OP_ACL_INSERT) ? INSERT_BOUND : OTHER_BOUND;
+      case (command.opcode)
+        OP_ACL_INSERT: bound = INSERT_BOUND;
+        OP_ACL_COMMIT, OP_ACL_DISCARD: bound = STAGED_BOUND;
+        default: bound = OTHER_BOUND;
+      endcase
       check(cycles <= bound, $sformatf("%s took %0d cycles", name, cycles));
 
       // Table full is legal only with a full stash and changes nothing
