@@ -313,7 +313,7 @@ endmodule
 
 bind gr_alloc gr_alloc_chk u_alloc_chk (
     .clk              (clk),
-    .rst              (rst),
+    .rst              (rst[0]),
     .node_req         (alloc.node_req),
     .node_level       (alloc.node_level),
     .node_ack         (alloc.node_ack),

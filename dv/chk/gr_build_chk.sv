@@ -272,7 +272,7 @@ endmodule
 
 bind gr_build gr_build_chk u_chk (
     .clk          (clk),
-    .rst          (rst),
+    .rst          (rst[0]),
     .init_done    (csr.init_done),
     .cmd_valid    (cmd.cmd_valid),
     .cmd_ready    (cmd.cmd_ready),

@@ -297,7 +297,7 @@ endmodule
 
 bind gr_cmd gr_cmd_chk u_gr_cmd_chk (
     .clk              (clk),
-    .rst              (rst),
+    .rst              (rst[0]),
     .init_done        (init_done),
     .cmd_tvalid       (cmd_tvalid),
     .cmd_tready       (cmd_tready),

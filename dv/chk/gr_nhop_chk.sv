@@ -126,7 +126,7 @@ bind gr_nhop gr_nhop_chk #(
     .NH_RD_LAT (NH_RD_LAT)
 ) u_chk (
     .clk          (clk),
-    .rst          (rst),
+    .rst          (rst[0]),
     .in_valid     (in_valid),
     .in_token     (in_token),
     .release_valid(epoch.release_valid),

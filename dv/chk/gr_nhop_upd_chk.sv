@@ -202,7 +202,7 @@ bind gr_nhop_upd gr_nhop_upd_chk #(
     .COUNT_LAT (COUNT_LAT)
 ) u_nhop_upd_chk (
     .clk        (clk),
-    .rst        (rst),
+    .rst        (rst[0]),
     .cmd_valid  (cmd.cmd_valid),
     .cmd_ready  (cmd.cmd_ready),
     .cmd_data   (cmd.cmd_data),

@@ -37,7 +37,7 @@ endmodule
 
 bind gr_pool gr_pool_chk u_chk (
     .clk       (clk),
-    .rst       (rst),
+    .rst       (rst[0]),
     .init_done (init_done),
     .node_write(ctl.node_en && ctl.node_we),
     .run_write (ctl.run_en && ctl.run_we)

@@ -18,7 +18,7 @@ endmodule
 
 bind gr_cmd gr_cmd_cover u_cmd_cover (
     .clk       (clk),
-    .rst       (rst),
+    .rst       (rst[0]),
     .cmd_tvalid(cmd_tvalid),
     .cmd_tready(cmd_tready),
     .cpl_count (cpl_count)

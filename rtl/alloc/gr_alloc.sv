@@ -3,9 +3,11 @@
 module gr_alloc
   import gr_pkg::*;
   import gr_ram_pkg::*;
-(
-    input logic             clk,
-    input logic             rst,
+#(
+    parameter int unsigned RESETS = 1
+) (
+    input logic              clk,
+    input logic [RESETS-1:0] rst,
           gr_alloc_if.alloc alloc,
           gr_epoch_if.alloc epoch,
           gr_csr_if.alloc   csr
@@ -24,6 +26,16 @@ module gr_alloc
   // pair, because the buddy splits a larger reserve block when the head
   // has already taken the tail's order.
   localparam int unsigned NODE_RESERVE = 1;
+
+  // Spread the reset copies over the register groups and submodules
+  localparam int unsigned EPOCH_RESET = 2;
+  localparam int unsigned LIMBO_RESET = EPOCH_RESET + EPOCH_RESETS;
+
+  logic [ALLOC_RESETS-1:0] group_rst;
+
+  for (genvar group = 0; group < ALLOC_RESETS; group++) begin : g_group_rst
+    assign group_rst[group] = rst[group%RESETS];
+  end
 
   typedef enum logic [1:0] {
     REQ_IDLE,
@@ -114,10 +126,11 @@ module gr_alloc
 
   // Epochs
   gr_alloc_epoch #(
-      .CNT_W(INFLIGHT_W)
+      .CNT_W (INFLIGHT_W),
+      .RESETS(EPOCH_RESETS)
   ) u_epoch (
       .clk          (clk),
-      .rst          (rst),
+      .rst          (group_rst[EPOCH_RESET+:EPOCH_RESETS]),
       .admit        (epoch.admit),
       .release_valid(epoch.release_valid),
       .release_epoch(epoch.release_epoch),
@@ -132,10 +145,11 @@ module gr_alloc
   // Retire list and limbo
   gr_alloc_limbo #(
       .DEPTH     (LIMBO_DEPTH),
-      .RETIRE_MAX(RETIRE_MAX)
+      .RETIRE_MAX(RETIRE_MAX),
+      .RESETS    (LIMBO_RESETS)
   ) u_limbo (
       .clk         (clk),
-      .rst         (rst),
+      .rst         (group_rst[LIMBO_RESET+:LIMBO_RESETS]),
       .retire_valid(alloc.retire_valid),
       .retire_ready(alloc.retire_ready),
       .retire_blk  (alloc.retire_blk),
@@ -159,7 +173,7 @@ module gr_alloc
       .DEPTH(PENDING_MAX)
   ) u_pending (
       .clk       (clk),
-      .rst       (rst),
+      .rst       (group_rst[1]),
       .record    (pending_record),
       .record_blk(pending_blk),
       .clear     (pending_clear),
@@ -173,6 +187,9 @@ module gr_alloc
 
   // Free structures per level
   for (genvar level = 0; level < LEVELS; level++) begin : g_level
+    localparam int unsigned BUDDY_RESET = alloc_level_reset(level) + ((level > 0) ? NODE_RESETS : 0);
+    localparam int unsigned BUDDY_RESETS = buddy_resets(RUN_DEPTH[level], MAX_ORDER);
+
     // The reserve never holds more than 16 bits can count
     /* verilator lint_off UNUSEDSIGNAL */
     logic [NODE_AW:0] node_reserve;
@@ -203,10 +220,11 @@ module gr_alloc
           .INDEX_W (NODE_AW),
           .WR_LAT  (NODE_LIST_LAT),
           .RD_LAT  (NODE_LIST_LAT),
-          .PREFETCH(NODE_PREFETCH)
+          .PREFETCH(NODE_PREFETCH),
+          .RESETS  (NODE_RESETS)
       ) u_node (
           .clk          (clk),
-          .rst          (rst),
+          .rst          (group_rst[alloc_level_reset(level)+:NODE_RESETS]),
           .alloc_valid  (node_alloc_valid[level]),
           .alloc_ready  (node_alloc_ready[level]),
           .alloc_reserve(reserve_allowed),
@@ -226,10 +244,11 @@ module gr_alloc
         .DEPTH    (RUN_DEPTH[level]),
         .MAX_ORDER(MAX_ORDER),
         .ADDR_W   (RUN_AW),
-        .ORDER_W  (ORDER_W)
+        .ORDER_W  (ORDER_W),
+        .RESETS   (BUDDY_RESETS)
     ) u_buddy (
         .clk          (clk),
-        .rst          (rst),
+        .rst          (group_rst[BUDDY_RESET+:BUDDY_RESETS]),
         .init_done    (run_init_done[level]),
         .alloc_valid  (run_alloc_valid[level]),
         .alloc_ready  (run_alloc_ready[level]),
@@ -275,7 +294,7 @@ module gr_alloc
 
   // Serve one allocation at a time and record it as pending
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (group_rst[0]) begin
       req_state_q <= REQ_IDLE;
       prefer_run_q <= 1'b0;
       req_run_q <= 1'b0;
@@ -341,7 +360,7 @@ module gr_alloc
 
   // Roll back an aborted command
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (group_rst[1]) begin
       abort_state_q <= ABORT_IDLE;
     end else begin
       case (abort_state_q)
@@ -373,7 +392,7 @@ module gr_alloc
 
   // Grant a publish once the next epoch can be entered
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (group_rst[1]) begin
       grant_q <= 1'b0;
     end else begin
       grant_q <= alloc.publish_req && !grant_q && next_empty && publish_ok &&

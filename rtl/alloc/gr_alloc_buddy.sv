@@ -4,10 +4,11 @@ module gr_alloc_buddy #(
     parameter int unsigned DEPTH     = 32768,
     parameter int unsigned MAX_ORDER = 8,
     parameter int unsigned ADDR_W    = 21,
-    parameter int unsigned ORDER_W   = 4
+    parameter int unsigned ORDER_W   = 4,
+    parameter int unsigned RESETS    = 1
 ) (
     input  logic               clk,
-    input  logic               rst,
+    input  logic [RESETS-1:0]  rst,
     output logic               init_done,
     input  logic               alloc_valid,
     output logic               alloc_ready,
@@ -57,6 +58,18 @@ module gr_alloc_buddy #(
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned SWEEP = (BANK_DEPTH > AVAIL_WORDS) ? BANK_DEPTH : AVAIL_WORDS;
   localparam int unsigned SWEEP_W = $clog2(SWEEP + 1);
+
+  // Reset copies: three for the control registers, one per two map banks
+  // and one per RESET_LOADS summary flops
+  localparam int unsigned BANK_RESET = 3;
+  localparam int unsigned SUMMARY_RESET = BANK_RESET + (MAP_BANKS + 1) / 2;
+  localparam int unsigned GROUP_RESETS = gr_pkg::buddy_resets(DEPTH, MAX_ORDER);
+
+  logic [GROUP_RESETS-1:0] group_rst;
+
+  for (genvar group = 0; group < GROUP_RESETS; group++) begin : g_group_rst
+    assign group_rst[group] = rst[group%RESETS];
+  end
 
   typedef logic [ORDERS-1:0][AVAIL_W-1:0] avail_t;
 
@@ -169,7 +182,7 @@ module gr_alloc_buddy #(
       .DEPTH(FIFO_DEPTH)
   ) u_free_fifo (
       .clk      (clk),
-      .rst      (rst),
+      .rst      (group_rst[2]),
       .in_valid (free_valid),
       .in_ready (free_ready),
       .in_data  ({free_base, free_order}),
@@ -249,7 +262,7 @@ module gr_alloc_buddy #(
         .DEPTH(ROWS)
     ) u_map (
         .clk  (clk),
-        .rst  (rst),
+        .rst  (group_rst[BANK_RESET+bank/2]),
         .we   (bank_we[bank]),
         .waddr(ROW_AW'(bank_addr_q[bank])),
         .wdata(map_wdata_q[bank/GROUP_BANKS]),
@@ -266,7 +279,7 @@ module gr_alloc_buddy #(
       .DEPTH(AVAIL_WORDS)
   ) u_avail (
       .clk  (clk),
-      .rst  (rst),
+      .rst  (group_rst[2]),
       .we   (avail_we),
       .waddr(avail_waddr),
       .wdata(avail_wdata),
@@ -373,10 +386,10 @@ module gr_alloc_buddy #(
       CHUNK_AW'(head_base >> MAX_ORDER);
 
   // Copy the chunk address into every bank register
+  // Each pair of bank registers takes its own reset copy, applied last.
   always_ff @(posedge clk) begin
-    if (rst) begin
-      bank_addr_q <= '0;
-      bank_sel_q  <= '0;
+    if (group_rst[2]) begin
+      bank_sel_q <= '0;
     end else if (state_q == ST_INIT) begin
       for (int bank = 0; bank < MAP_BANKS; bank++) begin
         bank_addr_q[bank] <= bank_addr_q[bank] + 1'b1;
@@ -386,6 +399,11 @@ module gr_alloc_buddy #(
         bank_addr_q[bank] <= BANK_AW'(next_chunk);
       end
       bank_sel_q <= (MAP_BANKS > 1) ? BANK_W'(32'(next_chunk) >> BANK_AW) : '0;
+    end
+    for (int bank = 0; bank < MAP_BANKS; bank++) begin
+      if (group_rst[BANK_RESET+bank/2]) begin
+        bank_addr_q[bank] <= '0;
+      end
     end
   end
 
@@ -426,23 +444,19 @@ module gr_alloc_buddy #(
   end
 
   // Sequence one allocation, refill or free at a time
+  // The counters, the result and the summary flops take further reset
+  // copies, applied last.
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (group_rst[0]) begin
       state_q <= ST_INIT_LOAD;
       sweep_q <= '0;
-      used_q <= '0;
       done <= 1'b0;
       done_ok <= 1'b0;
-      done_base <= '0;
       is_alloc_q <= 1'b0;
       refill_q <= 1'b0;
       refilled_q <= 1'b0;
-      reserve_valid_q <= '0;
       source_found_q <= 1'b0;
       blocked_q <= '0;
-      for (int order = 0; order <= MAX_ORDER; order++) begin
-        summary_q[order] <= (order == MAX_ORDER) ? '1 : '0;
-      end
     end else begin
       done <= 1'b0;
       case (state_q)
@@ -581,6 +595,20 @@ module gr_alloc_buddy #(
         end
         default: state_q <= ST_IDLE;
       endcase
+    end
+    if (group_rst[1]) begin
+      used_q <= '0;
+      reserve_valid_q <= '0;
+    end
+    if (group_rst[2]) begin
+      done_base <= '0;
+    end
+    for (int order = 0; order <= MAX_ORDER; order++) begin
+      for (int word = 0; word < AVAIL_WORDS; word++) begin
+        if (group_rst[SUMMARY_RESET+(order*AVAIL_WORDS+word)/gr_pkg::RESET_LOADS]) begin
+          summary_q[order][word] <= (order == MAX_ORDER);
+        end
+      end
     end
   end
 

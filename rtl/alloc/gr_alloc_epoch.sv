@@ -3,10 +3,11 @@
 module gr_alloc_epoch
   import gr_pkg::*;
 #(
-    parameter int unsigned CNT_W = 8
+    parameter int unsigned CNT_W = 8,
+    parameter int unsigned RESETS = 1
 ) (
     input  logic                            clk,
-    input  logic                            rst,
+    input  logic [           RESETS-1:0]    rst,
     input  logic [  LANES-1:0]              admit,
     input  logic [  LANES-1:0]              release_valid,
     input  logic [  LANES-1:0][EPOCH_W-1:0] release_epoch,
@@ -41,29 +42,26 @@ module gr_alloc_epoch
   end
 
   // Update every epoch counter
+  // The lower and upper half of the counters take a reset copy each.
   always_ff @(posedge clk) begin
-    if (rst) begin
-      count_q <= '0;
-    end else begin
-      for (int tag = 0; tag < EPOCHS; tag++) begin
-        logic [CNT_W-1:0] count;
-        count = count_q[tag];
-        if (epoch_q == EPOCH_W'(tag)) begin
-          count = count + CNT_W'(admits);
-        end
-        for (int lane = 0; lane < LANES; lane++) begin
-          if (release_valid[lane] && (release_epoch[lane] == EPOCH_W'(tag))) begin
-            count = count - 1'b1;
-          end
-        end
-        count_q[tag] <= count;
+    for (int tag = 0; tag < EPOCHS; tag++) begin
+      logic [CNT_W-1:0] count;
+      count = count_q[tag];
+      if (epoch_q == EPOCH_W'(tag)) begin
+        count = count + CNT_W'(admits);
       end
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (release_valid[lane] && (release_epoch[lane] == EPOCH_W'(tag))) begin
+          count = count - 1'b1;
+        end
+      end
+      count_q[tag] <= rst[(2 * tag / EPOCHS) % RESETS] ? '0 : count;
     end
   end
 
   // Advance the epoch on a grant and the oldest open epoch as epochs drain
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst[2%RESETS]) begin
       epoch_q  <= '0;
       oldest_q <= '0;
     end else begin

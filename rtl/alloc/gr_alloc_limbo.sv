@@ -5,10 +5,11 @@ module gr_alloc_limbo
 #(
     parameter int unsigned DEPTH      = 2048,
     parameter int unsigned RETIRE_MAX = 1024,
-    parameter int unsigned USED_W     = 16
+    parameter int unsigned USED_W     = 16,
+    parameter int unsigned RESETS     = 1
 ) (
     input  logic               clk,
-    input  logic               rst,
+    input  logic [RESETS-1:0]  rst,
     input  logic               retire_valid,
     output logic               retire_ready,
     input  blk_t               retire_blk,
@@ -92,7 +93,7 @@ module gr_alloc_limbo
       .DEPTH(DEPTH)
   ) u_ring (
       .clk  (clk),
-      .rst  (rst),
+      .rst  (rst[0]),
       .we   (push),
       .waddr(tail_q[AW-1:0]),
       .wdata(retire_blk),
@@ -102,12 +103,11 @@ module gr_alloc_limbo
   );
 
   // Move the pointers
+  // The read side takes the second reset copy, applied last.
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst[0]) begin
       tail_q <= '0;
       commit_q <= '0;
-      head_q <= '0;
-      out_valid_q <= 1'b0;
     end else begin
       if (drop) begin
         tail_q <= commit_q;
@@ -124,11 +124,15 @@ module gr_alloc_limbo
         out_valid_q <= 1'b0;
       end
     end
+    if (rst[1%RESETS]) begin
+      head_q <= '0;
+      out_valid_q <= 1'b0;
+    end
   end
 
   // Record one batch per publish with its end and the epoch it closed
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst[1%RESETS]) begin
       batch_valid_q <= '0;
       batch_head_q  <= '0;
       batch_tail_q  <= '0;

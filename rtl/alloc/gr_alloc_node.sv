@@ -10,10 +10,11 @@ module gr_alloc_node
     parameter int unsigned AW       = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     parameter int unsigned WR_LAT   = ram_1r1w_lat(AW, DEPTH),
     parameter int unsigned RD_LAT   = WR_LAT,
-    parameter int unsigned PREFETCH = RD_LAT + 1
+    parameter int unsigned PREFETCH = RD_LAT + 1,
+    parameter int unsigned RESETS   = 1
 ) (
     input  logic               clk,
-    input  logic               rst,
+    input  logic [RESETS-1:0]  rst,
     input  logic               alloc_valid,
     output logic               alloc_ready,
     input  logic               alloc_reserve,
@@ -98,7 +99,7 @@ module gr_alloc_node
       .RD_LAT(RD_LAT)
   ) u_stack (
       .clk  (clk),
-      .rst  (rst),
+      .rst  (rst[0]),
       .we   (push_stack),
       .waddr(push_addr),
       .wdata(free_index),
@@ -109,7 +110,7 @@ module gr_alloc_node
 
   // Track the refill reads
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst[0]) begin
       refill_pipe_q <= '0;
     end else begin
       refill_pipe_q <= RD_LAT'({refill_pipe_q, refill});
@@ -117,10 +118,10 @@ module gr_alloc_node
   end
 
   // Move the stack top and the mark
+  // The stack top takes the second reset copy, applied last.
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst[0]) begin
       mark_q <= '0;
-      stored_q <= '0;
       inflight_q <= '0;
     end else begin
       if (take_mark) begin
@@ -128,6 +129,9 @@ module gr_alloc_node
       end
       stored_q   <= stored_q + CNT_W'(push_stack) - CNT_W'(refill);
       inflight_q <= inflight_q + SLOT_W'(refill) - SLOT_W'(refill_arrive);
+    end
+    if (rst[1%RESETS]) begin
+      stored_q <= '0;
     end
   end
 
@@ -147,7 +151,7 @@ module gr_alloc_node
   end
 
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst[1%RESETS]) begin
       held_q <= '0;
     end else begin
       held_q <= push_slot + SLOT_W'(push_head);
@@ -156,7 +160,7 @@ module gr_alloc_node
 
   // Answer one cycle after the request
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst[2%RESETS]) begin
       done <= 1'b0;
       done_ok <= 1'b0;
       done_index <= '0;

@@ -3,9 +3,11 @@
 module gr_build
   import gr_pkg::*;
   import gr_build_pkg::*;
-(
+#(
+    parameter int unsigned RESETS = 1
+) (
     input logic                clk,
-    input logic                rst,
+    input logic [RESETS-1:0]   rst,
           gr_cmd_if.engine     cmd,
           gr_pool_ctl_if.build ctl  [LEVELS],
           gr_alloc_if.build    alloc,
@@ -177,7 +179,7 @@ module gr_build
   // Sequence the command
   gr_build_ctrl u_ctrl (
       .clk                (clk),
-      .rst                (rst),
+      .rst                (rst[0]),
       .cmd                (cmd),
       .init_done          (csr.init_done),
       .alloc_node_ack     (alloc.node_ack),
@@ -265,7 +267,7 @@ module gr_build
   // Stream one node through the change
   gr_build_stream u_stream (
       .clk            (clk),
-      .rst            (rst),
+      .rst            (rst[1%RESETS]),
       .state          (state),
       .cur            (cur),
       .depth_q        (depth_q),
@@ -387,7 +389,7 @@ module gr_build
   // Drive the control port and time its reads and writes
   gr_build_port u_port (
       .clk             (clk),
-      .rst             (rst),
+      .rst             (rst[1%RESETS]),
       .state           (state),
       .cur             (cur),
       .root_addr       (root_addr),

@@ -3,10 +3,11 @@
 module gr_cmd
   import gr_pkg::*;
 #(
-    parameter bit ACL_EN = 1'b0
+    parameter bit ACL_EN = 1'b0,
+    parameter int unsigned RESETS = 1
 ) (
-    input logic clk,
-    input logic rst,
+    input logic              clk,
+    input logic [RESETS-1:0] rst,
 
     // Command stream
     input  logic             cmd_tvalid,
@@ -74,6 +75,16 @@ module gr_cmd
 
   logic                    init_done;
 
+  // Spread the reset copies over the register groups
+  // The register file takes the last CSR_RESETS copies.
+  localparam int unsigned OWN_RESETS = CMD_RESETS - CSR_RESETS;
+
+  logic [CMD_RESETS-1:0] group_rst;
+
+  for (genvar group = 0; group < CMD_RESETS; group++) begin : g_group_rst
+    assign group_rst[group] = rst[group%RESETS];
+  end
+
   // Input beat queue
   logic                    beat_in_valid;
   logic                    beat_in_ready;
@@ -89,14 +100,14 @@ module gr_cmd
   // Take nothing in reset or until initialization is done. The reset term
   // covers the first reset cycle, in which the registered flag is still set.
   assign beat_in_valid = cmd_tvalid && cmd_tready;
-  assign cmd_tready = beat_in_ready && init_done && !rst;
+  assign cmd_tready = beat_in_ready && init_done && !group_rst[0];
 
   gr_fifo #(
       .WIDTH(BEAT_W),
       .DEPTH(BEAT_DEPTH)
   ) u_beat_queue (
       .clk      (clk),
-      .rst      (rst),
+      .rst      (group_rst[0]),
       .in_valid (beat_in_valid),
       .in_ready (beat_in_ready),
       .in_data  ({cmd_tlast, cmd_tdata}),
@@ -115,7 +126,7 @@ module gr_cmd
       .ACL_EN(ACL_EN)
   ) u_decode (
       .clk        (clk),
-      .rst        (rst),
+      .rst        (group_rst[0]),
       .beat_valid (beat_valid),
       .beat_ready (beat_ready),
       .beat_data  (beat_data),
@@ -140,7 +151,7 @@ module gr_cmd
       .WIDTH(ENTRY_W)
   ) u_head (
       .clk      (clk),
-      .rst      (rst),
+      .rst      (group_rst[0]),
       .in_valid (dec_valid),
       .in_ready (dec_ready),
       .in_data  (dec_entry),
@@ -215,7 +226,7 @@ module gr_cmd
   // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (group_rst[1]) begin
       now <= '0;
     end else begin
       now <= now + 1'b1;
@@ -227,7 +238,7 @@ module gr_cmd
       .TIME_W(TIME_W)
   ) u_route_drain (
       .clk      (clk),
-      .rst      (rst),
+      .rst      (group_rst[2]),
       .enable   (init_done),
       .now      (now),
       .cpl_valid(route.cpl_valid),
@@ -244,7 +255,7 @@ module gr_cmd
       .TIME_W(TIME_W)
   ) u_nhop_drain (
       .clk      (clk),
-      .rst      (rst),
+      .rst      (group_rst[3]),
       .enable   (init_done),
       .now      (now),
       .cpl_valid(nhop.cpl_valid),
@@ -262,7 +273,7 @@ module gr_cmd
         .TIME_W(TIME_W)
     ) u_acl_drain (
         .clk      (clk),
-        .rst      (rst),
+        .rst      (group_rst[2]),
         .enable   (init_done),
         .now      (now),
         .cpl_valid(acl.cpl_valid),
@@ -281,7 +292,7 @@ module gr_cmd
         .DRAIN_WAIT(1'b0)
     ) u_cnt_drain (
         .clk      (clk),
-        .rst      (rst),
+        .rst      (group_rst[3]),
         .enable   (init_done),
         .now      (now),
         .cpl_valid(cnt.cpl_valid),
@@ -336,7 +347,7 @@ module gr_cmd
   // verilator lint_on UNUSEDSIGNAL
 
   // Present nothing in reset
-  assign cpl_tvalid = cpl_queue_valid && !rst;
+  assign cpl_tvalid = cpl_queue_valid && !group_rst[5];
 
   assign cpl_request[SRC_ROUTE] = route_done_valid;
   assign cpl_request[SRC_NHOP] = nhop_done_valid;
@@ -371,7 +382,7 @@ module gr_cmd
   assign local_push = cpl_push_ready && cpl_grant[SRC_LOCAL];
 
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (group_rst[1]) begin
       last_source <= SOURCE_W'(SOURCES - 1);
     end else if (cpl_push) begin
       last_source <= grant_source;
@@ -393,19 +404,19 @@ module gr_cmd
       .DEPTH(CPL_DEPTH)
   ) u_cpl_queue (
       .clk      (clk),
-      .rst      (rst),
+      .rst      (group_rst[5]),
       .in_valid (cpl_push_valid),
       .in_ready (cpl_push_ready),
       .in_data  (cpl_push_data),
       .out_valid(cpl_queue_valid),
-      .out_ready(cpl_tready && !rst),
+      .out_ready(cpl_tready && !group_rst[5]),
       .out_data (cpl_tdata),
       .count    (cpl_count)
   );
 
   // Engine commands not yet queued as completions
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (group_rst[4]) begin
       route_outstanding <= '0;
       nhop_outstanding  <= '0;
       acl_outstanding   <= '0;
@@ -432,7 +443,7 @@ module gr_cmd
   assign cpl_sent = cpl_tvalid && cpl_tready;
 
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (group_rst[1]) begin
       in_frame <= 1'b0;
       inflight <= '0;
     end else begin
@@ -449,7 +460,7 @@ module gr_cmd
 
   gr_axil u_axil (
       .clk           (clk),
-      .rst           (rst),
+      .rst           (group_rst[5]),
       .s_axil_awvalid(s_axil_awvalid),
       .s_axil_awready(s_axil_awready),
       .s_axil_awaddr (s_axil_awaddr),
@@ -472,10 +483,11 @@ module gr_cmd
   );
 
   gr_csr #(
-      .ACL_EN(ACL_EN)
+      .ACL_EN(ACL_EN),
+      .RESETS(CSR_RESETS)
   ) u_csr (
       .clk          (clk),
-      .rst          (rst),
+      .rst          (group_rst[OWN_RESETS+:CSR_RESETS]),
       .regs         (reg_if.regs),
       .resp_error   (resp_error),
       .csr          (csr),

@@ -3,10 +3,11 @@
 module gr_csr
   import gr_pkg::*;
 #(
-    parameter bit ACL_EN = 1'b0
+    parameter bit ACL_EN = 1'b0,
+    parameter int unsigned RESETS = 1
 ) (
-    input logic clk,
-    input logic rst,
+    input logic              clk,
+    input logic [RESETS-1:0] rst,
 
     // Register access
     gr_reg_if.regs regs,
@@ -79,6 +80,13 @@ module gr_csr
   logic [31:0] commands;
   logic cpl_error;
 
+  // Spread the reset copies over the register groups
+  logic [CSR_RESETS-1:0] group_rst;
+
+  for (genvar group = 0; group < CSR_RESETS; group++) begin : g_group_rst
+    assign group_rst[group] = rst[group%RESETS];
+  end
+
   // verilator lint_off UNUSEDSIGNAL
   // Byte offsets within a word and the epoch releases are not used here.
   logic [1:0] byte_offset;
@@ -112,7 +120,7 @@ module gr_csr
 
   // Initialization status
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (group_rst[0]) begin
       init_done <= 1'b0;
     end else begin
       init_done <= csr.pool_init_done && csr.nhop_init_done && csr.alloc_init_done
@@ -128,21 +136,25 @@ module gr_csr
   assign cpl_error = cpl_push && (cpl_push_data.code != ERR_NONE);
 
   always_ff @(posedge clk) begin
-    if (rst) begin
-      err_log   <= '0;
-      err_count <= '0;
+    if (group_rst[1]) begin
+      err_log <= '0;
     end else if (cpl_error) begin
       err_log <= {cpl_push_data.tag, 8'(cpl_push_data.opcode), 8'(cpl_push_data.code)};
-      if (err_count != '1) begin
-        err_count <= err_count + 1'b1;
-      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (group_rst[2]) begin
+      err_count <= '0;
+    end else if (cpl_error && (err_count != '1)) begin
+      err_count <= err_count + 1'b1;
     end
   end
 
   // Interrupt status, enable and output
   // A new event wins over a clear in the same cycle, so no event is lost.
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (group_rst[0]) begin
       irq_status <= '0;
       irq_enable <= '0;
       irq <= 1'b0;
@@ -161,35 +173,43 @@ module gr_csr
 
   // Hash configuration
   always_ff @(posedge clk) begin
-    if (rst) begin
-      hash_seed   <= '0;
+    if (group_rst[3]) begin
+      hash_seed <= '0;
+    end else if (write_req && (addr == ADDR_HASH_SEED)) begin
+      hash_seed <= merge(hash_seed, regs.wdata, regs.wstrb);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (group_rst[0]) begin
       hash_rotate <= '0;
-    end else if (write_req) begin
-      if (addr == ADDR_HASH_SEED) begin
-        hash_seed <= merge(hash_seed, regs.wdata, regs.wstrb);
-      end
-      if ((addr == ADDR_HASH_ROTATE) && regs.wstrb[0]) begin
-        hash_rotate <= regs.wdata[ROTATE_W-1:0];
-      end
+    end else if (write_req && (addr == ADDR_HASH_ROTATE) && regs.wstrb[0]) begin
+      hash_rotate <= regs.wdata[ROTATE_W-1:0];
     end
   end
 
   // Lookup and completion counters
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (group_rst[4]) begin
       lookups0 <= '0;
+    end else if (epoch.admit[0]) begin
+      lookups0 <= lookups0 + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (group_rst[5]) begin
       lookups1 <= '0;
+    end else if (epoch.admit[1]) begin
+      lookups1 <= lookups1 + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (group_rst[6]) begin
       commands <= '0;
-    end else begin
-      if (epoch.admit[0]) begin
-        lookups0 <= lookups0 + 1'b1;
-      end
-      if (epoch.admit[1]) begin
-        lookups1 <= lookups1 + 1'b1;
-      end
-      if (cpl_sent) begin
-        commands <= commands + 1'b1;
-      end
+    end else if (cpl_sent) begin
+      commands <= commands + 1'b1;
     end
   end
 
@@ -276,7 +296,7 @@ module gr_csr
 
   // Answer one cycle after the request
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (group_rst[0]) begin
       regs.rvalid <= 1'b0;
       resp_error  <= 1'b0;
     end else begin

@@ -3,9 +3,11 @@
 module gr_nhop
   import gr_pkg::*;
   import gr_ram_pkg::*;
-(
+#(
+    parameter int unsigned RESETS = 1
+) (
     input  logic                                        clk,
-    input  logic                                        rst,
+    input  logic [                          RESETS-1:0] rst,
            gr_lookup_if.dst                             in0,
            gr_lookup_if.dst                             in1,
            gr_acl_res_if.nhop                           acl,
@@ -39,13 +41,23 @@ module gr_nhop
   logic    [LANES-1:0] in_valid;
   lookup_t [LANES-1:0] in_token;
 
+  // Spread the reset copies over the submodules
+  // Copy 0 resets the control copies of the bucket table, copies 1 to 4 the
+  // two lanes and the rest the update engine.
+  logic [NHOP_RESETS-1:0] group_rst;
+
+  for (genvar group = 0; group < NHOP_RESETS; group++) begin : g_group_rst
+    assign group_rst[group] = rst[group%RESETS];
+  end
+
   // Update engine
   gr_nhop_upd #(
       .BKT_WR_LAT(BKT_WR_LAT),
-      .NH_WR_LAT (NH_WR_LAT)
+      .NH_WR_LAT (NH_WR_LAT),
+      .RESETS    (NHOP_UPD_RESETS)
   ) u_upd (
       .clk(clk),
-      .rst(rst),
+      .rst(group_rst[5+:NHOP_UPD_RESETS]),
       .cmd(cmd),
       .wr (wr_if.upd),
       .csr(csr)
@@ -72,7 +84,7 @@ module gr_nhop
         .NH_RD_LAT (NH_RD_LAT)
     ) u_resolve (
         .clk          (clk),
-        .rst          (rst),
+        .rst          (group_rst[1+2*lane]),
         .in_valid     (in_valid[lane]),
         .in_token     (in_token[lane]),
         .acl          (acl.res[lane]),
@@ -107,7 +119,7 @@ module gr_nhop
         .RD_LAT(BKT_RD_LAT)
     ) u_bkt_ram (
         .clk  (clk),
-        .rst  (rst),
+        .rst  (group_rst[1+2*lane]),
         .we   (bkt_slot_we),
         .waddr(wr_if.bkt_addr[BUCKET_AW-1:BUCKET_SLOT_W]),
         .wdata({BUCKET_SLOTS{wr_if.bkt_wdata}}),
@@ -133,7 +145,7 @@ module gr_nhop
         .RD_LAT(NH_RD_LAT)
     ) u_nh_ram (
         .clk  (clk),
-        .rst  (rst),
+        .rst  (group_rst[1+2*lane]),
         .we   (wr_if.nh_we),
         .waddr(wr_if.nh_addr),
         .wdata(wr_if.nh_wdata),
@@ -144,7 +156,7 @@ module gr_nhop
 
     gr_resq u_resq (
         .clk      (clk),
-        .rst      (rst),
+        .rst      (group_rst[2+2*lane]),
         .in_valid (result_valid),
         .in_data  (result),
         .out_valid(res_valid[lane]),
@@ -171,7 +183,7 @@ module gr_nhop
         .RD_LAT(BKT_WR_LAT)
     ) u_ram (
         .clk  (clk),
-        .rst  (rst),
+        .rst  (group_rst[0]),
         .en   (wr_if.bkt_re || bank_we),
         .we   (bank_we),
         .addr (bank_we ? wr_if.bkt_addr[RUN_BANK_W+:BUCKET_ROW_AW] : wr_if.bkt_row),

@@ -8,10 +8,11 @@ module gr_nhop_upd
     parameter int unsigned BKT_WR_LAT = max_lat(
         ram_pack_lat(NH_W, GROUPS * BUCKETS / 4, 4), ram_sp_lat(NH_W, GROUPS * BUCKETS / RUN_BANKS)
     ),
-    parameter int unsigned NH_WR_LAT = ram_1r1w_lat(NH_DATA_W, NEXT_HOPS)
+    parameter int unsigned NH_WR_LAT = ram_1r1w_lat(NH_DATA_W, NEXT_HOPS),
+    parameter int unsigned RESETS = 1
 ) (
-    input logic             clk,
-    input logic             rst,
+    input logic              clk,
+    input logic [RESETS-1:0] rst,
           gr_cmd_if.engine  cmd,
           gr_nhop_wr_if.upd wr,
           gr_csr_if.nhop    csr
@@ -149,11 +150,11 @@ module gr_nhop_upd
   // Command and completion handshakes
   // Gate both with rst because the state still reads idle or complete in the
   // first reset cycle, and no transfer may happen while reset is asserted.
-  assign cmd.cmd_ready = (state == S_IDLE) && csr.init_done && !rst;
+  assign cmd.cmd_ready = (state == S_IDLE) && csr.init_done && !rst[0];
 
   // Offer the completion once the last table write has reached its array
   // The drain before the completion is released counts from this cycle.
-  assign cmd.cpl_valid = (state == S_COMPLETE) && settled && !rst;
+  assign cmd.cpl_valid = (state == S_COMPLETE) && settled && !rst[0];
 
   always_comb begin
     cmd.cpl_data = '0;
@@ -167,7 +168,7 @@ module gr_nhop_upd
 
   // Sequence each command
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst[0]) begin
       state <= S_INIT;
       init_done_q <= 1'b0;
       init_group <= '0;
@@ -359,7 +360,7 @@ module gr_nhop_upd
 
   // Track control copy reads until their row returns
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst[0]) begin
       row_pending <= '0;
     end else begin
       row_pending[0] <= wr.bkt_re;
@@ -476,7 +477,7 @@ module gr_nhop_upd
 
   gr_nhop_upd_members u_members (
       .clk        (clk),
-      .rst        (rst),
+      .rst        (rst[0]),
       .clear      (members_clear),
       .probe_nh   (probe_nh),
       .probe_hit  (probe_hit),
@@ -517,7 +518,7 @@ module gr_nhop_upd
       .RD_LAT(SLOT_LAT)
   ) u_slot_ram (
       .clk  (clk),
-      .rst  (rst),
+      .rst  (rst[0]),
       .we   (slot_we),
       .waddr(slot_waddr),
       .wdata(slot_wdata),
@@ -573,7 +574,7 @@ module gr_nhop_upd
       .RD_LAT(COUNT_LAT)
   ) u_count_ram (
       .clk  (clk),
-      .rst  (rst),
+      .rst  (rst[0]),
       .en   (count_en),
       .we   (count_we),
       .addr (count_addr),
@@ -583,7 +584,7 @@ module gr_nhop_upd
 
   // Track the count read until its data returns
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst[0]) begin
       count_pending <= '0;
     end else begin
       count_pending[0] <= count_en && !count_we;
@@ -604,7 +605,7 @@ module gr_nhop_upd
 
   // Drive table writes from flops
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst[0]) begin
       nh_we_q  <= 1'b0;
       bkt_we_q <= 1'b0;
     end else begin
@@ -641,7 +642,7 @@ module gr_nhop_upd
   assign write_now = bkt_we_q || nh_we_q;
 
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst[0]) begin
       land_wait <= '0;
     end else if ((LAND_LAT > 1) && write_now) begin
       land_wait <= LAND_W'(LAND_LAT - 2);
@@ -655,11 +656,17 @@ module gr_nhop_upd
   // Mark groups with members once their buckets are in the arrays
   // Lookups take the live bit with the bucket tile's sample, so setting it
   // before the last bucket write lands would pair it with a stale bucket.
+  // Every RESET_LOADS live bits take their own reset copy, applied last.
+  localparam int unsigned LIVE_PART = (GROUPS < RESET_LOADS) ? GROUPS : RESET_LOADS;
+
   always_ff @(posedge clk) begin
-    if (rst) begin
-      group_live_q <= '0;
-    end else if ((state == S_COUNT_WRITE) && settled) begin
+    if ((state == S_COUNT_WRITE) && settled) begin
       group_live_q[cmd_q.group] <= (count_q != '0);
+    end
+    for (int part = 0; part < GROUPS / LIVE_PART; part++) begin
+      if (rst[(1+part)%RESETS]) begin
+        group_live_q[part*LIVE_PART+:LIVE_PART] <= '0;
+      end
     end
   end
 

@@ -147,6 +147,41 @@ package gr_pkg;
   // units leave reset this many cycles after the rst port falls.
   localparam int unsigned RESET_STAGES = 4;
 
+  // Reset leaf copies of each unit
+  // Every copy resets one group of at most RESET_LOADS register bits, and
+  // each count matches the groups of its unit's sources. A unit given fewer
+  // copies, as in a unit testbench or a proof harness, spreads the copies it
+  // has over its groups.
+  localparam int unsigned RESET_LOADS = 32;
+  localparam int unsigned CSR_RESETS = 7;
+  localparam int unsigned CMD_RESETS = 6 + CSR_RESETS;
+  localparam int unsigned BUILD_RESETS = 2;
+  localparam int unsigned NHOP_UPD_RESETS = 1 + (GROUPS + RESET_LOADS - 1) / RESET_LOADS;
+  localparam int unsigned NHOP_RESETS = 5 + NHOP_UPD_RESETS;
+  localparam int unsigned EPOCH_RESETS = 3;
+  localparam int unsigned LIMBO_RESETS = 2;
+  localparam int unsigned NODE_RESETS = 3;
+
+  // One copy per two map banks and per RESET_LOADS summary flops
+  function automatic int unsigned buddy_resets(input int unsigned depth,
+                                               input int unsigned max_order);
+    int unsigned chunks = depth >> max_order;
+    int unsigned banks = (chunks + 255) / 256;
+    int unsigned words = (chunks < 64) ? 1 : chunks / 64;
+    return 3 + (banks + 1) / 2 + ((max_order + 1) * words + RESET_LOADS - 1) / RESET_LOADS;
+  endfunction
+
+  // First allocator copy of a level, or the allocator total for LEVELS
+  function automatic int unsigned alloc_level_reset(input int unsigned level);
+    int unsigned copies = 2 + EPOCH_RESETS + LIMBO_RESETS;
+    for (int unsigned below = 0; below < level; below++) begin
+      copies += ((below > 0) ? NODE_RESETS : 0) + buddy_resets(RUN_DEPTH[below], MAX_ORDER);
+    end
+    return copies;
+  endfunction
+
+  localparam int unsigned ALLOC_RESETS = alloc_level_reset(LEVELS);
+
   // Key
   typedef struct packed {
     logic [KEY_RSVD_W-1:0] reserved;

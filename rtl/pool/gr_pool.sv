@@ -3,10 +3,11 @@
 module gr_pool
   import gr_pkg::*;
 #(
-    parameter int unsigned LEVEL = 0
+    parameter int unsigned LEVEL  = 0,
+    parameter int unsigned RESETS = 1
 ) (
     input  logic               clk,
-    input  logic               rst,
+    input  logic [RESETS-1:0]  rst,
            gr_pool_rd_if.pool  rd0,
            gr_pool_rd_if.pool  rd1,
            gr_pool_ctl_if.pool ctl,
@@ -52,7 +53,7 @@ module gr_pool
   // Sweep the root table, one entry per cycle
   if (IS_ROOT) begin : g_sweep
     always_ff @(posedge clk) begin
-      if (rst) begin
+      if (rst[0]) begin
         init_state <= INIT_SWEEP;
         sweep_addr <= '0;
       end else if (init_state == INIT_SWEEP) begin
@@ -66,7 +67,7 @@ module gr_pool
     assign sweep_addr = '0;
 
     always_ff @(posedge clk) begin
-      if (rst) begin
+      if (rst[0]) begin
         init_state <= INIT_SWEEP;
       end else begin
         init_state <= INIT_DONE;
@@ -115,7 +116,7 @@ module gr_pool
         .RD_LAT(NODE_RD_LAT[LEVEL])
     ) u_ram (
         .clk  (clk),
-        .rst  (rst),
+        .rst  (rst[0]),
         .we   (node_we),
         .waddr(node_waddr),
         .wdata(node_wdata),
@@ -133,7 +134,7 @@ module gr_pool
       .RD_LAT(NODE_CTL_RD_LAT[LEVEL])
   ) u_node_ctl (
       .clk  (clk),
-      .rst  (rst),
+      .rst  (rst[0]),
       .en   (sweep || ctl.node_en),
       .we   (node_we),
       .addr (node_waddr),
@@ -178,7 +179,7 @@ module gr_pool
         .RD_LAT(RUN_CTL_RD_LAT[LEVEL])
     ) u_ctl (
         .clk  (clk),
-        .rst  (rst),
+        .rst  (rst[1%RESETS]),
         .en   (ctl.run_en && (!ctl.run_we || ctl.run_wmask[bank])),
         .we   (ctl.run_we),
         .addr (RUN_ROW_LEVEL_AW'(ctl.run_row)),
@@ -200,7 +201,7 @@ module gr_pool
           .RD_LAT(RUN_RD_LAT[LEVEL])
       ) u_ram (
           .clk  (clk),
-          .rst  (rst),
+          .rst  (rst[2%RESETS]),
           .we   (run_bank_we[2*pair+:2]),
           .waddr(RUN_ROW_LEVEL_AW'(ctl.run_row)),
           .wdata(ctl.run_wdata[2*pair+:2]),
@@ -222,7 +223,7 @@ module gr_pool
     logic [RUN_LAT-1:0][RUN_BANK_W-1:0] bank_q;
 
     always_ff @(posedge clk) begin
-      if (rst) begin
+      if (rst[1%RESETS]) begin
         bank_valid <= '0;
       end else begin
         bank_valid <= RUN_LAT'({bank_valid, run_en[lane]});

@@ -76,13 +76,27 @@ module gr_fib
   logic [LEVELS-1:0] pool_init_done;
 
   // Reset tree leaves
+  // A unit with more reset registers than one leaf may drive takes a range
+  // of leaves, one per register group.
   localparam int unsigned LEAF_LKFE = 0;
   localparam int unsigned LEAF_NHOP = 1;
-  localparam int unsigned LEAF_CMD = 2;
-  localparam int unsigned LEAF_BUILD = 3;
-  localparam int unsigned LEAF_ALLOC = 4;
-  localparam int unsigned LEAF_LEVEL = 5;
-  localparam int unsigned LEAF_ACL = LEAF_LEVEL + 3 * LEVELS;
+  localparam int unsigned LEAF_CMD = LEAF_NHOP + NHOP_RESETS;
+  localparam int unsigned LEAF_BUILD = LEAF_CMD + CMD_RESETS;
+  localparam int unsigned LEAF_ALLOC = LEAF_BUILD + BUILD_RESETS;
+  localparam int unsigned LEAF_LEVEL = LEAF_ALLOC + ALLOC_RESETS;
+
+  // First leaf of a level stage
+  // A pool takes three leaves where its run tables have input stages, which
+  // hold reset registers, and one leaf otherwise.
+  function automatic int unsigned level_leaf(input int unsigned level);
+    int unsigned leaf = LEAF_LEVEL;
+    for (int unsigned below = 0; below < level; below++) begin
+      leaf += (RUN_WR_LAT[below] > 1) ? 5 : 3;
+    end
+    return leaf;
+  endfunction
+
+  localparam int unsigned LEAF_ACL = level_leaf(LEVELS);
   localparam int unsigned RESET_LEAVES = LEAF_ACL + (ACL_EN ? 3 : 0);
 
   logic [RESET_LEAVES-1:0] leaf_rst;
@@ -163,11 +177,14 @@ module gr_fib
 
   // Level stages and pools
   for (genvar level = 0; level < LEVELS; level++) begin : g_level
+    localparam int unsigned LEAF = level_leaf(level);
+    localparam int unsigned POOL_RESETS = (RUN_WR_LAT[level] > 1) ? 3 : 1;
+
     gr_walk #(
         .LEVEL(level)
     ) u_walk0 (
         .clk(clk),
-        .rst(leaf_rst[LEAF_LEVEL+3*level]),
+        .rst(leaf_rst[LEAF]),
         .in (lane0_if[level]),
         .out(lane0_if[level+1]),
         .rd (rd0_if[level])
@@ -177,17 +194,18 @@ module gr_fib
         .LEVEL(level)
     ) u_walk1 (
         .clk(clk),
-        .rst(leaf_rst[LEAF_LEVEL+3*level+1]),
+        .rst(leaf_rst[LEAF+1]),
         .in (lane1_if[level]),
         .out(lane1_if[level+1]),
         .rd (rd1_if[level])
     );
 
     gr_pool #(
-        .LEVEL(level)
+        .LEVEL (level),
+        .RESETS(POOL_RESETS)
     ) u_pool (
         .clk      (clk),
-        .rst      (leaf_rst[LEAF_LEVEL+3*level+2]),
+        .rst      (leaf_rst[LEAF+2+:POOL_RESETS]),
         .rd0      (rd0_if[level]),
         .rd1      (rd1_if[level]),
         .ctl      (ctl_if[level]),
@@ -251,9 +269,11 @@ module gr_fib
   end
 
   // Resolve and result queues
-  gr_nhop u_nhop (
+  gr_nhop #(
+      .RESETS(NHOP_RESETS)
+  ) u_nhop (
       .clk      (clk),
-      .rst      (leaf_rst[LEAF_NHOP]),
+      .rst      (leaf_rst[LEAF_NHOP+:NHOP_RESETS]),
       .in0      (lane0_if[LEVELS]),
       .in1      (lane1_if[LEVELS]),
       .acl      (acl_if.nhop),
@@ -268,10 +288,11 @@ module gr_fib
 
   // Command path
   gr_cmd #(
-      .ACL_EN(ACL_EN)
+      .ACL_EN(ACL_EN),
+      .RESETS(CMD_RESETS)
   ) u_cmd (
       .clk           (clk),
-      .rst           (leaf_rst[LEAF_CMD]),
+      .rst           (leaf_rst[LEAF_CMD+:CMD_RESETS]),
       .cmd_tvalid    (cmd_valid),
       .cmd_tready    (cmd_ready),
       .cmd_tdata     (cmd_tdata),
@@ -306,18 +327,22 @@ module gr_fib
   );
 
   // Route rebuilder and allocator
-  gr_build u_build (
+  gr_build #(
+      .RESETS(BUILD_RESETS)
+  ) u_build (
       .clk  (clk),
-      .rst  (leaf_rst[LEAF_BUILD]),
+      .rst  (leaf_rst[LEAF_BUILD+:BUILD_RESETS]),
       .cmd  (route_cmd_if.engine),
       .ctl  (ctl_if),
       .alloc(alloc_if.build),
       .csr  (csr_if.build)
   );
 
-  gr_alloc u_alloc (
+  gr_alloc #(
+      .RESETS(ALLOC_RESETS)
+  ) u_alloc (
       .clk  (clk),
-      .rst  (leaf_rst[LEAF_ALLOC]),
+      .rst  (leaf_rst[LEAF_ALLOC+:ALLOC_RESETS]),
       .alloc(alloc_if.alloc),
       .epoch(epoch_if.alloc),
       .csr  (csr_if.alloc)
