@@ -210,6 +210,11 @@ of ``clk`` at which ``rst`` is sampled low. The units are held in reset
 through cycle 3 and run from cycle 4. A ``rst`` pulse of one cycle resets
 the whole block.
 
+Each leaf of the tree resets one group of about ``RESET_LOADS`` = 32
+register bits (package ``gr_pkg``). A unit with more reset registers takes
+several leaves. Every leaf is at the same depth, so all units leave reset
+in the same cycle.
+
 While ``rst`` is high and in cycles 0 to 3 every ready and valid of the
 block is low: ``key0_tready``, ``key1_tready``, ``cmd_tready``,
 ``res0_tvalid``, ``res1_tvalid``, ``cpl_tvalid`` and the AXI4-Lite

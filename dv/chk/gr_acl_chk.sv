@@ -170,7 +170,7 @@ endmodule
 
 bind gr_acl gr_acl_chk u_acl_chk (
     .clk          (clk),
-    .rst          (rst),
+    .rst          (rst[0]),
     .key_valid    (key.valid),
     .key          (key.key),
     .committed_gen(tbl.committed_gen),

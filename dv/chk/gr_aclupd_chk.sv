@@ -238,7 +238,7 @@ bind gr_aclupd gr_aclupd_chk #(
     .LOC_W(LOC_W)
 ) u_aclupd_chk (
     .clk              (clk),
-    .rst              (rst),
+    .rst              (rst[0]),
     .cmd_valid        (cmd.cmd_valid),
     .cmd_ready        (cmd.cmd_ready),
     .cmd_data         (cmd.cmd_data),

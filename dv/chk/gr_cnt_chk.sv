@@ -105,7 +105,7 @@ endmodule
 
 bind gr_cnt gr_cnt_chk u_gr_cnt_chk (
     .clk      (clk),
-    .rst      (rst),
+    .rst      (rst[0]),
     .init_done(csr.cnt_init_done),
     .cmd_valid(cmd.cmd_valid),
     .cmd_ready(cmd.cmd_ready),

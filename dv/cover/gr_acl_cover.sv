@@ -135,7 +135,7 @@ bind gr_fib gr_acl_port_cover u_acl_port_cover (.*);
 
 bind gr_aclupd gr_aclupd_cover u_aclupd_cover (
     .clk           (clk),
-    .rst           (rst),
+    .rst           (rst[0]),
     .path_pick     (state == S_PATH_PICK),
     .path_end_free (path_end_free),
     .path_end_stash(path_end_stash),
@@ -150,7 +150,7 @@ bind gr_aclupd gr_aclupd_cover u_aclupd_cover (
 
 bind gr_acl_lane gr_acl_lane_cover u_lane_cover (
     .clk          (clk),
-    .rst          (rst),
+    .rst          (rst[0]),
     .committed_gen(committed_gen),
     .in_flight    (valid_q != '0),
     .key_valid    (valid_q[ACL_TREE_CYCLES]),

@@ -22,7 +22,7 @@ endmodule
 
 bind gr_cnt gr_cnt_cover u_cnt_cover (
     .clk      (clk),
-    .rst      (rst),
+    .rst      (rst[0]),
     .inc_valid(inc.inc_valid),
     .inc_id   (inc.inc_id),
     .read_busy(state == ST_READ || state == ST_ISSUE || state == ST_LOAD),

@@ -4,9 +4,11 @@ module gr_acl
   import gr_pkg::*;
   import gr_ram_pkg::*;
   import gr_acl_pkg::*;
-(
-    input logic             clk,
-    input logic             rst,
+#(
+    parameter int unsigned RESETS = 1
+) (
+    input logic              clk,
+    input logic [RESETS-1:0] rst,
           gr_acl_key_if.acl key,
           gr_acl_tbl_if.acl tbl,
           gr_acl_res_if.acl res,
@@ -37,10 +39,19 @@ module gr_acl
     end
   end
 
+  // Spread the reset copies over the stash and the lanes
+  logic [ACL_RESETS-1:0] group_rst;
+
+  for (genvar group = 0; group < ACL_RESETS; group++) begin : g_group_rst
+    assign group_rst[group] = rst[group%RESETS];
+  end
+
   // Hold the stash beside the compares that both lanes make
-  gr_acl_stash u_stash (
+  gr_acl_stash #(
+      .RESETS(ACL_STASH_RESETS)
+  ) u_stash (
       .clk     (clk),
-      .rst     (rst),
+      .rst     (group_rst[1+:ACL_STASH_RESETS]),
       .wr_en   (tbl.stash_wr_en),
       .wr_table(tbl.wr_table),
       .wr_index(tbl.stash_wr_index),
@@ -73,9 +84,11 @@ module gr_acl
       match_key.prio     = lane_key.prio;
     end
 
-    gr_acl_lane u_lane (
+    gr_acl_lane #(
+        .RESETS(ACL_LANE_RESETS)
+    ) u_lane (
         .clk          (clk),
-        .rst          (rst),
+        .rst          (group_rst[1+ACL_STASH_RESETS+lane*ACL_LANE_RESETS+:ACL_LANE_RESETS]),
         .key_valid    (key.valid[lane]),
         .key          (match_key),
         .key_bytes    (lane_key.pkt_len),
@@ -131,7 +144,7 @@ module gr_acl
     logic [AW-1:0] pointer;
 
     always_ff @(posedge clk) begin
-      if (rst || (pointer == AW'(DEPTH - 1))) begin
+      if (group_rst[0] || (pointer == AW'(DEPTH - 1))) begin
         pointer <= '0;
       end else begin
         pointer <= pointer + 1'b1;
@@ -144,7 +157,7 @@ module gr_acl
         .WR_LAT(RING_LAT)
     ) u_ring (
         .clk  (clk),
-        .rst  (rst),
+        .rst  (group_rst[0]),
         .we   (1'b1),
         .waddr(pointer),
         .wdata(win_res),

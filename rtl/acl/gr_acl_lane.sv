@@ -3,9 +3,11 @@
 module gr_acl_lane
   import gr_pkg::*;
   import gr_acl_pkg::*;
-(
-    input logic clk,
-    input logic rst,
+#(
+    parameter int unsigned RESETS = 1
+) (
+    input logic              clk,
+    input logic [RESETS-1:0] rst,
 
     // Key, in the cycle its token enters level 0
     input logic                  key_valid,
@@ -37,7 +39,7 @@ module gr_acl_lane
 
   // Carry the valid bits to the winner
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst[0]) begin
       valid_q <= '0;
     end else begin
       valid_q <= {valid_q[ACL_WIN_CYCLES-1:1], key_valid};
@@ -67,7 +69,7 @@ module gr_acl_lane
           .RD_LAT(ACL_RD_LAT)
       ) u_ram (
           .clk  (clk),
-          .rst  (rst),
+          .rst  (rst[(1+table_index/8)%RESETS]),
           .we   (wr_en[table_index][way]),
           .waddr(wr_bucket),
           .wdata(wr_data),

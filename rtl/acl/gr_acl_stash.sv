@@ -2,9 +2,11 @@
 
 module gr_acl_stash
   import gr_pkg::*;
-(
-    input logic clk,
-    input logic rst,
+#(
+    parameter int unsigned RESETS = 1
+) (
+    input logic              clk,
+    input logic [RESETS-1:0] rst,
 
     // Entry write, landing ACL_WR_LAT cycles after it is presented
     input logic                        wr_en,
@@ -57,7 +59,7 @@ module gr_acl_stash
     logic      [STAGES-1:0][ACL_STASH_W-1:0] rd_index_q;
 
     always_ff @(posedge clk) begin
-      if (rst) begin
+      if (rst[0]) begin
         wr_en_q <= '0;
         rd_en_q <= '0;
       end else begin
@@ -96,6 +98,7 @@ module gr_acl_stash
 
   // Keep one set of entries per table
   // Only the state of each entry is reset, the rule is ignored while free.
+  // The states of a table take a reset copy of their own.
   for (genvar table_index = 0; table_index < ACL_TABLES; table_index++) begin : g_table
     for (genvar entry = 0; entry < ACL_STASH; entry++) begin : g_entry
       logic hit;
@@ -104,7 +107,7 @@ module gr_acl_stash
           array_wr_index == ACL_STASH_W'(entry);
 
       always_ff @(posedge clk) begin
-        if (rst) begin
+        if (rst[(1+table_index)%RESETS]) begin
           entries[table_index][entry].state <= SLOT_FREE;
         end else if (hit) begin
           entries[table_index][entry].state <= array_wr_data.state;

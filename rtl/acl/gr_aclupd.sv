@@ -3,9 +3,11 @@
 module gr_aclupd
   import gr_pkg::*;
   import gr_aclupd_pkg::*;
-(
-    input logic             clk,
-    input logic             rst,
+#(
+    parameter int unsigned RESETS = 1
+) (
+    input logic              clk,
+    input logic [RESETS-1:0] rst,
           gr_cmd_if.engine  cmd,
           gr_acl_tbl_if.upd tbl,
           gr_csr_if.aclupd  csr
@@ -129,6 +131,22 @@ module gr_aclupd
   gr_aclupd_req_if insert_req ();
   gr_aclupd_req_if norm_req ();
 
+  // Spread the reset copies over the register groups and submodules
+  // Copies 0 to 3 reset the sequencer, the counts and timers, the insert
+  // search and the directory. The tuples, fill counts, control copy, stash
+  // and staged list follow.
+  localparam int unsigned TUPLE_RESET = 4;
+  localparam int unsigned FILL_RESET = TUPLE_RESET + ACL_TABLES;
+  localparam int unsigned CTL_RESET = FILL_RESET + (ACL_TABLES + 1) / 2;
+  localparam int unsigned STASH_RESET = CTL_RESET + ACLUPD_CTL_RESETS;
+  localparam int unsigned STAGE_RESET = STASH_RESET + ACLUPD_STASH_RESETS;
+
+  logic [ACLUPD_RESETS-1:0] group_rst;
+
+  for (genvar group = 0; group < ACLUPD_RESETS; group++) begin : g_group_rst
+    assign group_rst[group] = rst[group%RESETS];
+  end
+
   assign cmd_fire = cmd.cmd_valid && cmd.cmd_ready;
   assign table_tuple = tuple_q[cmd_q.acl_table];
   assign new_slot = '{state: SLOT_INS, gen: ~committed_gen_q, rule: cmd_q.acl_rule};
@@ -138,8 +156,8 @@ module gr_aclupd
   // first reset cycle and no transfer may happen while reset is asserted.
   // Hold the completion until the last bucket or stash write lands, so
   // that a lookup after the completion sees every change of the command.
-  assign cmd.cmd_ready = (state == S_IDLE) && !rst;
-  assign cmd.cpl_valid = (state == S_CPL) && landed && !rst;
+  assign cmd.cmd_ready = (state == S_IDLE) && !group_rst[0];
+  assign cmd.cpl_valid = (state == S_CPL) && landed && !group_rst[0];
 
   always_comb begin
     cmd.cpl_data = '0;
@@ -198,13 +216,13 @@ module gr_aclupd
   end
 
   // Sequence each command
+  // Each table's tuple register takes its own reset copy, applied last.
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (group_rst[0]) begin
       state <= S_SWEEP;
       sweep_bucket <= '0;
       init_done_q <= 1'b0;
       committed_gen_q <= 1'b0;
-      tuple_q <= '0;
       code_q <= ERR_NONE;
       no_change_q <= 1'b0;
       exec_new_q <= 1'b0;
@@ -433,6 +451,11 @@ module gr_aclupd
         default: state <= S_IDLE;
       endcase
     end
+    for (int table_index = 0; table_index < ACL_TABLES; table_index++) begin
+      if (group_rst[TUPLE_RESET+table_index]) begin
+        tuple_q[table_index] <= '0;
+      end
+    end
   end
 
   // Capture the command and the results of each read
@@ -456,9 +479,9 @@ module gr_aclupd
   end
 
   // Count occupied slots per table and identifiers present
+  // Two tables' counts share a reset copy, applied last.
   always_ff @(posedge clk) begin
-    if (rst) begin
-      fill_q  <= '0;
+    if (group_rst[1]) begin
       rules_q <= '0;
     end else if (request.fill_up) begin
       fill_q[request.fill_table] <= fill_q[request.fill_table] + 1'b1;
@@ -467,11 +490,16 @@ module gr_aclupd
       fill_q[request.fill_table] <= fill_q[request.fill_table] - 1'b1;
       rules_q <= rules_q - 1'b1;
     end
+    for (int table_index = 0; table_index < ACL_TABLES; table_index++) begin
+      if (group_rst[FILL_RESET+table_index/2]) begin
+        fill_q[table_index] <= '0;
+      end
+    end
   end
 
   // Mark the cycle in which each control-copy read returns
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (group_rst[1]) begin
       ctl_pending <= '0;
     end else begin
       ctl_pending[0] <= request.ctl_issue;
@@ -485,7 +513,7 @@ module gr_aclupd
 
   // Count the cycles until the last bucket or stash write lands
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (group_rst[1]) begin
       land_q <= '0;
     end else if (wr_en || request.stash_wr_en) begin
       land_q <= LAND_W'(ACL_WR_LAT - 1);
@@ -498,7 +526,7 @@ module gr_aclupd
 
   // Step the victim choice
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (group_rst[2]) begin
       lfsr <= LFSR_SEED;
     end else begin
       lfsr <= {lfsr[LFSR_W-2:0], lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]};
@@ -507,7 +535,7 @@ module gr_aclupd
 
   gr_aclupd_insert u_insert (
       .clk              (clk),
-      .rst              (rst),
+      .rst              (group_rst[2]),
       .state            (state),
       .table_id         (cmd_q.acl_table),
       .tuple            (table_tuple),
@@ -559,9 +587,11 @@ module gr_aclupd
       .norm_last        (norm_last)
   );
 
-  gr_aclupd_ctl u_ctl (
+  gr_aclupd_ctl #(
+      .RESETS(ACLUPD_CTL_RESETS)
+  ) u_ctl (
       .clk      (clk),
-      .rst      (rst),
+      .rst      (group_rst[CTL_RESET+:ACLUPD_CTL_RESETS]),
       .rd_table (request.ctl_rd_table),
       .rd_en    (request.ctl_rd_en),
       .rd_bucket(request.ctl_rd_bucket),
@@ -574,9 +604,11 @@ module gr_aclupd
       .wr_data  (request.wr_data)
   );
 
-  gr_aclupd_stash u_stash (
+  gr_aclupd_stash #(
+      .RESETS(ACLUPD_STASH_RESETS)
+  ) u_stash (
       .clk       (clk),
-      .rst       (rst),
+      .rst       (group_rst[STASH_RESET+:ACLUPD_STASH_RESETS]),
       .wr_en     (request.stash_wr_en),
       .wr_table  (request.wr_table),
       .wr_index  (request.stash_wr_index),
@@ -592,7 +624,7 @@ module gr_aclupd
       .WIDTH(DIR_W)
   ) u_dir (
       .clk      (clk),
-      .rst      (rst),
+      .rst      (group_rst[3]),
       .init_done(dir_init_done),
       .rd_en    (request.dir_rd_en),
       .rd_id    (request.dir_rd_id),
@@ -604,10 +636,11 @@ module gr_aclupd
   );
 
   gr_aclupd_stage #(
-      .LOC_W(LOC_W)
+      .LOC_W (LOC_W),
+      .RESETS(ACLUPD_STAGE_RESETS)
   ) u_stage (
       .clk          (clk),
-      .rst          (rst),
+      .rst          (group_rst[STAGE_RESET+:ACLUPD_STAGE_RESETS]),
       .count        (stage_count),
       .full         (stage_full),
       .add          (request.stage_add),

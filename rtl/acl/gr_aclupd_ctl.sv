@@ -2,9 +2,11 @@
 
 module gr_aclupd_ctl
   import gr_pkg::*;
-(
-    input logic clk,
-    input logic rst,
+#(
+    parameter int unsigned RESETS = 1
+) (
+    input logic              clk,
+    input logic [RESETS-1:0] rst,
 
     // Bucket reads of one table, one per way
     input  logic        [ACL_TABLE_W-1:0]                    rd_table,
@@ -43,7 +45,7 @@ module gr_aclupd_ctl
           .RD_LAT(ACL_CTL_RD_LAT)
       ) u_ram (
           .clk  (clk),
-          .rst  (rst),
+          .rst  (rst[(1+table_index/8)%RESETS]),
           .en   (en),
           .we   (we),
           .addr (addr),
@@ -57,7 +59,7 @@ module gr_aclupd_ctl
   // The engine waits for each read's data before it presents the next, so
   // the table of the read in flight is held until its data returns.
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst[0]) begin
       rd_table_q <= '0;
     end else if (rd_en != '0) begin
       rd_table_q <= rd_table;

@@ -5,10 +5,11 @@ module gr_aclupd_stage
 #(
     parameter int unsigned LOC_W   = 16,
     parameter int unsigned COUNT_W = $clog2(ACL_STAGE_DEPTH + 1),
-    parameter int unsigned INDEX_W = $clog2(ACL_STAGE_DEPTH)
+    parameter int unsigned INDEX_W = $clog2(ACL_STAGE_DEPTH),
+    parameter int unsigned RESETS  = 1
 ) (
-    input logic clk,
-    input logic rst,
+    input logic              clk,
+    input logic [RESETS-1:0] rst,
 
     output logic [COUNT_W-1:0] count,
     output logic               full,
@@ -37,7 +38,7 @@ module gr_aclupd_stage
   assign rd_location = entry_location[rd_index];
 
   always_ff @(posedge clk) begin
-    if (rst || clear) begin
+    if (rst[0] || clear) begin
       count <= '0;
     end else if (add && !full) begin
       count <= count + 1'b1;
@@ -56,7 +57,7 @@ module gr_aclupd_stage
         COUNT_W'(entry) < count;
 
     always_ff @(posedge clk) begin
-      if (rst) begin
+      if (rst[(1+entry)%RESETS]) begin
         entry_void[entry] <= 1'b1;
         entry_location[entry] <= '0;
       end else if (appended) begin

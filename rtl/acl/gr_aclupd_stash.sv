@@ -2,9 +2,11 @@
 
 module gr_aclupd_stash
   import gr_pkg::*;
-(
-    input logic clk,
-    input logic rst,
+#(
+    parameter int unsigned RESETS = 1
+) (
+    input logic              clk,
+    input logic [RESETS-1:0] rst,
 
     // Entry write, landing in the cycle the classifier's stash takes it
     input logic                          wr_en,
@@ -44,7 +46,7 @@ module gr_aclupd_stash
     slot_state_e [STAGES-1:0]                  wr_state_q;
 
     always_ff @(posedge clk) begin
-      if (rst) begin
+      if (rst[0]) begin
         wr_en_q <= '0;
       end else begin
         wr_en_q[0] <= wr_en;
@@ -72,15 +74,17 @@ module gr_aclupd_stash
   end
 
   // Keep the state of every entry
+  // The states of a table take a reset copy of their own, applied last.
   always_ff @(posedge clk) begin
-    if (rst) begin
-      for (int table_index = 0; table_index < ACL_TABLES; table_index++) begin
+    if (array_wr_en) begin
+      state[array_wr_table][array_wr_index] <= array_wr_state;
+    end
+    for (int table_index = 0; table_index < ACL_TABLES; table_index++) begin
+      if (rst[(1+table_index)%RESETS]) begin
         for (int entry = 0; entry < ACL_STASH; entry++) begin
           state[table_index][entry] <= SLOT_FREE;
         end
       end
-    end else if (array_wr_en) begin
-      state[array_wr_table][array_wr_index] <= array_wr_state;
     end
   end
 

@@ -3,9 +3,11 @@
 module gr_cnt
   import gr_pkg::*;
   import gr_ram_pkg::*;
-(
-    input logic            clk,
-    input logic            rst,
+#(
+    parameter int unsigned RESETS = 1
+) (
+    input logic              clk,
+    input logic [RESETS-1:0] rst,
           gr_cmd_if.engine cmd,
           gr_cnt_if.cnt    inc,
           gr_csr_if.cnt    csr
@@ -40,6 +42,19 @@ module gr_cnt
 
   localparam int unsigned COUNT_W = $bits(count_t);
 
+  // Spread the reset copies over the register groups
+  // Copy 0 resets the command side and the snapshot, the next copies the
+  // sum, and each lane then takes one copy for its pipe and one for every
+  // six counter slices.
+  localparam int unsigned SUM_RESET = 1;
+  localparam int unsigned LANE_RESET = SUM_RESET + (COUNT_W + RESET_LOADS - 1) / RESET_LOADS;
+
+  logic [CNT_RESETS-1:0] group_rst;
+
+  for (genvar group = 0; group < CNT_RESETS; group++) begin : g_group_rst
+    assign group_rst[group] = rst[group%RESETS];
+  end
+
   // RAM latencies from the tile geometry
   // The forwarding of the three increments ahead and the fixed read time
   // hold for flat tile arrays only, so a slice or bank that would need a
@@ -58,8 +73,10 @@ module gr_cnt
   logic [SIDE:0][ROW_W-1:0] sweep_row;
 
   for (genvar copy = 0; copy <= SIDE; copy++) begin : g_sweep
+    localparam int unsigned SWEEP_RESET = (copy == SIDE) ? 0 : LANE_RESET + copy * CNT_LANE_RESETS;
+
     always_ff @(posedge clk) begin
-      if (rst) begin
+      if (group_rst[SWEEP_RESET]) begin
         sweeping[copy]  <= 1'b1;
         sweep_row[copy] <= '0;
       end else if (sweeping[copy]) begin
@@ -151,7 +168,7 @@ module gr_cnt
 
     // Register the increment from the classifier
     always_ff @(posedge clk) begin
-      if (rst) begin
+      if (group_rst[LANE_RESET+lane*CNT_LANE_RESETS]) begin
         in_valid <= 1'b0;
       end else begin
         in_valid <= inc.inc_valid[lane] && !sweeping[lane];
@@ -168,7 +185,7 @@ module gr_cnt
     // their sums are forwarded, the latest first. The identifier compares
     // are made a cycle early to keep them off the adder path.
     always_ff @(posedge clk) begin
-      if (rst) begin
+      if (group_rst[LANE_RESET+lane*CNT_LANE_RESETS]) begin
         issue_valid  <= 1'b0;
         lookup_valid <= 1'b0;
         add_valid    <= 1'b0;
@@ -241,7 +258,7 @@ module gr_cnt
       // The address and data registers load only when their slice is used,
       // which also keeps synthesis from merging them across slices.
       always_ff @(posedge clk) begin
-        if (rst) begin
+        if (group_rst[LANE_RESET+lane*CNT_LANE_RESETS+1+slice/6]) begin
           write_en_q           <= 1'b0;
           count_re_q           <= 1'b0;
           replica_re_q         <= 1'b0;
@@ -275,7 +292,7 @@ module gr_cnt
           .WR_LAT(SLICE_LAT)
       ) u_count (
           .clk  (clk),
-          .rst  (rst),
+          .rst  (group_rst[LANE_RESET+lane*CNT_LANE_RESETS+1+slice/6]),
           .we   (write_en_q),
           .waddr(write_local_q),
           .wdata(write_data_q),
@@ -290,7 +307,7 @@ module gr_cnt
           .WR_LAT(SLICE_LAT)
       ) u_replica (
           .clk  (clk),
-          .rst  (rst),
+          .rst  (group_rst[LANE_RESET+lane*CNT_LANE_RESETS+1+slice/6]),
           .we   (write_en_q),
           .waddr(write_local_q),
           .wdata(write_data_q),
@@ -330,7 +347,7 @@ module gr_cnt
     assign bank_write = sweeping[SIDE] || (state == ST_DIFF);
 
     always_ff @(posedge clk) begin
-      if (rst) begin
+      if (group_rst[0]) begin
         snapshot_en_q[bank] <= 1'b0;
         snapshot_we_q[bank] <= 1'b0;
       end else begin
@@ -351,7 +368,7 @@ module gr_cnt
         .WR_LAT(SNAPSHOT_LAT)
     ) u_snapshot (
         .clk  (clk),
-        .rst  (rst),
+        .rst  (group_rst[0]),
         .en   (snapshot_en_q[bank]),
         .we   (snapshot_we_q[bank]),
         .addr (bank_row_q),
@@ -363,10 +380,10 @@ module gr_cnt
   assign snapshot_value = snapshot_rdata[read_bank];
 
   // Read and clear, one command at a time
-  assign cmd.cmd_ready  = (state == ST_IDLE) && !sweeping[SIDE] && !rst;
+  assign cmd.cmd_ready  = (state == ST_IDLE) && !sweeping[SIDE] && !group_rst[0];
 
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (group_rst[0]) begin
       state <= ST_IDLE;
     end else begin
       unique case (state)
@@ -412,10 +429,13 @@ module gr_cnt
   end
 
   always_ff @(posedge clk) begin
-    if (rst) begin
-      sum_q <= '0;
-    end else if (state == ST_SUM) begin
+    if (state == ST_SUM) begin
       sum_q <= total;
+    end
+    for (int index = 0; index < COUNT_W; index++) begin
+      if (group_rst[SUM_RESET+index/RESET_LOADS]) begin
+        sum_q[index] <= 1'b0;
+      end
     end
   end
 

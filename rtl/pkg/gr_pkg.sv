@@ -161,6 +161,18 @@ package gr_pkg;
   localparam int unsigned EPOCH_RESETS = 3;
   localparam int unsigned LIMBO_RESETS = 2;
   localparam int unsigned NODE_RESETS = 3;
+  localparam int unsigned ACL_STASH_RESETS = 1 + ACL_TABLES;
+  localparam int unsigned ACL_LANE_RESETS = 1 + (ACL_TABLES + 7) / 8;
+  localparam int unsigned ACL_RESETS = 1 + ACL_STASH_RESETS + LANES * ACL_LANE_RESETS;
+  localparam int unsigned ACLUPD_CTL_RESETS = 1 + (ACL_TABLES + 7) / 8;
+  localparam int unsigned ACLUPD_STASH_RESETS = 1 + ACL_TABLES;
+  localparam int unsigned ACLUPD_STAGE_RESETS = 1 + ACL_STAGE_DEPTH;
+  localparam int unsigned ACLUPD_RESETS = 4 + ACL_TABLES + (ACL_TABLES + 1) / 2 + ACLUPD_CTL_RESETS
+      + ACLUPD_STASH_RESETS + ACLUPD_STAGE_RESETS;
+  localparam int unsigned CNT_SLICES = 1 << ((RULE_ID_W > 10) ? RULE_ID_W - 9 : 1);
+  localparam int unsigned CNT_LANE_RESETS = 1 + (CNT_SLICES + 5) / 6;
+  localparam int unsigned CNT_RESETS = 1 + (CNT_BYTE_W + CNT_PKT_W + RESET_LOADS - 1) / RESET_LOADS
+      + LANES * CNT_LANE_RESETS;
 
   // One copy per two map banks and per RESET_LOADS summary flops
   function automatic int unsigned buddy_resets(input int unsigned depth,

@@ -97,7 +97,9 @@ module gr_fib
   endfunction
 
   localparam int unsigned LEAF_ACL = level_leaf(LEVELS);
-  localparam int unsigned RESET_LEAVES = LEAF_ACL + (ACL_EN ? 3 : 0);
+  localparam int unsigned LEAF_ACLUPD = LEAF_ACL + ACL_RESETS;
+  localparam int unsigned LEAF_CNT = LEAF_ACLUPD + ACLUPD_RESETS;
+  localparam int unsigned RESET_LEAVES = ACL_EN ? LEAF_CNT + CNT_RESETS : LEAF_ACL;
 
   logic [RESET_LEAVES-1:0] leaf_rst;
   logic                    port_open;
@@ -220,26 +222,32 @@ module gr_fib
     gr_acl_tbl_if tbl_if ();
     gr_cnt_if cnt_if ();
 
-    gr_acl u_acl (
+    gr_acl #(
+        .RESETS(ACL_RESETS)
+    ) u_acl (
         .clk(clk),
-        .rst(leaf_rst[LEAF_ACL]),
+        .rst(leaf_rst[LEAF_ACL+:ACL_RESETS]),
         .key(acl_key_if.acl),
         .tbl(tbl_if.acl),
         .res(acl_if.acl),
         .cnt(cnt_if.acl)
     );
 
-    gr_aclupd u_aclupd (
+    gr_aclupd #(
+        .RESETS(ACLUPD_RESETS)
+    ) u_aclupd (
         .clk(clk),
-        .rst(leaf_rst[LEAF_ACL+1]),
+        .rst(leaf_rst[LEAF_ACLUPD+:ACLUPD_RESETS]),
         .cmd(acl_cmd_if.engine),
         .tbl(tbl_if.upd),
         .csr(csr_if.aclupd)
     );
 
-    gr_cnt u_cnt (
+    gr_cnt #(
+        .RESETS(CNT_RESETS)
+    ) u_cnt (
         .clk(clk),
-        .rst(leaf_rst[LEAF_ACL+2]),
+        .rst(leaf_rst[LEAF_CNT+:CNT_RESETS]),
         .cmd(cnt_cmd_if.engine),
         .inc(cnt_if.cnt),
         .csr(csr_if.cnt)
