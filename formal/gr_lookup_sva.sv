@@ -28,6 +28,15 @@ module gr_lookup_sva
 
   localparam int unsigned COUNT_W = 16;
 
+  // Check nothing before the first reset
+  // The units' reset comes from a registered tree, so in the first cycles of
+  // a run it is unknown and the units hold random state.
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic               key_fire;
     logic               res_fire;
@@ -68,37 +77,37 @@ module gr_lookup_sva
 
     // Order, loss and duplication
     result_has_key :
-    assert property (@(posedge clk) disable iff (rst) res_tvalid[lane] |-> (outstanding_q != '0));
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) res_tvalid[lane] |-> (outstanding_q != '0));
 
     // Skip results with a rule hit, because a Remark rule replaces the class
     watched_in_turn :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         res_fire && !res_tdata[lane].acl_hit |-> (res_tdata[lane].tclass == expected_tclass));
 
     watched_on_time :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         key_fire && (outstanding_q == '0) |=>
             !res_tvalid[lane] [* LATENCY - 1] ##1 res_tvalid[lane]);
 
     // Queue bounds and credits
     queue_bounded :
-    assert property (@(posedge clk) disable iff (rst) occupancy[lane] <= PROBE_W'(DEPTH));
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) occupancy[lane] <= PROBE_W'(DEPTH));
 
     ram_write_has_room :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         ram_write[lane] |-> (ram_count[lane] < PROBE_W'(DEPTH)));
 
     head_bounded :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         (32'(head_count[lane]) + 32'(read_pending[lane])) <= 2);
 
     credits_balanced :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         (COUNT_W'(credits[lane]) + in_flight_q + COUNT_W'(occupancy[lane])) == COUNT_W'(DEPTH));
 
     // Keep one slot of the intake buffer for every open key port
     key_ready_has_room :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         key_tready[lane] |-> !(main_valid[lane] && skid_valid[lane]));
   end
 
