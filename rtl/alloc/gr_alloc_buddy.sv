@@ -59,8 +59,9 @@ module gr_alloc_buddy #(
   localparam int unsigned SWEEP = (BANK_DEPTH > AVAIL_WORDS) ? BANK_DEPTH : AVAIL_WORDS;
   localparam int unsigned SWEEP_W = $clog2(SWEEP + 1);
 
-  // Reset copies: three for the control registers, one per two map banks
-  // and one per RESET_LOADS summary flops
+  // Spread the reset copies over the register groups
+  // Three copies reset the control registers, and one more resets every two
+  // map banks and every RESET_LOADS summary flops.
   localparam int unsigned BANK_RESET = 3;
   localparam int unsigned SUMMARY_RESET = BANK_RESET + (MAP_BANKS + 1) / 2;
   localparam int unsigned GROUP_RESETS = gr_pkg::buddy_resets(DEPTH, MAX_ORDER);
