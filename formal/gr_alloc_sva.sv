@@ -214,9 +214,11 @@ module gr_alloc_sva
 
 endmodule
 
+// Pass the AND of the unit's reset copies, so that a random power-up value of
+// one copy does not start the checks.
 bind gr_alloc gr_alloc_sva u_alloc_sva (
     .clk          (clk),
-    .rst          (rst),
+    .rst          (&rst),
     .start        (alloc.start),
     .node_ack     (alloc.node_ack),
     .node_ok      (alloc.node_ok),

@@ -54,11 +54,13 @@ module gr_epoch_sva
 
 endmodule
 
+// Pass the AND of the unit's reset copies, so that a random power-up value of
+// one copy does not start the checks.
 bind gr_alloc_epoch gr_epoch_sva #(
     .CNT_W(CNT_W)
 ) u_epoch_sva (
     .clk          (clk),
-    .rst          (rst),
+    .rst          (&rst),
     .admit        (admit),
     .release_valid(release_valid),
     .release_epoch(release_epoch),

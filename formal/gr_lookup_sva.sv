@@ -113,11 +113,12 @@ module gr_lookup_sva
 
 endmodule
 
-// The counters follow the units, so they take the reset of the intake and
-// not the rst port, which runs RESET_STAGES cycles ahead of it.
+// The counters follow the units, so they take the resets of the intake and
+// of every copy in the next-hop unit, not the rst port, which runs
+// RESET_STAGES cycles ahead of them.
 bind gr_fib gr_lookup_sva u_lookup_sva (
     .clk         (clk),
-    .rst         (u_lkfe.rst),
+    .rst         (u_lkfe.rst && (&u_nhop.rst)),
     .key_tvalid  ({key1_tvalid, key0_tvalid}),
     .key_tready  ({key1_tready, key0_tready}),
     .key_tdata   ({key1_tdata, key0_tdata}),

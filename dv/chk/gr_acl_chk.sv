@@ -168,9 +168,11 @@ module gr_acl_chk
 
 endmodule
 
+// Pass the AND of the unit's reset copies, so that a random power-up value of
+// one copy does not start the checks.
 bind gr_acl gr_acl_chk u_acl_chk (
     .clk          (clk),
-    .rst          (rst[0]),
+    .rst          (&rst),
     .key_valid    (key.valid),
     .key          (key.key),
     .committed_gen(tbl.committed_gen),

@@ -234,11 +234,13 @@ module gr_aclupd_chk
 
 endmodule
 
+// Pass the AND of the unit's reset copies, so that a random power-up value of
+// one copy does not start the checks.
 bind gr_aclupd gr_aclupd_chk #(
     .LOC_W(LOC_W)
 ) u_aclupd_chk (
     .clk              (clk),
-    .rst              (rst[0]),
+    .rst              (&rst),
     .cmd_valid        (cmd.cmd_valid),
     .cmd_ready        (cmd.cmd_ready),
     .cmd_data         (cmd.cmd_data),

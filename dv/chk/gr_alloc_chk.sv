@@ -311,9 +311,11 @@ module gr_alloc_chk
 
 endmodule
 
+// Pass the AND of the unit's reset copies, so that a random power-up value of
+// one copy does not start the checks.
 bind gr_alloc gr_alloc_chk u_alloc_chk (
     .clk              (clk),
-    .rst              (rst[0]),
+    .rst              (&rst),
     .node_req         (alloc.node_req),
     .node_level       (alloc.node_level),
     .node_ack         (alloc.node_ack),

@@ -270,9 +270,11 @@ module gr_build_chk
 
 endmodule
 
+// Pass the AND of the unit's reset copies, so that a random power-up value of
+// one copy does not start the checks.
 bind gr_build gr_build_chk u_chk (
     .clk          (clk),
-    .rst          (rst[0]),
+    .rst          (&rst),
     .init_done    (csr.init_done),
     .cmd_valid    (cmd.cmd_valid),
     .cmd_ready    (cmd.cmd_ready),

@@ -295,9 +295,11 @@ module gr_cmd_chk
 
 endmodule
 
+// Pass the AND of the unit's reset copies, so that a random power-up value of
+// one copy does not start the checks.
 bind gr_cmd gr_cmd_chk u_gr_cmd_chk (
     .clk              (clk),
-    .rst              (rst[0]),
+    .rst              (&rst),
     .init_done        (init_done),
     .cmd_tvalid       (cmd_tvalid),
     .cmd_tready       (cmd_tready),

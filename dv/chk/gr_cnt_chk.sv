@@ -103,9 +103,11 @@ module gr_cnt_chk
 
 endmodule
 
+// Pass the AND of the unit's reset copies, so that a random power-up value of
+// one copy does not start the checks.
 bind gr_cnt gr_cnt_chk u_gr_cnt_chk (
     .clk      (clk),
-    .rst      (rst[0]),
+    .rst      (&rst),
     .init_done(csr.cnt_init_done),
     .cmd_valid(cmd.cmd_valid),
     .cmd_ready(cmd.cmd_ready),

@@ -119,6 +119,8 @@ module gr_nhop_chk
 
 endmodule
 
+// Pass the AND of the unit's reset copies, so that a random power-up value of
+// one copy does not start the checks.
 bind gr_nhop gr_nhop_chk #(
     .BKT_WR_LAT(BKT_WR_LAT),
     .BKT_RD_LAT(BKT_RD_LAT),
@@ -126,7 +128,7 @@ bind gr_nhop gr_nhop_chk #(
     .NH_RD_LAT (NH_RD_LAT)
 ) u_chk (
     .clk          (clk),
-    .rst          (rst[0]),
+    .rst          (&rst),
     .in_valid     (in_valid),
     .in_token     (in_token),
     .release_valid(epoch.release_valid),

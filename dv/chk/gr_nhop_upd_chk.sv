@@ -194,6 +194,8 @@ module gr_nhop_upd_chk
 
 endmodule
 
+// Pass the AND of the unit's reset copies, so that a random power-up value of
+// one copy does not start the checks.
 bind gr_nhop_upd gr_nhop_upd_chk #(
     .BKT_WR_LAT(BKT_WR_LAT),
     .NH_WR_LAT (NH_WR_LAT),
@@ -202,7 +204,7 @@ bind gr_nhop_upd gr_nhop_upd_chk #(
     .COUNT_LAT (COUNT_LAT)
 ) u_nhop_upd_chk (
     .clk        (clk),
-    .rst        (rst[0]),
+    .rst        (&rst),
     .cmd_valid  (cmd.cmd_valid),
     .cmd_ready  (cmd.cmd_ready),
     .cmd_data   (cmd.cmd_data),

@@ -35,9 +35,11 @@ module gr_pool_chk (
 
 endmodule
 
+// Pass the AND of the unit's reset copies, so that a random power-up value of
+// one copy does not start the checks.
 bind gr_pool gr_pool_chk u_chk (
     .clk       (clk),
-    .rst       (rst[0]),
+    .rst       (&rst),
     .init_done (init_done),
     .node_write(ctl.node_en && ctl.node_we),
     .run_write (ctl.run_en && ctl.run_we)

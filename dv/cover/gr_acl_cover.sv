@@ -133,9 +133,11 @@ endmodule
 
 bind gr_fib gr_acl_port_cover u_acl_port_cover (.*);
 
+// Pass the AND of the unit's reset copies, so that a random power-up value of
+// one copy does not start the checks.
 bind gr_aclupd gr_aclupd_cover u_aclupd_cover (
     .clk           (clk),
-    .rst           (rst[0]),
+    .rst           (&rst),
     .path_pick     (state == S_PATH_PICK),
     .path_end_free (path_end_free),
     .path_end_stash(path_end_stash),
@@ -148,9 +150,11 @@ bind gr_aclupd gr_aclupd_cover u_aclupd_cover (
     .discarding    (cmd_q.opcode == OP_ACL_DISCARD)
 );
 
+// Pass the AND of the unit's reset copies, so that a random power-up value of
+// one copy does not start the checks.
 bind gr_acl_lane gr_acl_lane_cover u_lane_cover (
     .clk          (clk),
-    .rst          (rst[0]),
+    .rst          (&rst),
     .committed_gen(committed_gen),
     .in_flight    (valid_q != '0),
     .key_valid    (valid_q[ACL_TREE_CYCLES]),

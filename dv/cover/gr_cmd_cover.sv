@@ -16,9 +16,11 @@ module gr_cmd_cover #(
 
 endmodule
 
+// Pass the AND of the unit's reset copies, so that a random power-up value of
+// one copy does not start the checks.
 bind gr_cmd gr_cmd_cover u_cmd_cover (
     .clk       (clk),
-    .rst       (rst[0]),
+    .rst       (&rst),
     .cmd_tvalid(cmd_tvalid),
     .cmd_tready(cmd_tready),
     .cpl_count (cpl_count)

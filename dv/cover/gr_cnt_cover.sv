@@ -20,9 +20,11 @@ module gr_cnt_cover
 
 endmodule
 
+// Pass the AND of the unit's reset copies, so that a random power-up value of
+// one copy does not start the checks.
 bind gr_cnt gr_cnt_cover u_cnt_cover (
     .clk      (clk),
-    .rst      (rst[0]),
+    .rst      (&rst),
     .inc_valid(inc.inc_valid),
     .inc_id   (inc.inc_id),
     .read_busy(state == ST_READ || state == ST_ISSUE || state == ST_LOAD),
