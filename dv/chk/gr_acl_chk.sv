@@ -4,18 +4,17 @@ module gr_acl_chk
   import gr_pkg::*;
   import gr_acl_pkg::*;
 (
-    input logic                                              clk,
-    input logic                                              rst,
-    input logic        [     LANES-1:0]                      key_valid,
-    input key_t        [     LANES-1:0]                      key,
-    input logic                                              committed_gen,
-    input acl_slot_t   [ACL_TABLES-1:0][ ACL_STASH-1:0]      stash,
-    input acl_bucket_t [     LANES-1:0][ACL_TABLES-1:0][1:0] bucket_data,
-    input logic        [     LANES-1:0]                      win_valid,
-    input acl_res_t    [     LANES-1:0]                      res,
-    input logic        [     LANES-1:0]                      inc_valid,
-    input logic        [     LANES-1:0][ RULE_ID_W-1:0]      inc_id,
-    input logic        [     LANES-1:0][          15:0]      inc_bytes
+    input logic                                         clk,
+    input logic                                         rst,
+    input logic        [LANES-1:0]                      key_valid,
+    input key_t        [LANES-1:0]                      key,
+    input logic                                         committed_gen,
+    input acl_bucket_t [LANES-1:0][ACL_TABLES-1:0][1:0] bucket_data,
+    input logic        [LANES-1:0]                      win_valid,
+    input acl_res_t    [LANES-1:0]                      res,
+    input logic        [LANES-1:0]                      inc_valid,
+    input logic        [LANES-1:0][ RULE_ID_W-1:0]      inc_id,
+    input logic        [LANES-1:0][          15:0]      inc_bytes
 );
 
   // Check nothing before the first reset
@@ -77,6 +76,15 @@ module gr_acl_chk
     end
     return next;
   endfunction
+
+  // Gather the stash entries of every table
+  // A bind cannot loop over the tables, so each entry is reached through the
+  // classifier instance that holds this checker.
+  acl_slot_t [ACL_TABLES-1:0][ACL_STASH-1:0] stash;
+
+  for (genvar table_index = 0; table_index < ACL_TABLES; table_index++) begin : g_stash
+    assign stash[table_index] = gr_acl.g_table[table_index].u_stash.entries;
+  end
 
   logic [LANES-1:0][LAST:1] valid_q;
   key_t [LANES-1:0][DATA:1] key_q;
@@ -174,7 +182,6 @@ bind gr_acl gr_acl_chk u_acl_chk (
     .key_valid    (key.valid),
     .key          (key.key),
     .committed_gen(tbl.committed_gen),
-    .stash        (u_stash.entries),
     .bucket_data  ({g_lane[1].u_lane.bucket_data, g_lane[0].u_lane.bucket_data}),
     .win_valid    (win_valid),
     .res          (res.res),

@@ -5,9 +5,17 @@ module gr_acl_stash_chk
 (
     input logic                                        clk,
     input logic                                        rst,
-    input slot_state_e [ACL_TABLES-1:0][ACL_STASH-1:0] engine_state,
-    input acl_slot_t   [ACL_TABLES-1:0][ACL_STASH-1:0] entries
+    input slot_state_e [ACL_TABLES-1:0][ACL_STASH-1:0] engine_state
 );
+
+  // Gather the classifier's stash, one table at a time
+  // A bind cannot loop over the tables, so the entries are reached through
+  // the block instance that holds this checker.
+  acl_slot_t [ACL_TABLES-1:0][ACL_STASH-1:0] entries;
+
+  for (genvar table_index = 0; table_index < ACL_TABLES; table_index++) begin : g_gather
+    assign entries[table_index] = gr_fib.g_acl.u_acl.g_table[table_index].u_stash.entries;
+  end
 
   // The rule engine's state copy matches the classifier's stash every cycle
   for (genvar table_index = 0; table_index < ACL_TABLES; table_index++) begin : g_table
@@ -23,6 +31,5 @@ endmodule
 bind gr_fib gr_acl_stash_chk u_acl_stash_chk (
     .clk         (clk),
     .rst         (rst),
-    .engine_state(g_acl.u_aclupd.u_stash.state),
-    .entries     (g_acl.u_acl.u_stash.entries)
+    .engine_state(g_acl.u_aclupd.u_stash.state)
 );

@@ -16,12 +16,17 @@ module gr_acl
   localparam int unsigned DELAY = ACL_RES_CYCLES - ACL_WIN_CYCLES;
   localparam int unsigned RES_W = $bits(acl_res_t);
 
-  logic      [ACL_TABLES-1:0][          1:0] wr_en;
-  logic      [     LANES-1:0]                win_valid;
-  acl_cand_t [     LANES-1:0]                winner;
-  logic      [     LANES-1:0][         15:0] win_bytes;
-  acl_res_t  [     LANES-1:0]                win_res;
-  acl_slot_t [ACL_TABLES-1:0][ACL_STASH-1:0] stash;
+  logic           [ACL_TABLES-1:0][           1:0]                     wr_en;
+  logic           [     LANES-1:0]                                     win_valid;
+  acl_cand_t      [     LANES-1:0]                                     winner;
+  logic           [     LANES-1:0][          15:0]                     win_bytes;
+  acl_res_t       [     LANES-1:0]                                     win_res;
+
+  acl_match_key_t [     LANES-1:0]                                     stash_key;
+  acl_cand_t      [ACL_TABLES-1:0][     LANES-1:0][ACL_STASH_KEEP-1:0] table_stash_cand;
+  acl_cand_t      [     LANES-1:0][ACL_TABLES-1:0][ACL_STASH_KEEP-1:0] lane_stash_cand;
+  acl_slot_t      [ACL_TABLES-1:0]                                     stash_rd_data;
+  acl_slot_t                                                           stash_rd_merged;
 
   if (ACL_WIN_CYCLES > ACL_RES_CYCLES) begin : g_too_slow
     $error("ACL winner arrives after the resolve stage");
@@ -37,20 +42,40 @@ module gr_acl
     end
   end
 
-  // Hold the stash beside the compares that both lanes make
-  gr_acl_stash u_stash (
-      .clk     (clk),
-      .rst     (rst),
-      .wr_en   (tbl.stash_wr_en),
-      .wr_table(tbl.wr_table),
-      .wr_index(tbl.stash_wr_index),
-      .wr_data (tbl.stash_wr_data),
-      .rd_en   (tbl.stash_rd_en),
-      .rd_table(tbl.stash_rd_table),
-      .rd_index(tbl.stash_rd_index),
-      .rd_data (tbl.stash_rd_data),
-      .entries (stash)
-  );
+  // Keep each table's stash beside the compares of both lanes
+  for (genvar table_index = 0; table_index < ACL_TABLES; table_index++) begin : g_table
+    gr_acl_stash #(
+        .TABLE(table_index)
+    ) u_stash (
+        .clk          (clk),
+        .rst          (rst),
+        .wr_en        (tbl.stash_wr_en),
+        .wr_table     (tbl.wr_table),
+        .wr_index     (tbl.stash_wr_index),
+        .wr_data      (tbl.stash_wr_data),
+        .rd_en        (tbl.stash_rd_en),
+        .rd_table     (tbl.stash_rd_table),
+        .rd_index     (tbl.stash_rd_index),
+        .rd_data      (stash_rd_data[table_index]),
+        .committed_gen(tbl.committed_gen),
+        .key          (stash_key),
+        .cand         (table_stash_cand[table_index])
+    );
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      assign lane_stash_cand[lane][table_index] = table_stash_cand[table_index][lane];
+    end
+  end
+
+  // Merge the stash reads, of which only the table read last is nonzero
+  always_comb begin
+    stash_rd_merged = '0;
+    for (int table_index = 0; table_index < ACL_TABLES; table_index++) begin
+      stash_rd_merged |= stash_rd_data[table_index];
+    end
+  end
+
+  assign tbl.stash_rd_data = stash_rd_merged;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     // Reserved key bits are not classified
@@ -81,10 +106,11 @@ module gr_acl
         .key_bytes    (lane_key.pkt_len),
         .tuple        (tbl.tuple),
         .committed_gen(tbl.committed_gen),
-        .stash        (stash),
         .wr_en        (wr_en),
         .wr_bucket    (tbl.wr_bucket),
         .wr_data      (tbl.wr_data),
+        .stash_key    (stash_key[lane]),
+        .stash_cand   (lane_stash_cand[lane]),
         .win_valid    (win_valid[lane]),
         .winner       (winner[lane]),
         .win_bytes    (win_bytes[lane])

@@ -13,12 +13,15 @@ module gr_acl_lane
     input logic           [15:0] key_bytes,
 
     // Table state from the rule engine
-    input acl_tuple_t  [   ACL_TABLES-1:0]                tuple,
-    input logic                                           committed_gen,
-    input acl_slot_t   [   ACL_TABLES-1:0][ACL_STASH-1:0] stash,
-    input logic        [   ACL_TABLES-1:0][          1:0] wr_en,
-    input logic        [ACL_BUCKET_AW-1:0]                wr_bucket,
-    input acl_bucket_t                                    wr_data,
+    input acl_tuple_t  [   ACL_TABLES-1:0]      tuple,
+    input logic                                 committed_gen,
+    input logic        [   ACL_TABLES-1:0][1:0] wr_en,
+    input logic        [ACL_BUCKET_AW-1:0]      wr_bucket,
+    input acl_bucket_t                          wr_data,
+
+    // Key to the stash compares in the snapshot cycle, and their picks
+    output acl_match_key_t                                      stash_key,
+    input  acl_cand_t      [ACL_TABLES-1:0][ACL_STASH_KEEP-1:0] stash_cand,
 
     // Winner, ACL_WIN_CYCLES after the key
     output logic             win_valid,
@@ -33,6 +36,7 @@ module gr_acl_lane
   logic           [ ACL_WIN_CYCLES:1][               15:0]                    bytes_q;
   logic           [   ACL_TABLES-1:0][                1:0][ACL_BUCKET_AW-1:0] bucket;
   acl_bucket_t    [   ACL_TABLES-1:0][                1:0]                    bucket_data;
+  acl_cand_t      [   ACL_TABLES-1:0][      ACL_SLOTS-1:0]                    slot_cand;
   acl_cand_t      [   ACL_TABLES-1:0][ACL_TABLE_CANDS-1:0]                    table_cand;
 
   // Carry the valid bits to the winner
@@ -49,6 +53,8 @@ module gr_acl_lane
     key_q   <= {key_q[ACL_DATA_CYCLES-1:1], key};
     bytes_q <= {bytes_q[ACL_WIN_CYCLES-1:1], key_bytes};
   end
+
+  assign stash_key = key_q[ACL_SAMPLE_CYCLES];
 
   for (genvar table_index = 0; table_index < ACL_TABLES; table_index++) begin : g_table
     gr_acl_hash u_hash (
@@ -80,12 +86,12 @@ module gr_acl_lane
     gr_acl_table u_table (
         .clk          (clk),
         .committed_gen(committed_gen),
-        .stash        (stash[table_index]),
-        .stash_key    (key_q[ACL_SAMPLE_CYCLES]),
         .bucket_data  (bucket_data[table_index]),
         .bucket_key   (key_q[ACL_DATA_CYCLES]),
-        .cand         (table_cand[table_index])
+        .cand         (slot_cand[table_index])
     );
+
+    assign table_cand[table_index] = {stash_cand[table_index], slot_cand[table_index]};
   end
 
   // Pick two levels per cycle across the tables

@@ -53,19 +53,45 @@ module gr_aclupd_tb;
   // Classifier's stash, written and read by the engine
   acl_slot_t [ACL_TABLES-1:0][ACL_STASH-1:0] stash;
 
-  gr_acl_stash u_stash (
-      .clk     (clk),
-      .rst     (rst),
-      .wr_en   (tbl_if.stash_wr_en),
-      .wr_table(tbl_if.wr_table),
-      .wr_index(tbl_if.stash_wr_index),
-      .wr_data (tbl_if.stash_wr_data),
-      .rd_en   (tbl_if.stash_rd_en),
-      .rd_table(tbl_if.stash_rd_table),
-      .rd_index(tbl_if.stash_rd_index),
-      .rd_data (tbl_if.stash_rd_data),
-      .entries (stash)
-  );
+  acl_slot_t [ACL_TABLES-1:0] stash_rd_data;
+  acl_slot_t                  stash_rd_merged;
+
+  for (genvar table_index = 0; table_index < ACL_TABLES; table_index++) begin : g_stash
+    // The classifier's compares are not used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    gr_acl_pkg::acl_cand_t [LANES-1:0][gr_acl_pkg::ACL_STASH_KEEP-1:0] cand;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    gr_acl_stash #(
+        .TABLE(table_index)
+    ) u_stash (
+        .clk          (clk),
+        .rst          (rst),
+        .wr_en        (tbl_if.stash_wr_en),
+        .wr_table     (tbl_if.wr_table),
+        .wr_index     (tbl_if.stash_wr_index),
+        .wr_data      (tbl_if.stash_wr_data),
+        .rd_en        (tbl_if.stash_rd_en),
+        .rd_table     (tbl_if.stash_rd_table),
+        .rd_index     (tbl_if.stash_rd_index),
+        .rd_data      (stash_rd_data[table_index]),
+        .committed_gen(tbl_if.committed_gen),
+        .key          ('0),
+        .cand         (cand)
+    );
+
+    assign stash[table_index] = u_stash.entries;
+  end
+
+  // Merge the stash reads as the classifier does
+  always_comb begin
+    stash_rd_merged = '0;
+    for (int table_index = 0; table_index < ACL_TABLES; table_index++) begin
+      stash_rd_merged |= stash_rd_data[table_index];
+    end
+  end
+
+  assign tbl_if.stash_rd_data = stash_rd_merged;
 
   // Random source and counters
   gr_aclupd_random random;

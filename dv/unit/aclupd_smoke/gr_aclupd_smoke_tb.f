@@ -17,6 +17,8 @@ rtl/acl/gr_aclupd_dir.sv
 rtl/acl/gr_aclupd_stage.sv
 rtl/acl/gr_aclupd_path.sv
 rtl/acl/gr_aclupd_stash.sv
+rtl/acl/gr_acl_pkg.sv
+rtl/acl/gr_acl_reduce.sv
 rtl/acl/gr_acl_stash.sv
 rtl/acl/gr_aclupd_insert.sv
 rtl/acl/gr_aclupd_norm.sv
