@@ -131,13 +131,20 @@ module gr_acl
   end
 
   // Hold the results until the token reaches the resolve stage
-  // The ring's latency is taken at the longest depth it could have, so the
-  // depth that follows from it never needs a slower tree.
-  localparam int unsigned RING_LAT = (DELAY > 1) ? ram_1r1w_lat(LANES * RES_W, DELAY - 1) : 1;
+  // The ring's latencies are taken at the longest depth it could have, so the
+  // depth that follows from them never needs a slower tree. A read faster
+  // than the write needs a ring deeper than the difference, or it samples an
+  // entry before the write of one lap earlier has landed.
+  localparam int unsigned RING_WR_LAT = (DELAY > 1) ? ram_1r1w_lat(LANES * RES_W, DELAY - 1) : 1;
+  localparam int unsigned RING_RD_LAT = (DELAY > 1) ? ram_1r1w_rd_lat(
+      LANES * RES_W, DELAY - 1, 1
+  ) : 1;
+  localparam int unsigned RING_MIN_DEPTH =
+      (RING_WR_LAT > RING_RD_LAT + 1) ? RING_WR_LAT - RING_RD_LAT + 1 : 2;
 
   if (DELAY == 0) begin : g_direct
     assign res.res = win_res;
-  end else if (DELAY <= RING_LAT + 1) begin : g_register
+  end else if (DELAY < RING_RD_LAT + RING_MIN_DEPTH) begin : g_register
     acl_res_t [DELAY-1:0][LANES-1:0] line_q;
 
     always_ff @(posedge clk) begin
@@ -151,7 +158,7 @@ module gr_acl
   end else begin : g_ring
     // The ring reads the entry that it overwrites in the same cycle, and the
     // read latency adds the last cycles of the delay.
-    localparam int unsigned DEPTH = DELAY - RING_LAT;
+    localparam int unsigned DEPTH = DELAY - RING_RD_LAT;
     localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
     logic [AW-1:0] pointer;
@@ -167,7 +174,8 @@ module gr_acl
     gr_ram_1r1w #(
         .WIDTH (LANES * RES_W),
         .DEPTH (DEPTH),
-        .WR_LAT(RING_LAT)
+        .WR_LAT(RING_WR_LAT),
+        .RD_LAT(RING_RD_LAT)
     ) u_ring (
         .clk  (clk),
         .rst  (rst),
