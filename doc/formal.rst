@@ -301,8 +301,9 @@ Cuckoo moves
 ------------
 
 The harness ``gr_cuckoo_harness`` drives the rule engine ``gr_aclupd``
-together with the classifier's stash (``gr_acl_stash``), which the engine
-writes and reads. At the small parameter set it has 2 tables, 2 buckets per way, 2
+together with the classifier's stash, one ``gr_acl_stash`` per table, which
+the engine writes and reads. The harness merges the read data of the tables
+as the classifier does. At the small parameter set it has 2 tables, 2 buckets per way, 2
 slots per bucket, a stash of 2 entries, paths of at most 4 moves, 4 staged
 changes and 3-bit rule identifiers. The harness starts in reset and never
 resets again. The command input is free within these rules:
@@ -324,7 +325,7 @@ The harness follows the lane copies as the lanes see them. It keeps the
 identifier, state and generation of every bucket slot from the bucket
 writes (``wr_all`` included), applied ``ACL_WR_LAT`` cycles after they are
 presented, when they land in the tiles. It reads the stash entries from
-``gr_acl_stash``, where stash writes land with the same latency, and the
+the ``gr_acl_stash`` of each table, where stash writes land with the same latency, and the
 generation from ``tbl.committed_gen`` in the cycle in which a lookup would
 sample the tiles, and forms the set of identifiers
 that a lookup finds (visible) and the set that any slot holds (held). The

@@ -908,7 +908,7 @@ The whole block is laid out at the small parameter set of the proofs (``GR_FORMA
    * - gr_cmd_decode, gr_nhop_lane, gr_lkfe, gr_cmd
      - As for ``make synth``
    * - gr_acl_table
-     - gr_acl_table, the rule compare and first picks of one ACL table, full size
+     - gr_acl_table, the bucket-slot compare and first pick of one ACL table in one lane, full size
    * - gr_level
      - gr_level_syn, the walks of both lanes with the pools of one level (``POOL_LEVEL``, 8 by default). Not in ``PNR_RUNS``, because its layout has not been tried
 
@@ -940,7 +940,7 @@ The detailed router took four iterations (971, 159, 69 and 0 violations). For th
      - The first run stopped in clock tree synthesis: hold repair reached its limit of 3,380 buffers (20% of the cells) with 1,621 register inputs failing and the worst at -94.0 ps. ``syn/hold_repair.tcl`` now lifts the limit. See the next table for the runs that followed
    * - gr_acl_table
      - 35,100, with 11,110 ports
-     - The first run stopped before pin placement, because its die at 40% utilization is too small for its pins. The second (``make pnr UNIT=gr_acl_table PNR_CORES=4`` on a copy of the sources, with ``CORE_UTILIZATION = 5``) placed its pins and cells and passed clock tree synthesis in 34 minutes. Its hold repair inserted 48,655 buffers, because with the ideal port clock every input that reaches a register directly needs the tree's insertion delay, and no ``PORT_CLOCK_LATENCY`` is set for this unit. After clock tree synthesis setup was +9.1 ps and hold +20.0 ps at the worst corner. Global route was still removing overflow (9 of its 30 extra iterations) after 32 minutes when the run was stopped, 2 h 29 min after its start, to leave the machine to the test run
+     - These runs were made while the unit also took its table's stash and compared it. The first run stopped before pin placement, because its die at 40% utilization is too small for its pins. The second (``make pnr UNIT=gr_acl_table PNR_CORES=4`` on a copy of the sources, with ``CORE_UTILIZATION = 5``) placed its pins and cells and passed clock tree synthesis in 34 minutes. Its hold repair inserted 48,655 buffers, because with the ideal port clock every input that reaches a register directly needs the tree's insertion delay, and no ``PORT_CLOCK_LATENCY`` is set for this unit. After clock tree synthesis setup was +9.1 ps and hold +20.0 ps at the worst corner. Global route was still removing overflow (9 of its 30 extra iterations) after 32 minutes when the run was stopped, 2 h 29 min after its start, to leave the machine to the test run
    * - gr_cmd
      - 41,555
      - Not started

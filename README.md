@@ -57,11 +57,13 @@ tables of ACL rules, their update engine and per-rule counters.
 - Route-ACL build: 32 tuple tables, each a two-way cuckoo table of 144
   four-slot buckets per way with a 16-entry stash, full rules with port
   ranges and wildcards, the highest rank winning across every table, and
-  permit, deny, next-hop redirect and traffic-class remark. The stash
-  flip-flops sit in the classifier (gr_acl), where both lanes compare
-  them. The rule engine (gr_aclupd) writes them one entry at a time with
-  the bucket write latency, keeps only the state of each entry, and reads
-  a whole entry through a registered read port of gr_acl.
+  permit, deny, next-hop redirect and traffic-class remark. Each table's
+  stash flip-flops sit in the classifier (gr_acl) in a module of their own
+  (gr_acl_stash), together with the compares of both lanes' keys, and a
+  lane receives only the stash candidates of each table. The rule engine
+  (gr_aclupd) writes the entries one at a time with the bucket write
+  latency, keeps only the state of each entry, and reads a whole entry
+  through a registered read port of gr_acl.
 - Rule inserts with a displacement path of at most 64 moves, each rule
   written to its new place before its old place is overwritten. Inserts and
   deletes are staged and made visible by one commit write, or dropped by a
@@ -227,9 +229,10 @@ Each figure names the make target whose run printed it.
   Replicating the leaves per unit is not done, and no full-size synthesis
   has been run with the tree. The gate-level test of the route-ACL build
   has not been run with the tree.
-- The rule stash now sits in gr_acl, one set of 16 entries per tuple
-  table, and no unit boundary carries it. Inside gr_acl each lane's
-  compare module (gr_acl_lane) still takes the whole stash as one port.
+- The stash compares do not yet meet the rule of about 32 loads. The
+  snapshot key of each lane reaches the compares of all 512 stash entries,
+  and the write enable of an entry reaches all 423 of its flip-flops. The
+  per-table stash has not been synthesized.
 - The tile-model testbench runs the lookup, random, rule-commit, churn,
   ECMP race and level-1 node group tests. Its churn with keys at two per
   clock runs `perf_acl` on a table of 320 routes with 30,000 keys, lighter
