@@ -467,6 +467,41 @@ module gr_acl_tb;
              mismatches);
   endtask
 
+  // Read the stash entries of two tables in alternate cycles
+  // Each answer is compared in the cycle that the read latency gives it, so a
+  // table that keeps its last answer after another table is read fails.
+  task automatic check_stash_switch(input int first_table, input int second_table);
+    int tables[2];
+    int mismatches = 0;
+    int reads = 2 * ACL_STASH;
+    tables[0] = first_table;
+    tables[1] = second_table;
+    repeat (ACL_WR_LAT) @(negedge clk);
+    for (int step = 0; step < reads + ACL_CTL_RD_LAT; step++) begin
+      if (step >= ACL_CTL_RD_LAT) begin
+        int answered = step - ACL_CTL_RD_LAT;
+        int table_index = tables[answered % 2];
+        int entry = answered / 2;
+        acl_slot_t want = stash_flops[table_index][entry];
+        if (want.state == SLOT_FREE ? tbl_if.stash_rd_data.state !== SLOT_FREE
+                                    : tbl_if.stash_rd_data !== want) begin
+          $display("FAIL alternate stash read of table %0d entry %0d: got state %s id %0d, want state %s id %0d",
+                   table_index, entry, tbl_if.stash_rd_data.state.name(),
+                   tbl_if.stash_rd_data.rule.id, want.state.name(), want.rule.id);
+          mismatches++;
+        end
+      end
+      tbl_if.stash_rd_en = step < reads;
+      tbl_if.stash_rd_table = ACL_TABLE_W'(tables[step % 2]);
+      tbl_if.stash_rd_index = ACL_STASH_W'(step / 2);
+      @(negedge clk);
+    end
+    tbl_if.stash_rd_en = 1'b0;
+    errors += mismatches;
+    $display("alternate stash reads of tables %0d and %0d: %0d reads, %0d mismatches",
+             first_table, second_table, reads, mismatches);
+  endtask
+
   function automatic bit slot_taken(input int table_index, input bit in_stash, input int way,
                                     input int bucket, input int slot);
     foreach (entries[index]) begin

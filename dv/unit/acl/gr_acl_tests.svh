@@ -284,6 +284,7 @@ task automatic test_stash();
     must_install(13, rule, SLOT_LIVE, 0, 0);
   end
   check_stash_reads(13);
+  check_stash_switch(13, 12);
   for (int round = 0; round < 4; round++) begin
     foreach (entries[index]) probe_rule(entries[index].rule);
   end
