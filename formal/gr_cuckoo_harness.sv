@@ -54,11 +54,10 @@ module gr_cuckoo_harness
     gr_acl_pkg::acl_cand_t [LANES-1:0][gr_acl_pkg::ACL_STASH_KEEP-1:0] cand;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    gr_acl_stash #(
-        .TABLE(table_index)
-    ) u_stash (
+    gr_acl_stash u_stash (
         .clk          (clk),
         .rst          (rst),
+        .table_id     (ACL_TABLE_W'(table_index)),
         .wr_en        (tbl_if.stash_wr_en),
         .wr_table     (tbl_if.wr_table),
         .wr_index     (tbl_if.stash_wr_index),

@@ -44,11 +44,10 @@ module gr_acl
 
   // Keep each table's stash beside the compares of both lanes
   for (genvar table_index = 0; table_index < ACL_TABLES; table_index++) begin : g_table
-    gr_acl_stash #(
-        .TABLE(table_index)
-    ) u_stash (
+    gr_acl_stash u_stash (
         .clk          (clk),
         .rst          (rst),
+        .table_id     (ACL_TABLE_W'(table_index)),
         .wr_en        (tbl.stash_wr_en),
         .wr_table     (tbl.wr_table),
         .wr_index     (tbl.stash_wr_index),

@@ -3,11 +3,13 @@
 module gr_acl_stash
   import gr_pkg::*;
   import gr_acl_pkg::*;
-#(
-    parameter int unsigned TABLE = 0
-) (
+(
     input logic clk,
     input logic rst,
+
+    // Index of the table, an input rather than a parameter so that every
+    // table's stash is the same module for synthesis
+    input logic [ACL_TABLE_W-1:0] table_id,
 
     // Entry write from the rule engine, landing ACL_WR_LAT cycles later
     input logic                        wr_en,
@@ -54,11 +56,11 @@ module gr_acl_stash
   // The stage registers load only for this table, so each one drives the
   // entries of one table instead of the whole stash.
   if (STAGES == 0) begin : g_direct
-    assign array_wr_en    = wr_en && (wr_table == ACL_TABLE_W'(TABLE));
+    assign array_wr_en    = wr_en && (wr_table == table_id);
     assign array_wr_index = wr_index;
     assign array_wr_data  = wr_data;
     assign array_rd_en    = rd_en;
-    assign array_rd_own   = rd_table == ACL_TABLE_W'(TABLE);
+    assign array_rd_own   = rd_table == table_id;
     assign array_rd_index = rd_index;
   end else begin : g_stage
     logic      [STAGES-1:0]                  wr_en_q;
@@ -70,8 +72,8 @@ module gr_acl_stash
     logic                                    wr_own;
     logic                                    rd_own;
 
-    assign wr_own = wr_en && (wr_table == ACL_TABLE_W'(TABLE));
-    assign rd_own = rd_en && (rd_table == ACL_TABLE_W'(TABLE));
+    assign wr_own = wr_en && (wr_table == table_id);
+    assign rd_own = rd_en && (rd_table == table_id);
 
     always_ff @(posedge clk) begin
       if (rst) begin
