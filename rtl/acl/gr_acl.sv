@@ -18,12 +18,17 @@ module gr_acl
   localparam int unsigned DELAY = ACL_RES_CYCLES - ACL_WIN_CYCLES;
   localparam int unsigned RES_W = $bits(acl_res_t);
 
-  logic      [ACL_TABLES-1:0][          1:0] wr_en;
-  logic      [     LANES-1:0]                win_valid;
-  acl_cand_t [     LANES-1:0]                winner;
-  logic      [     LANES-1:0][         15:0] win_bytes;
-  acl_res_t  [     LANES-1:0]                win_res;
-  acl_slot_t [ACL_TABLES-1:0][ACL_STASH-1:0] stash;
+  logic           [ACL_TABLES-1:0][           1:0]                     wr_en;
+  logic           [     LANES-1:0]                                     win_valid;
+  acl_cand_t      [     LANES-1:0]                                     winner;
+  logic           [     LANES-1:0][          15:0]                     win_bytes;
+  acl_res_t       [     LANES-1:0]                                     win_res;
+
+  acl_match_key_t [     LANES-1:0]                                     stash_key;
+  acl_cand_t      [ACL_TABLES-1:0][     LANES-1:0][ACL_STASH_KEEP-1:0] table_stash_cand;
+  acl_cand_t      [     LANES-1:0][ACL_TABLES-1:0][ACL_STASH_KEEP-1:0] lane_stash_cand;
+  acl_slot_t      [ACL_TABLES-1:0]                                     stash_rd_data;
+  acl_slot_t                                                           stash_rd_merged;
 
   if (ACL_WIN_CYCLES > ACL_RES_CYCLES) begin : g_too_slow
     $error("ACL winner arrives after the resolve stage");
@@ -39,29 +44,46 @@ module gr_acl
     end
   end
 
-  // Spread the reset copies over the stash and the lanes
+  // Spread the reset copies over the stashes and the lanes
   logic [ACL_RESETS-1:0] group_rst;
 
   for (genvar group = 0; group < ACL_RESETS; group++) begin : g_group_rst
     assign group_rst[group] = rst[group%RESETS];
   end
 
-  // Hold the stash beside the compares that both lanes make
-  gr_acl_stash #(
-      .RESETS(ACL_STASH_RESETS)
-  ) u_stash (
-      .clk     (clk),
-      .rst     (group_rst[1+:ACL_STASH_RESETS]),
-      .wr_en   (tbl.stash_wr_en),
-      .wr_table(tbl.wr_table),
-      .wr_index(tbl.stash_wr_index),
-      .wr_data (tbl.stash_wr_data),
-      .rd_en   (tbl.stash_rd_en),
-      .rd_table(tbl.stash_rd_table),
-      .rd_index(tbl.stash_rd_index),
-      .rd_data (tbl.stash_rd_data),
-      .entries (stash)
-  );
+  // Keep each table's stash beside the compares of both lanes
+  for (genvar table_index = 0; table_index < ACL_TABLES; table_index++) begin : g_table
+    gr_acl_stash u_stash (
+        .clk          (clk),
+        .rst          (group_rst[1+table_index]),
+        .table_id     (ACL_TABLE_W'(table_index)),
+        .wr_en        (tbl.stash_wr_en),
+        .wr_table     (tbl.wr_table),
+        .wr_index     (tbl.stash_wr_index),
+        .wr_data      (tbl.stash_wr_data),
+        .rd_en        (tbl.stash_rd_en),
+        .rd_table     (tbl.stash_rd_table),
+        .rd_index     (tbl.stash_rd_index),
+        .rd_data      (stash_rd_data[table_index]),
+        .committed_gen(tbl.committed_gen),
+        .key          (stash_key),
+        .cand         (table_stash_cand[table_index])
+    );
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      assign lane_stash_cand[lane][table_index] = table_stash_cand[table_index][lane];
+    end
+  end
+
+  // Merge the stash reads, of which only the table read last is nonzero
+  always_comb begin
+    stash_rd_merged = '0;
+    for (int table_index = 0; table_index < ACL_TABLES; table_index++) begin
+      stash_rd_merged |= stash_rd_data[table_index];
+    end
+  end
+
+  assign tbl.stash_rd_data = stash_rd_merged;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     // Reserved key bits are not classified
@@ -94,10 +116,11 @@ module gr_acl
         .key_bytes    (lane_key.pkt_len),
         .tuple        (tbl.tuple),
         .committed_gen(tbl.committed_gen),
-        .stash        (stash),
         .wr_en        (wr_en),
         .wr_bucket    (tbl.wr_bucket),
         .wr_data      (tbl.wr_data),
+        .stash_key    (stash_key[lane]),
+        .stash_cand   (lane_stash_cand[lane]),
         .win_valid    (win_valid[lane]),
         .winner       (winner[lane]),
         .win_bytes    (win_bytes[lane])
@@ -118,13 +141,20 @@ module gr_acl
   end
 
   // Hold the results until the token reaches the resolve stage
-  // The ring's latency is taken at the longest depth it could have, so the
-  // depth that follows from it never needs a slower tree.
-  localparam int unsigned RING_LAT = (DELAY > 1) ? ram_1r1w_lat(LANES * RES_W, DELAY - 1) : 1;
+  // The ring's latencies are taken at the longest depth it could have, so the
+  // depth that follows from them never needs a slower tree. A read faster
+  // than the write needs a ring deeper than the difference, or it samples an
+  // entry before the write of one lap earlier has landed.
+  localparam int unsigned RING_WR_LAT = (DELAY > 1) ? ram_1r1w_lat(LANES * RES_W, DELAY - 1) : 1;
+  localparam int unsigned RING_RD_LAT = (DELAY > 1) ? ram_1r1w_rd_lat(
+      LANES * RES_W, DELAY - 1, 1
+  ) : 1;
+  localparam int unsigned RING_MIN_DEPTH =
+      (RING_WR_LAT > RING_RD_LAT + 1) ? RING_WR_LAT - RING_RD_LAT + 1 : 2;
 
   if (DELAY == 0) begin : g_direct
     assign res.res = win_res;
-  end else if (DELAY <= RING_LAT + 1) begin : g_register
+  end else if (DELAY < RING_RD_LAT + RING_MIN_DEPTH) begin : g_register
     acl_res_t [DELAY-1:0][LANES-1:0] line_q;
 
     always_ff @(posedge clk) begin
@@ -138,7 +168,7 @@ module gr_acl
   end else begin : g_ring
     // The ring reads the entry that it overwrites in the same cycle, and the
     // read latency adds the last cycles of the delay.
-    localparam int unsigned DEPTH = DELAY - RING_LAT;
+    localparam int unsigned DEPTH = DELAY - RING_RD_LAT;
     localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
     logic [AW-1:0] pointer;
@@ -154,7 +184,8 @@ module gr_acl
     gr_ram_1r1w #(
         .WIDTH (LANES * RES_W),
         .DEPTH (DEPTH),
-        .WR_LAT(RING_LAT)
+        .WR_LAT(RING_WR_LAT),
+        .RD_LAT(RING_RD_LAT)
     ) u_ring (
         .clk  (clk),
         .rst  (group_rst[0]),

@@ -161,7 +161,7 @@ package gr_pkg;
   localparam int unsigned EPOCH_RESETS = 3;
   localparam int unsigned LIMBO_RESETS = 2;
   localparam int unsigned NODE_RESETS = 3;
-  localparam int unsigned ACL_STASH_RESETS = 1 + ACL_TABLES;
+  localparam int unsigned ACL_STASH_RESETS = ACL_TABLES;
   localparam int unsigned ACL_LANE_RESETS = 1 + (ACL_TABLES + 7) / 8;
   localparam int unsigned ACL_RESETS = 1 + ACL_STASH_RESETS + LANES * ACL_LANE_RESETS;
   localparam int unsigned ACLUPD_CTL_RESETS = 1 + (ACL_TABLES + 7) / 8;
