@@ -8,7 +8,7 @@ ROUTE_F := rtl/gr_fib_route.f
 RUMUR_CFLAGS := -O2 -mcx16
 
 RESULTS := $(BUILD)/results
-UNIT_TESTS := cmd nhop_upd lookup walk alloc build build_model build_lat ram prim cnt csr aclupd_smoke acl aclupd \
+UNIT_TESTS := cmd nhop_upd lookup walk alloc build build_model build_lat ram ram_tree prim cnt csr aclupd_smoke acl aclupd \
 	aclupd_lat1 aclupd_lat5
 TOP_TESTS := registers smoke lookup route errors ecmp barrier reset random1 random2 random3 fill fanout dense \
 	blocks_v4 blocks_v6 blocks_cover ecmp_race hash_change ipv4_upper ready_valid init_time unsupported \
