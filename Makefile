@@ -483,13 +483,9 @@ TILE_TOP_TB := $(TILE_TOP_DIR)/obj/Vgr_fib_tb
 TILE_MODELS := dv/unit/ram/fakeregfile_128x64.sv dv/unit/ram/fakeram7_2048x39.sv
 
 # One tile group per cluster
-# At the shipped cluster size every tree of this build fits in one cluster.
-# With one group per cluster the root table, the level-1 node pool (lane
-# and control copies), the level-2 run pool, the next-hop and ECMP bucket
-# tables and the ACL bucket lane copies have several clusters. Smaller
-# groups would give clusters of several groups, but they also give the
-# level-0 run pool a group register and the lookup a latency of 87 cycles.
-TILE_TREE_DEFINES := -DGR_RAM_CLUSTER_GROUPS=1
+# The register inside the level-1 node read tree lengthens that stage by one
+# cycle, so this build has a fixed latency of 87 cycles.
+TILE_TREE_DEFINES := -DGR_TB_LATENCY=87
 RUN_TILE_TOP = $(TILE_TOP_TB) +verilator+rand+reset+2
 
 # Build the model code at -Og

@@ -4,7 +4,11 @@ module gr_fib_chk #(
     parameter int unsigned KEY_W      = 400,
     parameter int unsigned RESULT_W   = 128,
     parameter int unsigned BEAT_W     = 128,
+`ifdef GR_TB_LATENCY
+    parameter int unsigned LATENCY    = `GR_TB_LATENCY,
+`else
     parameter int unsigned LATENCY    = 86,
+`endif
     parameter int unsigned QUIET_MIN  = 1000,
     parameter int unsigned KEY_WINDOW = 130
 ) (

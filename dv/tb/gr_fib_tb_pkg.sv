@@ -14,7 +14,11 @@ package gr_fib_tb_pkg;
   localparam int unsigned BUCKET_COUNT = 128;
 
   // Timing
+`ifdef GR_TB_LATENCY
+  localparam int unsigned LOOKUP_LATENCY = `GR_TB_LATENCY;
+`else
   localparam int unsigned LOOKUP_LATENCY = 86;
+`endif
   localparam int unsigned RESULT_QUEUE_DEPTH = 128;
   localparam int unsigned KEY_WINDOW = 130;
   localparam int unsigned COMPLETION_QUEUE_DEPTH = 16;

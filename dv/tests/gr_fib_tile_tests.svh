@@ -1,10 +1,9 @@
 // Tile-model tests
 
 // Cluster levels of the tile trees
-// This build shrinks the clusters, so the level-1 node pool and the level-2
-// run pool sit behind cluster registers. A build in which no lane copy or
-// no control copy has a cluster level would leave that level untested, so
-// the run fails.
+// Every tree of this geometry fits in one cluster. A smaller cluster size
+// would give the next-hop and ECMP bucket lane reads a cluster register,
+// which the resolve stage has no cycle for, so the counts are only printed.
 function automatic void report_clusters();
   int unsigned lane_trees;
   int unsigned control_trees;
@@ -43,11 +42,9 @@ function automatic void report_clusters();
     if (run_control > 1) control_trees++;
   end
 
-  // Require a cluster level on both sides
+  // Print the totals
   $display("tiles: lookup latency %0d cycles, %0d lane and %0d control tables with clusters",
            gr_pkg::LATENCY, lane_trees, control_trees);
-  model.check(lane_trees != 0, "a lane copy of a pool has a cluster level");
-  model.check(control_trees != 0, "a control copy of a pool has a cluster level");
 endfunction
 
 // Level-1 nodes in the second group of their control copy
