@@ -17,9 +17,8 @@ severity, the fix that the sources carry and the test or run that covers
 it. The review number stands beside the ID of each row. Rows R-1 to R-6
 and R-9 have no review number. R-1 is the failure of the route build that
 led to the second round, and the others come from the project's own later
-readings of the plan. Five findings of the fourth round (T-1 and T-3 to
-T-6) are not yet fixed in the sources, and their rows say what stands in
-their place. Each test is named by the target that you give to
+readings of the plan. Two findings of the fourth round (T-3 and T-5) are
+fixed only in part, and their rows say what is missing. Each test is named by the target that you give to
 ``make`` (for example test-top_route), with a step or case of it in
 parentheses. Every target named here runs in ``make ci`` unless the row
 says that it runs outside CI.
@@ -422,17 +421,19 @@ Findings
        cycle later, and with the level-3 run read as well the fixed
        latency reaches 88. Any third deep copy passes it.
      - High
-     - Partly fixed. A lane read behind more than one cluster is given as
-       one copy per cluster. The run address operands are registered once
-       per copy and each copy adds its own address. The node read copies
-       come from copies of the previous stage's run select. The copies reach the wrappers in the
-       cycle of the single request, and the stage lengths and the fixed
-       latency of 86 cycles are unchanged. The wrappers have no cluster
-       level yet and serve every group from the first copy.
+     - A lane read behind more than one cluster is given as one copy per
+       cluster, and each copy reaches only the groups of its own cluster.
+       The run address operands are registered once per copy and each
+       copy adds its own address. The node read copies come from copies
+       of the previous stage's run select. The copies reach the group
+       registers in the cycle of the single request, so the stage lengths
+       and the fixed latency of 86 cycles are unchanged (doc/timing.rst,
+       "Level stage timing").
      - test-walk and the top-level tests at full size, where a_run_copies
        and a_node_copies of the walk and pool checkers compare every copy
-       with the first (levels 2 to 6). The small formal set has one copy
-       per read.
+       with the first (levels 2 to 6), the fixed-latency check of every
+       top-level test, and test-ram_tree (reads given as one copy per
+       cluster). The small formal set has one copy per read.
    * - T-2 (DR-23)
      - The level-5 run control copy is written through four stages and
        read through two. A row write at t and a read of another row at
@@ -455,18 +456,31 @@ Findings
        about 470. Group registers that load the same value every cycle can
        be merged back into one by synthesis.
      - Medium
-     - Not fixed, because there is no cluster level yet (T-1). The group
-       registers load only on a hit, which keeps one copy per group.
-     - None yet
+     - Partly fixed. The group write registers load in every cycle from
+       their cluster register, with no enable, and a keep attribute holds
+       one copy per group. A cluster write register still loads through
+       one enable, which drives its whole width (up to about 300
+       flip-flops for a node word). Copies of that enable per 32 bits were
+       tried and Yosys merged them back into one net despite the keep
+       attribute, so the enable copies would have to come registered from
+       the writer. No full-size netlist has been synthesized, so no load
+       count has been read from one.
+     - test-ram and test-ram_tree for the function. No check counts the
+       loads.
    * - T-4 (DR-25)
      - An IPv6 /32 add above a /32 with 256 level-5 nodes beneath it reads
        each covered node from the control copies, and each request stage
        of those reads costs about two cycles per node.
      - Low
-     - Not fixed. No request stage has been added, so the churn figures
-       of make perf and make perf_loaded still hold for the sources.
-     - make perf and make perf_loaded, to be rerun when request stages
-       are added
+     - The control copies now read and write through a cluster register,
+       so their latency is 3. The churn figures were measured again on the
+       sources with the request trees: 108 cycles per route command in
+       make perf (102 before), 113 in make perf_loaded (106 before), and
+       153 on average with a worst single command of 3,316 cycles in
+       top_churn_worst (143 and 3,023 before), against the limit of 960.
+     - make perf, make perf_loaded (outside CI) and test-top_churn_worst,
+       which adds the /32 over 256 level-5 nodes and over 256 level-3
+       nodes to the churn trace
    * - T-5 (DR-26)
      - Every group and cluster enable is reset, so the synchronous reset
        has thousands of loads across the macro field. Distributed through
@@ -477,16 +491,24 @@ Findings
      - Partly fixed. The reset passes a registered tree of RESET_STAGES
        = 4 stages (gr_reset_tree) to every unit, every ready and valid of
        the block is low until the leaves have left reset, and the block
-       timing has no exception on the reset port. Within a unit a leaf
-       still drives every reset register of that unit, up to 308 cell
-       inputs in the route build at the small parameter set, so the rule
-       of about 32 loads holds inside the tree but not at its leaves.
-     - The top-level reset, init_time, ready_valid and register tests,
-       the route-ACL reset tests and make gates for the route build
+       timing has no exception on the reset port. Each unit takes one leaf
+       per group of at most 32 reset flip-flops, counted with Yosys on the
+       elaborated full-size route design and on the route-ACL units one by
+       one. Three leaves are above 32 (35 in gr_alloc, 33 in one buddy
+       copy, 38 in gr_aclupd). Where a block resets some registers and
+       only holds others, the leaf also reaches the hold logic of the
+       others, up to about 4,100 cell inputs, and the reset registers of
+       the tile groups were not counted.
+     - The top-level reset, init_time, ready_valid and register tests and
+       the route-ACL reset tests. make gates was not run after the leaves
+       were split.
    * - T-6 (DR-27)
      - At stride 2 with two levels every wrapper has one group and one
        cluster, so the cluster enables, stale requests in unloaded clusters
        and the cluster select are in no proof.
      - Low
-     - Not fixed, because there is no cluster level yet (T-1).
-     - None yet
+     - A random unit test checks each wrapper against a flat array model
+       of the same latencies at one tile per group and two groups per
+       cluster, with reads given as one copy and as one copy per cluster,
+       in the tile-model and flop builds.
+     - test-ram_tree

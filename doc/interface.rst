@@ -693,29 +693,37 @@ Table RAMs
 ----------
 
 Each table RAM takes its write and read latencies from its size, as
-``ram_1r1w_lat``, ``ram_pack_lat`` and ``ram_sp_lat`` in ``gr_ram_pkg`` work
-them out.
+``ram_1r1w_lat``, ``ram_pack_lat``, ``ram_sp_lat``, ``ram_1r1w_rd_lat``
+and ``ram_pack_rd_lat`` in ``gr_ram_pkg`` work them out.
 
 ==========================================  =============  ================
 RAM                                         Write latency  Read latency
 ==========================================  =============  ================
 Flops (an array of at most 4,096 bits)      1              1
 Flat array of at most 32 tiles              1              1
-Tree of tile groups (more than 32 tiles)    2              2, or 3 with a
+Tree of tile groups, two-port               3              2, or 3 with a
                                                            register in its
                                                            read tree
+Tree of tile groups, single-port            3              3
 ==========================================  =============  ================
 
-A register in a read tree delays reads only, and no RAM of the shipped
-build has one. Every copy of a table takes the largest write latency of its
-copies, so that all copies are written in the same cycle. A copy of 1 to
-32 tiles in a table of latency 2 is therefore a tree of one group. Without
-``GR_ASAP7_MACROS`` every RAM is built from flops and keeps the latencies
-of its tile mapping. The fixed lookup latency of 86 cycles, and the ACL
-bucket write latency of 2 that the rule engine's command times assume,
-follow from these values at full size. "Timing on ASAP7" gives the latency
-of every RAM (section "RAM latencies") and the structure of the trees
-(section "RAM tile trees").
+A two-port tree reads in 2 cycles when its read request reaches one
+cluster of at most 32 groups, or comes as one copy per cluster. Every lane
+read of the shipped build is of that kind. A register in a read tree
+delays reads only, and no RAM of the shipped build has one. In a tree a
+write presented in cycle t lands at the end of cycle t + 2, and a lane
+read presented in cycle u samples the array at the end of cycle u + 1,
+before a write that lands at the same edge. A lane read therefore returns
+the writes presented two or more cycles before it. Every copy of a table takes
+the largest write latency of its copies, so that all copies are written in
+the same cycle. A copy of 1 to 32 tiles in a table of latency 3 is
+therefore a tree of one group. Without ``GR_ASAP7_MACROS`` every RAM is
+built from flops and keeps the latencies of its tile mapping. The fixed
+lookup latency of 86 cycles, and the ACL bucket write and control read
+latencies of 3 that the rule engine's command times assume, follow from
+these values at full size. "Timing on ASAP7" gives the latency of every
+RAM (section "RAM latencies") and the structure of the trees (section
+"RAM tile trees").
 
 Registers
 ---------

@@ -520,7 +520,7 @@ The hold slack of +7.5 ps into the tile data pins is therefore not yet confirmed
 RAM latencies
 -------------
 
-A wrapper's write latency is the number of cycles from a write presented at its ports to the array update, counted so that a latency of 1 updates the array at the end of the presenting cycle. Its read latency is the number of cycles from a read presented to its data on ``rdata``. A wrapper of more than 32 tiles is a tree of tile groups and has a write latency of 2. Every copy of one table has the same write latency. The latencies below are those of the full-size build, worked out from the wrapper geometry in ``gr_pkg``.
+A wrapper's write latency is the number of cycles from a write presented at its ports to the array update, counted so that a latency of 1 updates the array at the end of the presenting cycle. Its read latency is the number of cycles from a read presented to its data on ``rdata``. A wrapper of more than 32 tiles is a tree of tile groups. It has a write latency of 3 (cluster register, group register, tile) and a lane read latency of 2, and a single-port tree has 3 for both, because its reads share the write pipe. Every copy of one table has the same write latency. The latencies below are those of the full-size build, worked out from the wrapper geometry in ``gr_pkg``.
 
 .. list-table::
    :header-rows: 1
@@ -533,18 +533,18 @@ A wrapper's write latency is the number of cycles from a write presented at its 
    * - Next-hop table, one copy per lane
      - ``gr_ram_1r1w``, 65,536 x 64
      - 512
-     - 2
+     - 3
      - 2
    * - ECMP buckets, one lane copy per lane
      - ``gr_ram_1r1w_pack``, 131,072 x 4 x 16
      - 1,024
-     - 2
+     - 3
      - 2
    * - ECMP buckets, control copy
      - ``gr_ram_sp``, eight banks of 65,536 x 16
      - 32 per bank
-     - 2 (that of the lane copies)
-     - 2
+     - 3 (that of the lane copies)
+     - 3
    * - Result queue, one per lane
      - ``gr_ram_1r1w``, 128 x 128
      - 2
@@ -563,13 +563,13 @@ A wrapper's write latency is the number of cycles from a write presented at its 
    * - ACL bucket tables, one lane copy per table, way and lane
      - ``gr_ram_1r1w``, 144 x 1,692
      - 54
-     - 2
+     - 3
      - 2
    * - ACL bucket tables, control copy per table and way
      - ``gr_ram_sp``, 144 x 1,692
      - 44
-     - 2 (that of the lane copies)
-     - 2
+     - 3 (that of the lane copies)
+     - 3
    * - ACL result delay ring
      - ``gr_ram_1r1w``, 68 x 76
      - 2
@@ -640,14 +640,24 @@ Level stage timing
 ------------------
 
 The RAM wrappers take their write and read latencies from their depth
-(section "RAM tile trees"): 1 cycle for a flop array or a flat array of at
-most 32 tiles, and 2 cycles for a tree of tile groups. The package turns
-them into one table per pool (``NODE_WR_LAT``, ``NODE_RD_LAT``,
-``RUN_WR_LAT``, ``RUN_RD_LAT``, ``NODE_CTL_RD_LAT`` and ``RUN_CTL_RD_LAT``).
-Every copy of a table has the table's write latency, so the lane and
-control copies are written in the same cycle. The control copies have no
-read tree register, so their read latency equals the write latency. At
-full size the read and write latencies of every copy are equal.
+(section "RAM tile trees"). A flop array or a flat array of at most 32
+tiles takes 1 cycle either way. A tree of tile groups takes 3 cycles to
+write, because every write passes a cluster register and a group
+register, and 2 cycles to read, because a lane read reaches the group
+registers either directly (one cluster) or as one copy per cluster. The
+single-port control copies send reads through the same pipe as writes, so
+they read in 3 cycles. The package turns these into one table per pool
+(``NODE_WR_LAT``, ``NODE_RD_LAT``, ``RUN_WR_LAT``, ``RUN_RD_LAT``,
+``NODE_CTL_RD_LAT`` and ``RUN_CTL_RD_LAT``). Every copy of a table has the
+table's write latency, so the lane and control copies are written in the
+same cycle, and a lane read of a tree samples its array one cycle before a
+write presented with it would land.
+
+A lane read that would reach more than 32 tile groups through one request
+is given as one copy per cluster (``node_read_copies`` and
+``run_read_copies`` in ``gr_pkg``). The level stage registers the operands
+of the run address once per copy, and the stage above it forms one copy of
+the next level's node request from its own copy of the run select.
 
 The level stage (section "Lookup at one level" of the trie format page)
 presents the node read of levels 1 and up one cycle ahead of the token and
@@ -663,116 +673,133 @@ registers. At full size this gives:
      - Node or root table, control copy (read, write)
      - Run pool, lane copies (read, write)
      - Run pool, control copies (read, write)
+     - Lane read copies (node, run)
      - Node pad registers
      - Stage cycles
    * - 0 (root table)
-     - 2, 2
-     - 2, 2
+     - 2, 3
+     - 3, 3
+     - 1, 1
      - 1, 1
      - 1, 1
      - 0
      - 5
    * - 1
-     - 2, 2
-     - 2, 2
-     - 2, 2
-     - 2, 2
+     - 2, 3
+     - 3, 3
+     - 2, 3
+     - 3, 3
+     - 1, 1
      - 0
      - 5
    * - 2
-     - 2, 2
-     - 2, 2
-     - 2, 2
-     - 2, 2
+     - 2, 3
+     - 3, 3
+     - 2, 3
+     - 3, 3
+     - 3, 8
      - 0
      - 5
    * - 3
-     - 2, 2
-     - 2, 2
+     - 2, 3
+     - 3, 3
      - 1, 1
      - 1, 1
+     - 6, 1
      - 1
      - 5
    * - 4
-     - 2, 2
-     - 2, 2
-     - 2, 2
-     - 2, 2
+     - 2, 3
+     - 3, 3
+     - 2, 3
+     - 3, 3
+     - 2, 1
      - 0
      - 5
    * - 5
-     - 2, 2
-     - 2, 2
-     - 2, 2
-     - 2, 2
+     - 2, 3
+     - 3, 3
+     - 2, 3
+     - 3, 3
+     - 4, 1
      - 0
      - 5
    * - 6
-     - 2, 2
-     - 2, 2
+     - 2, 3
+     - 3, 3
      - 1, 1
      - 1, 1
+     - 2, 1
      - 1
      - 5
    * - 7
-     - 2, 2
-     - 2, 2
+     - 2, 3
+     - 3, 3
+     - 1, 1
      - 1, 1
      - 1, 1
      - 1
      - 5
    * - 8
-     - 2, 2
-     - 2, 2
+     - 2, 3
+     - 3, 3
+     - 1, 1
      - 1, 1
      - 1, 1
      - 1
      - 5
    * - 9
-     - 2, 2
-     - 2, 2
+     - 2, 3
+     - 3, 3
+     - 1, 1
      - 1, 1
      - 1, 1
      - 1
      - 5
    * - 10
-     - 2, 2
-     - 2, 2
+     - 2, 3
+     - 3, 3
+     - 1, 1
      - 1, 1
      - 1, 1
      - 1
      - 5
    * - 11
-     - 2, 2
-     - 2, 2
+     - 2, 3
+     - 3, 3
+     - 1, 1
      - 1, 1
      - 1, 1
      - 1
      - 5
    * - 12
-     - 2, 2
-     - 2, 2
+     - 2, 3
+     - 3, 3
+     - 1, 1
      - 1, 1
      - 1, 1
      - 1
      - 5
    * - 13
-     - 2, 2
-     - 2, 2
+     - 2, 3
+     - 3, 3
+     - 1, 1
      - 1, 1
      - 1, 1
      - 1
      - 5
    * - 14
-     - 2, 2
-     - 2, 2
+     - 2, 3
+     - 3, 3
+     - 1, 1
      - 1, 1
      - 1, 1
      - 1
      - 5
    * - 15
-     - 2, 2
-     - 2, 2
+     - 2, 3
+     - 3, 3
+     - 1, 1
      - 1, 1
      - 1, 1
      - 1

@@ -39,11 +39,13 @@ tables of ACL rules, their update engine and per-rule counters.
   latency as IPv6.
 - VRF default routes in the root entry, read once with the level-0 node.
 - Every RAM sits behind a wrapper that builds a deep array as a tree of
-  tile groups, each with its own request registers, and returns its data
-  through a balanced AND-OR tree. The wrappers' read and write latencies
-  follow from their depth, and the level and resolve stages present their
-  reads one cycle early where a table has group registers, so the fixed
-  latency stays at 86 cycles.
+  tile groups, each with its own request registers, under cluster
+  registers of at most 32 groups each, and returns its data through a
+  balanced AND-OR tree. The wrappers' read and write latencies follow
+  from their depth. The level and resolve stages present their reads one
+  cycle early where a table has group registers, and the deep lane reads
+  come as one copy per cluster from replicated operand registers, so the
+  fixed latency stays at 86 cycles.
 - CRC-32 flow hash with a seed and a rotation register, 4,096 ECMP groups of
   128 buckets with member add, remove and replace that move only that
   member's buckets.
@@ -122,8 +124,8 @@ Each figure names the make target whose run printed it.
 |---|---|---|---|
 | Lookup rate, route build | Two per clock with no bubble over 200,000 mixed keys while commands run | 0 bubbles on either lane over 200,000 IPv4 and IPv6 keys while 500 churn commands run | `make perf` |
 | Lookup rate, route-ACL build | The same | 0 bubbles on either lane over 200,000 IPv4 and IPv6 keys while 500 route commands and 5,327 rule commands run, with a rule hit in 131,093 results | `make perf` (perf_acl) |
-| Fixed latency | 88 cycles or less, both lanes, families and builds | 86 cycles on both lanes and both families, in the route build and in the route-ACL build, with the RAM latencies of the tile-group wrappers, and in the route-ACL build on the tile models with the `GR_TREE_POOLS` depths | `make test` (top_lookup, top_acl_actions, top_acl_priority, tiles_lookup) |
-| Route command time | 960 cycles on average over /16 to /24 and /32 to /48 churn on a loaded table | 102 cycles over 500 churn commands on a 2,568-route table; 91 cycles over 177 route commands with rule commands between them on the tile models; 138.2 cycles over the rebuilder's own churn with the shipped allocator; 106 cycles over 2,000 churn commands, with 0 key bubbles on either lane, on the generated full-size table of 1,311,329 routes in 1,024 VRFs, loaded by backdoor into the pools and the allocator, with 935,098 checks and 0 failed; 143 cycles over the 500 churn commands of the 2,568-route table with 12 changes above 16 to 256 covered level-3 or level-5 nodes spread among them (worst single command 3,023 cycles, 0 key bubbles), and 153 cycles (worst 3,316) on the sources with the request trees | `make perf` (perf), `make test-tiles_churn`, `make test-build`, `make perf_loaded`, `make test` (top_churn_worst) |
+| Fixed latency | 88 cycles or less, both lanes, families and builds | 86 cycles on both lanes and both families, in the route build and in the route-ACL build, with the RAM latencies of the tile-group wrappers and their cluster registers, and 87 cycles in the route-ACL build on the tile models with the `GR_TREE_POOLS` depths, whose level-1 node read tree holds a register | `make test` (top_lookup, top_acl_actions, top_acl_priority, tiles_lookup) |
+| Route command time | 960 cycles on average over /16 to /24 and /32 to /48 churn on a loaded table | 108 cycles over 500 churn commands on a 2,568-route table (102 before the cluster registers); 91 cycles over 177 route commands with rule commands between them on the tile models; 138.2 cycles over the rebuilder's own churn with the shipped allocator; 113 cycles over 2,000 churn commands (106 before the cluster registers), with 0 key bubbles on either lane, on the generated full-size table of 1,311,329 routes in 1,024 VRFs, loaded by backdoor into the pools and the allocator, with 991,370 checks and 0 failed; 143 cycles over the 500 churn commands of the 2,568-route table with 12 changes above 16 to 256 covered level-3 or level-5 nodes spread among them (worst single command 3,023 cycles, 0 key bubbles), and 153 cycles (worst 3,316) on the sources with the request trees | `make perf` (perf), `make test-tiles_churn`, `make test-build`, `make perf_loaded`, `make test` (top_churn_worst) |
 | Recompression | Eight entries per cycle | A dense node of 256 entries is streamed in 32 cycles plus a fill of 4, whatever its run count. A /24 change into a node of 256 runs completes in 208 cycles, a /48 in 229 | `make test` (top_dense) |
 | Short prefix over a loaded VRF | Succeeds | A /3 added, replaced and deleted over an IPv6 VRF of 2,000 routes in 3,291 nodes in 34,070 cycles each, with lookups running; a /8 added over 1,024 /32 routes in 12,956 cycles and deleted in 12,951 | `make test` (top_cover_v6), `make test-build` |
 | Run memory | Generated full-size table at 85% of 56 Mbit or less per lane copy | 77.3% with a head and a tail block per dense node (102.9% with one block per node), and the table fits the package's pool depths at every level | `make encoding` |
@@ -210,25 +212,40 @@ Each figure names the make target whose run printed it.
   tile group (one row of 27 tiles) misses hold by 2.0 ps at BC inside its
   own shape, from its write data register straight into a tile data pin,
   as found in the latest `make synth UNIT=gr_acl` run.
-- The request side of each RAM wrapper is not yet a tree. One input
-  register, or the user's own register, still drives the request of every
-  tile group of a wrapper, up to 522 group inputs for the run write enable
-  of one level-3 bank at full size, and there is no cluster level. Counted
-  with one cluster register level per 32 groups, the latency functions
-  give a full-size fixed latency of 90 cycles in both builds, over the
-  limit of 88, so the cluster level waits for the replicated address
-  operands of the level stages (doc/design_review.rst, T-1 and T-3 to
-  T-6).
-- The reset now passes a registered tree of RESET_STAGES (four) stages,
-  every ready and valid of the block stays low until its last stage has
-  left reset, and the block timing has no false path on the `rst` port.
-  The leaves of the tree do not yet meet the rule of about 32 loads: each
-  leaf still reaches every control register of its unit, 308 inputs for
-  the leaf of gr_cmd and 289 for that of gr_alloc in the route build at the
-  proof parameter set (the netlist of `make gates UNIT=gr_fib_formal`).
-  Replicating the leaves per unit is not done, and no full-size synthesis
-  has been run with the tree. The gate-level test of the route-ACL build
-  has not been run with the tree.
+- The request side of every RAM wrapper is a tree of cluster registers,
+  group registers and tiles, and the lane reads of levels 2 to 6 are
+  given as one copy per cluster, so the fixed latency stays at 86 cycles.
+  Two parts of the fan-out rule are not met. The load enable of a cluster
+  write register drives the whole register (up to about 300 flip-flops for
+  a node word), because copies of it per 32 bits were merged back into one
+  net by Yosys despite keep attributes, and the packed write mask of a
+  group is one flip-flop per bank that drives every tile row of the group.
+  No full-size synthesis has been run with the trees (`make synth
+  UNIT=gr_levels` and `UNIT=gr_nhop`), so there is no timing figure and no
+  load count read from a netlist. The writes of the engines pass no
+  pipeline stage for distance, because no placement of the pools exists
+  to size one.
+- The tile-model testbench has no cluster level. Every tree of its
+  geometry fits in one cluster, and a smaller cluster size would put a
+  cluster register in the single-copy lane reads of the next-hop and ECMP
+  bucket tables, which the resolve stage has no cycle for. The cluster
+  level is checked by `make test-ram_tree` at one tile per group and two
+  groups per cluster, and by the copy assertions of the full-size
+  top-level tests. The tile-model build has a fixed latency of 87 cycles,
+  because the register inside its level-1 node read tree now follows a
+  write latency of 3.
+- The reset passes a registered tree of RESET_STAGES (four) stages, every
+  ready and valid of the block stays low until its last stage has left
+  reset, and the block timing has no false path on the `rst` port. Each
+  unit takes one leaf per group of at most 32 reset flip-flops, counted
+  with Yosys on the elaborated full-size route design, except three
+  leaves of 33 to 38 (in gr_alloc and gr_aclupd). Where a block resets
+  some registers and only holds others, a leaf also reaches the hold logic
+  of the others (up to about 4,100 cell inputs), and the reset registers
+  inside the tile groups were not counted. The route-ACL units were
+  counted one at a time, not as one design. `make gates` has not been run
+  since the leaves were split, and the gate-level test of the route-ACL
+  build has not been run with the tree.
 - The stash compares do not yet meet the rule of about 32 loads. The
   snapshot key of each lane reaches the compares of all 512 stash entries,
   and the write enable of an entry reaches all 423 of its flip-flops. The
@@ -252,16 +269,18 @@ Each figure names the make target whose run printed it.
   UNIT=gr_run_pool`) builds its banks at the latencies that gr_pool
   derives (2 for the level-2 pool), with the tile tree, but it has only
   been elaborated at them, so it has no timing figure.
-- The tile-group registers load only on a hit, so that synthesis keeps one
-  copy per group, and they cost area: about 3,500 write-data registers for
-  a lane copy of the level-8 node pool, and about 56,000 for one of the
-  level-3 node pool.
+- The request registers of the trees cost area. The read registers of a
+  group load only on a hit, and its write registers load in every cycle
+  from their cluster register, so that synthesis keeps one copy per group:
+  about 3,500 write-data registers for a lane copy of the level-8 node
+  pool, and about 56,000 for one of the level-3 node pool, with one
+  cluster register of the same width for every 32 groups.
 - The rebuilder waits for each control read by its level's latency and
   holds every publish and completion until its earlier writes have reached
   their arrays, so its own churn test (`make test-build`) averaged
   160.0 cycles per command (128.5 before, and the requirement is 960).
   The prefetched node free lists brought it to 138.2. On the loaded table
-  (`make perf_loaded`) the figure rose from 99 to 106 cycles per command.
+  (`make perf_loaded`) the figure rose from 99 to 106 cycles per command, and to 113 with the cluster registers of the request trees.
 - `make pnr` has one routed result (gr_cmd_decode, met). That layout and
   the synthesis figure of gr_cmd_decode are of the decoder before its two
   latest changes: an error found before the last beat of a frame now
