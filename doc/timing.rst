@@ -1001,11 +1001,17 @@ A run resumes from its last finished stage, but a source file or a file in ``syn
 Results
 ~~~~~~~
 
-Only one run has ended so far. It was made on a copy of the sources by the flow call of ``make pnr UNIT=gr_cmd_decode`` with 2 threads, before ``syn/layout.tcl`` was added, so its final report step (``do-6_report``) was run again with the current ``syn/config.mk``. ``python3 syn/pnr_summary.py build/pnr/main gr_cmd_decode`` then printed::
+Two runs have ended. The route build at the small parameter set was laid out by ``make pnr UNIT=gr_fib_formal PNR_CORES=3`` on a copy of the sources from before the request trees, the split reset leaves and the per-table ACL stash. It printed::
+
+   pnr gr_fib_formal: cells 46048 macros 26 area 13223.4 um2 die 31511.2 um2 nets 46253/46253 routed drc 0 setup WC +54.6 setup BC +597.1 hold WC +62.6 hold BC +23.5 ps ports 543/543 min+max, met
+
+The whole flow took 3 h 7 min, of which detailed routing took 2 h 54 min at a peak of 16.8 GB on a machine shared with test builds. Clock tree synthesis inserted 5,874 hold buffers. The detailed router needed 28 iterations: 10,603 violations after the first, 1,852, 1,331 and 38 after the next three, and then between 5 and 2 until the last, which ended with 0. A first attempt of the same run with 5 threads was ended by the out-of-memory killer at 16.1 GB, 10 minutes into the first iteration. These sources have the reset tree, which the earlier runs (setup +0.3 ps after global route) did not have.
+
+The other run was made on a copy of the sources by the flow call of ``make pnr UNIT=gr_cmd_decode`` with 2 threads, before ``syn/layout.tcl`` was added, so its final report step (``do-6_report``) was run again with the current ``syn/config.mk``. ``python3 syn/pnr_summary.py build/pnr/main gr_cmd_decode`` then printed::
 
    pnr gr_cmd_decode: cells 4527 macros 0 area 488.8 um2 die 1109.6 um2 nets 4641/4641 routed drc 0 setup WC +415.2 setup BC +761.5 hold WC +25.2 hold BC +26.5 ps ports 919/919 min+max, met
 
-The detailed router took four iterations (971, 159, 69 and 0 violations). For the other runs the summary script prints ``FAILED, missing .../6_layout.rpt``, because none of them has reached the final report. Their state is as follows. Every run used 2 threads, except the third detailed route of gr_fib_formal, whose thread count was not recorded, on a machine that was shared with other test builds.
+The detailed router took four iterations (971, 159, 69 and 0 violations). For the other runs the summary script prints ``FAILED, missing .../6_layout.rpt``, because none of them has reached the final report. Their state is as follows. Every run used 2 threads on a machine that was shared with other test builds.
 
 .. list-table::
    :header-rows: 1
@@ -1013,9 +1019,6 @@ The detailed router took four iterations (971, 159, 69 and 0 violations). For th
    * - Run
      - Cells after synthesis
      - State
-   * - gr_fib_formal
-     - 35,482, 26 macros
-     - After global route: 55,018 standard cells with tap cells and the 1,948 hold buffers of the repair after clock tree synthesis, setup +0.3 ps at the worst corner and hold +20.4 ps. The first two detailed routes were ended by the out-of-memory killer, at 7.6 GB after 16 minutes and at 7.7 GB after 28 minutes, both in the first of the router's iterations, while other test builds filled the rest of the machine's 23 GB. A third ``make pnr`` run also reached detailed routing, and the figures after global route above are the best of the three. It was still in the router at 14 GB when it was last seen, and it left no routed result. Where and how it ended was not recorded. The detailed route of this design therefore needs at least 14 GB
    * - gr_nhop_lane
      - 7,701
      - The first run stopped in pin placement: at 40% utilization the die edge holds 1,940 of its 4,584 pins. With ``CORE_UTILIZATION = 6`` it reached detailed routing (setup +0.5 ps and hold +21.9 ps after global route, 116 hold buffers), where it was stopped at 5.4 GB to leave memory for gr_fib_formal. A third run (``make pnr UNIT=gr_nhop_lane PNR_CORES=2`` on a copy of the sources) gave setup +822.8 ps at WC and hold +20.4 ps at BC after global route, and was stopped after 38 minutes in the first detailed-route iteration, at 80% of it with 2,248 violations and 7.5 GB, to leave the machine to the test run
@@ -1051,7 +1054,7 @@ The later runs of gr_lkfe were made with ``make pnr UNIT=gr_lkfe PNR_CORES=2``, 
      - Setup +205.0 ps, hold +37.0 ps
      - Stopped after about an hour of detailed routing, at 60% of the second iteration with 1,147 violations (the first iteration ended with 2,110), so no routed figures exist
 
-The hold failures of gr_lkfe came from the port constraints rather than from the logic. With the ideal port clock every register that takes an input port directly needs the clock tree's insertion delay in hold buffers, and in gr_lkfe that is every key bit. The virtual clock of section "Port constraints" takes most of them away. In gr_fib_formal the hold buffers on ``rst`` also lie on the path from ``rst`` to ``s_axil_arready``, an input-to-output path that has 1,042 ps between the two 30% budgets, and that path sets the +0.3 ps. No ``PORT_CLOCK_LATENCY`` has been set for gr_fib_formal yet.
+The hold failures of gr_lkfe came from the port constraints rather than from the logic. With the ideal port clock every register that takes an input port directly needs the clock tree's insertion delay in hold buffers, and in gr_lkfe that is every key bit. The virtual clock of section "Port constraints" takes most of them away. In the earlier runs of gr_fib_formal, before the reset tree, the hold buffers on ``rst`` also lay on the path from ``rst`` to ``s_axil_arready``, an input-to-output path with 1,042 ps between the two 30% budgets, and that path set the +0.3 ps. The routed run with the reset tree meets setup at WC by +54.6 ps. No ``PORT_CLOCK_LATENCY`` is set for gr_fib_formal.
 
 The following are not laid out.
 
