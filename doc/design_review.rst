@@ -494,7 +494,7 @@ Findings
        timing has no exception on the reset port. Each unit takes one leaf
        per group of at most 32 reset flip-flops, counted with Yosys on the
        elaborated full-size route design and on the route-ACL units one by
-       one. Three leaves are above 32 (35 in gr_alloc, 33 in one buddy
+       one, before the wrapper cluster registers were added. Three leaves are above 32 (35 in gr_alloc, 33 in one buddy
        copy, 38 in gr_aclupd). Where a block resets some registers and
        only holds others, the leaf also reaches the hold logic of the
        others, up to about 4,100 cell inputs, and the reset registers of

@@ -238,7 +238,8 @@ Each figure names the make target whose run printed it.
   ready and valid of the block stays low until its last stage has left
   reset, and the block timing has no false path on the `rst` port. Each
   unit takes one leaf per group of at most 32 reset flip-flops, counted
-  with Yosys on the elaborated full-size route design, except three
+  with Yosys on the elaborated full-size route design before the wrapper
+  cluster registers were added, except three
   leaves of 33 to 38 (in gr_alloc and gr_aclupd). Where a block resets
   some registers and only holds others, a leaf also reaches the hold logic
   of the others (up to about 4,100 cell inputs), and the reset registers
