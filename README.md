@@ -138,7 +138,7 @@ Each figure names the make target whose run printed it.
 | Layout | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 384 MHz, minimum and maximum delays on every port; the whole block at a reduced size, the units below 40,000 cells at full size | The route build at the small parameter set met, on a copy of the sources from before the request trees, the reset leaves and the per-table ACL stash: 46,048 cells and 26 macros, 46,253 of 46,253 nets routed, 0 DRC, setup +54.6 ps (WC) and +597.1 ps (BC), hold +62.6 ps (WC) and +23.5 ps (BC), 543 of 543 ports with both delays. gr_cmd_decode met on a copy of its sources from before its two latest changes (see Known issues): 4,641 of 4,641 nets routed, 0 DRC, setup +415.2 ps (WC), hold +25.2 ps (WC) and +26.5 ps (BC), 919 of 919 ports with both delays. gr_nhop_lane (best after global route: setup +822.8 ps, hold +20.4 ps) and gr_lkfe (best after global route with the port clock latency: setup +205.0 ps, hold +37.0 ps) were stopped in detailed routing, gr_acl_table (after clock tree synthesis: setup +9.1 ps, hold +20.0 ps, with 48,655 hold buffers) was stopped in global route, gr_cmd was not started, and the route-ACL build at the small parameter set (96,441 cells) is not laid out. See doc/timing.rst | `make pnr` (its flow call, on a copy of the sources) |
 | Gate-level test | The synthesized netlist passes one top-level test and, from X in Icarus, leaves reset with every control output known | At the small parameter set the route build passes 7,543 checks with 0 errors on a netlist synthesized from the current sources. The route-ACL build passed 11,480 checks with 0 errors on the sources before the reset tree and has not been run since. Every control output is known from the first cycle after reset, no port takes a transfer in cycles 0 to 3 after reset, ID is read in cycle 4, and lookups on both lanes are checked after next-hop and route commands, through ECMP groups after member adds, a member remove, a member replace, bucket writes and new hash settings, after route deletes, across 300 cycles of refused results on one lane, after a reset in the middle of traffic and after a reset with a register write and read waiting for their responses. In the route-ACL build rules of every action are checked through tuple, insert, commit, discard, delete and counter commands, and inserts and a delete are refused with stage full and table full. Failing commands are checked against their codes, ERR_LOG, ERR_COUNT, IRQ_STATUS and `irq`. Pool full and group full are not reached. The route-build count is from `make gates UNIT=gr_fib_formal` on the current sources and testbench | `make gates` |
 | CI run time | 30 minutes on eight cores, 100 minutes on two, passing | 1,651 s on eight cores with nothing else running (123 of 123 steps passed, 1,656 s for the whole `.ci/run`); 5,508 s (91.8 min) on two cores with `taskset -c 0,1` (123 of 123 steps passed, 5,512 s for the whole `.ci/run`), both with 2.7 GB left in the build folder | `bash .ci/run` (`make ci`), clean clone, empty HOME |
-| Code coverage | 90% of lines and branches | Merged over the route, route-ACL, small-pool and tile-model builds and the RAM unit test: 99.3% of lines (1,889 of 1,903) and 99.4% of branches (969 of 975) after the listed exclusions, every cover point of both builds hit, every test passed. The shared folders, which the gate also holds at 90%, have rtl/pkg 100% of lines and branches and rtl/prim 93.9% of lines and 100% of branches. Every unit folder is at 90% or more | `make coverage` (in `make ci`) |
+| Code coverage | 90% of lines and branches | Merged over the route, route-ACL, small-pool and tile-model builds and the RAM unit test: 99.2% of lines (1,969 of 1,985) and 99.5% of branches (1,032 of 1,037) after the listed exclusions, every cover point of both builds hit, every test passed. The shared folders, which the gate also holds at 90%, have rtl/pkg 100% of lines and branches and rtl/prim 93.5% of lines and 100% of branches. Every unit folder is at 90% or more | `make coverage` (in `make ci`) |
 
 ## Known issues
 
@@ -324,14 +324,16 @@ Each figure names the make target whose run printed it.
   64-bit tile), so the full-size route build maps to 63,800
   fakeregfile_128x64 tiles (87,544 unpacked) and 3,347 fakeram7_2048x39
   tiles, counted from the wrapper geometry.
-- The RAM wrappers have six mutation rows (M48 to M53), which
-  `make mutants-ram` runs through both builds of the RAM test. Five were
-  killed by the 38 cases that the test had when they were drawn. M52, a
-  middle group of packed banks that drops its first row, survived them,
-  and the added case `five` kills it. gr_fifo.sv and gr_skid.sv in
-  rtl/prim have six rows of their own (M54 to M59), which
-  `make mutants-prim` runs through their unit test (`make test-prim`),
-  and all six were killed.
+- The RAM wrappers have mutation rows M48 to M53 and M60 to M64, which
+  `make mutants-ram` runs through both builds of the RAM test. Four of the
+  first six (M48, M49, M52, M53) are gone, because the cluster level
+  replaced their lines, and M60 is gone because it does not build. M50,
+  M51, M61, M63 and M64 are killed. M62, a read flag of a packed wrapper
+  that is set instead of cleared by reset, is waived, because it differs
+  only in the first cycle after reset and its stale read returns before
+  any read presented after reset. gr_fifo.sv and gr_skid.sv in rtl/prim have
+  six rows of their own (M54 to M59), which `make mutants-prim` runs
+  through their unit test (`make test-prim`), and all six were killed.
 - `make ci` meets its time aims with little margin on two cores: 5,508 s of the 6,000 s aim
   (10,949 CPU seconds in its steps), so a few minutes of added tests or a slower machine
   take it over. The largest items are the tile-model and route-ACL testbench builds, the
