@@ -334,10 +334,13 @@ Each figure names the make target whose run printed it.
   any read presented after reset. gr_fifo.sv and gr_skid.sv in rtl/prim have
   six rows of their own (M54 to M59), which `make mutants-prim` runs
   through their unit test (`make test-prim`), and all six were killed.
-- `make ci` meets its time aims with little margin on two cores: 5,508 s of the 6,000 s aim
+- `make ci` met its time aims with little margin on two cores, on the sources before the request trees: 5,508 s of the 6,000 s aim
   (10,949 CPU seconds in its steps), so a few minutes of added tests or a slower machine
   take it over. The largest items are the tile-model and route-ACL testbench builds, the
   three rebuilder testbench builds and the rebuilder and allocator mutants. The same step
   takes about a fifth more CPU time on eight busy cores than on two (12,534 CPU seconds in
   the eight-core run). doc/test_plan.rst ("Run times") gives the time of every step of both
   runs.
+  On the current sources, with test-ram_tree and test-top_churn_worst added, the eight-core
+  clean-clone run took 1,424 s (125 of 125 steps passed). The two-core time was not measured
+  again, and the margin may be gone.
