@@ -641,7 +641,11 @@ Level stage timing
 
 The RAM wrappers take their write and read latencies from their depth
 (section "RAM tile trees"). A flop array or a flat array of at most 32
-tiles takes 1 cycle either way. A tree of tile groups takes 3 cycles to
+tiles takes 1 cycle either way, except a flat array of packed banks with
+more than one tile row, which takes 2 cycles to write. Its write mask
+repeats each bank's enable over the bank's bits, so one enable would reach
+every tile row. The array therefore registers the enables once per tile
+row, and each copy reaches the mask bits of one tile. A tree of tile groups takes 3 cycles to
 write, because every write passes a cluster register and a group
 register, and 2 cycles to read, because a lane read reaches the group
 registers either directly (one cluster) or as one copy per cluster. The
@@ -679,8 +683,8 @@ registers. At full size this gives:
    * - 0 (root table)
      - 2, 3
      - 3, 3
-     - 1, 1
-     - 1, 1
+     - 1, 2
+     - 2, 2
      - 1, 1
      - 0
      - 5
@@ -703,8 +707,8 @@ registers. At full size this gives:
    * - 3
      - 2, 3
      - 3, 3
-     - 1, 1
-     - 1, 1
+     - 1, 2
+     - 2, 2
      - 6, 1
      - 1
      - 5
@@ -727,80 +731,80 @@ registers. At full size this gives:
    * - 6
      - 2, 3
      - 3, 3
-     - 1, 1
-     - 1, 1
+     - 1, 2
+     - 2, 2
      - 2, 1
      - 1
      - 5
    * - 7
      - 2, 3
      - 3, 3
-     - 1, 1
-     - 1, 1
+     - 1, 2
+     - 2, 2
      - 1, 1
      - 1
      - 5
    * - 8
      - 2, 3
      - 3, 3
-     - 1, 1
-     - 1, 1
+     - 1, 2
+     - 2, 2
      - 1, 1
      - 1
      - 5
    * - 9
      - 2, 3
      - 3, 3
-     - 1, 1
-     - 1, 1
+     - 1, 2
+     - 2, 2
      - 1, 1
      - 1
      - 5
    * - 10
      - 2, 3
      - 3, 3
-     - 1, 1
-     - 1, 1
+     - 1, 2
+     - 2, 2
      - 1, 1
      - 1
      - 5
    * - 11
      - 2, 3
      - 3, 3
-     - 1, 1
-     - 1, 1
+     - 1, 2
+     - 2, 2
      - 1, 1
      - 1
      - 5
    * - 12
      - 2, 3
      - 3, 3
-     - 1, 1
-     - 1, 1
+     - 1, 2
+     - 2, 2
      - 1, 1
      - 1
      - 5
    * - 13
      - 2, 3
      - 3, 3
-     - 1, 1
-     - 1, 1
+     - 1, 2
+     - 2, 2
      - 1, 1
      - 1
      - 5
    * - 14
      - 2, 3
      - 3, 3
-     - 1, 1
-     - 1, 1
+     - 1, 2
+     - 2, 2
      - 1, 1
      - 1
      - 5
    * - 15
      - 2, 3
      - 3, 3
-     - 1, 1
-     - 1, 1
+     - 1, 2
+     - 2, 2
      - 1, 1
      - 1
      - 5

@@ -158,9 +158,18 @@ package gr_ram_pkg;
     return ram_wr_lat_of_shape(ram_1r1w_cols(width, depth), ram_1r1w_rows(width, depth));
   endfunction
 
+  // A packed array of one group registers its bank enables once per tile
+  // row, because each enable reaches the write mask bits of its bank.
   function automatic int unsigned ram_pack_lat(input int unsigned width, input int unsigned depth,
                                                input int unsigned banks);
-    return ram_wr_lat_of_shape(ram_pack_cols(width, depth, banks), ram_pack_rows(width, depth));
+    int unsigned cols;
+    int unsigned rows;
+    cols = ram_pack_cols(width, depth, banks);
+    rows = ram_pack_rows(width, depth);
+    if (ram_pack_shared(width, depth) && (rows > 1) && !ram_is_tree(ram_group_tiles(cols, rows), ram_groups(cols, rows))) begin
+      return 2;
+    end
+    return ram_wr_lat_of_shape(cols, rows);
   endfunction
 
   function automatic int unsigned ram_sp_lat(input int unsigned width, input int unsigned depth);

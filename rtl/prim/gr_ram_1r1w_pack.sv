@@ -81,12 +81,14 @@ module gr_ram_1r1w_pack
     logic [     SLOTS-1:0][    WIDTH-1:0] slot_wdata;
     logic [AW+TILE_AW-1:0]                waddr_wide;
     logic [     ROW_W-1:0]                write_row;
+    logic [     BANKS-1:0]                last_we_in;
 
     // Register the writes on their way to the tiles
     if (WR_STAGES == 0) begin : g_wr_direct
       assign array_we    = we;
       assign array_waddr = waddr;
       assign array_wdata = wdata;
+      assign last_we_in  = we;
     end else begin : g_wr_stage
       logic [WR_STAGES-1:0][BANKS-1:0]            we_q;
       logic [WR_STAGES-1:0][   AW-1:0]            waddr_q;
@@ -115,6 +117,7 @@ module gr_ram_1r1w_pack
       assign array_we    = we_q[WR_STAGES-1];
       assign array_waddr = waddr_q[WR_STAGES-1];
       assign array_wdata = wdata_q[WR_STAGES-1];
+      assign last_we_in  = (WR_STAGES > 1) ? we_q[WR_STAGES-2] : we;
     end
 
     // Register each read copy on its way to the tiles
@@ -168,6 +171,13 @@ module gr_ram_1r1w_pack
     end
 
     if (USE_TREE) begin : g_tree
+      // Only a flat array copies the last enable stage per row
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic unused_last_we;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign unused_last_we = ^last_we_in;
+
       localparam int unsigned GROUP_ROWS = ram_group_rows(COLS, ROWS);
       localparam int unsigned TILE_GROUPS = ram_groups(COLS, ROWS);
       localparam bit TREE_REG = OUT_STAGES > 0;
@@ -359,24 +369,64 @@ module gr_ram_1r1w_pack
         end
       end
 
+      // The rows build their own masks from their own enable copies
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic unused_shared_we;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign unused_shared_we = ^{tile_wmask, col_we, last_we_in};
+
       for (genvar row = 0; row < ROWS; row++) begin : g_row
-        logic row_re;
-        logic row_write;
+        logic                                 row_re;
+        logic                                 row_write;
+        logic [SLOTS-1:0]                     row_we;
+        logic [ COLS-1:0]                     row_col_we;
+        logic [ COLS-1:0][RF_TILE_W-1:0]      row_wmask;
 
         assign row_re    = array_re[0] && (read_row == ROW_W'(row));
         assign row_write = write_row == ROW_W'(row);
 
+        // Give each tile row its own copy of the last bank enable stage
+        // An enable is repeated over its bank's bits of the write mask, so a
+        // shared register would reach WIDTH mask pins in every row. The
+        // attribute keeps synthesis from merging the copies.
+        if (WR_STAGES == 0) begin : g_we_shared
+          assign row_we = slot_we;
+        end else begin : g_we_copy
+          logic [BANKS-1:0] row_we_q;
+
+          (* keep *)
+          always_ff @(posedge clk) begin
+            if (rst) begin
+              row_we_q <= '0;
+            end else begin
+              row_we_q <= last_we_in;
+            end
+          end
+
+          assign row_we = SLOTS'(row_we_q);
+        end
+
         for (genvar col = 0; col < COLS; col++) begin : g_col
+          always_comb begin
+            row_wmask[col] = '0;
+            for (int slot = 0; slot < PER_TILE; slot++) begin
+              row_wmask[col][slot*WIDTH+:WIDTH] = {WIDTH{row_we[col*PER_TILE+slot]}};
+            end
+          end
+
+          assign row_col_we[col] = |row_we[col*PER_TILE+:PER_TILE];
+
           fakeregfile_128x64 u_tile (
               .rclk     (clk),
               .wclk     (clk),
               .rdata_out(tile_rdata[row][col]),
-              .wen_in   (row_write && col_we[col]),
+              .wen_in   (row_write && row_col_we[col]),
               .ren_in   (row_re),
               .raddr_in (raddr_wide[TILE_AW-1:0]),
               .waddr_in (waddr_wide[TILE_AW-1:0]),
               .wdata_in (tile_wdata[col]),
-              .wmask_in (tile_wmask[col])
+              .wmask_in (row_wmask[col])
           );
         end
       end
