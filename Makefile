@@ -641,7 +641,9 @@ FORMAL_JOBS := gr_order:lane0 gr_order:lane1 gr_order:cover gr_credit:lane0 \
 	gr_credit:lane1 gr_credit:ready gr_epoch: gr_alloc:prove gr_alloc:cover \
 	gr_alloc_node:prove gr_alloc_node:cover gr_overlap:prove gr_overlap:cover \
 	gr_cuckoo:prove gr_cuckoo:moves gr_cuckoo:cover \
-	gr_walk_addr:level0 gr_walk_addr:level1 gr_walk_addr:cover
+	gr_walk_addr:level0 gr_walk_addr:level1 gr_walk_addr:cover \
+	gr_ram_tree:one_copy gr_ram_tree:per_cluster gr_ram_tree:one_copy_late \
+	gr_ram_tree:per_cluster_late gr_ram_tree:cover
 
 # Time limit of each proof
 # The limit is set for make ci on two cores, where a proof can get as little
