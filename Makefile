@@ -643,7 +643,9 @@ FORMAL_JOBS := gr_order:lane0 gr_order:lane1 gr_order:cover gr_credit:lane0 \
 	gr_cuckoo:prove gr_cuckoo:moves gr_cuckoo:cover \
 	gr_walk_addr:level0 gr_walk_addr:level1 gr_walk_addr:cover \
 	gr_ram_tree:one_copy gr_ram_tree:per_cluster gr_ram_tree:one_copy_late \
-	gr_ram_tree:per_cluster_late gr_ram_tree:cover
+	gr_ram_tree:per_cluster_late gr_ram_tree:cover gr_ram_tree:pack_one_copy \
+	gr_ram_tree:pack_per_cluster gr_ram_tree:pack_one_copy_late gr_ram_tree:pack_per_cluster_late \
+	gr_ram_tree:pack_cover gr_ram_tree:sp gr_ram_tree:sp_late gr_ram_tree:sp_cover
 
 # Time limit of each proof
 # The limit is set for make ci on two cores, where a proof can get as little

@@ -507,13 +507,12 @@ Findings
        cluster, so the cluster enables, stale requests in unloaded clusters
        and the cluster select are in no proof.
      - Low
-     - A k-induction proof checks a gr_ram_1r1w of 512 x 16 in its tile
-       build, at one tile per group and two groups per cluster (two
-       clusters of two groups), against a flat array of the same
-       latencies at a watched address. Reads come as one copy and as one
-       copy per cluster, at the natural latencies and at a write latency of
-       4 with a read latency of 6. A random unit test checks every wrapper
-       against a flat array model at the same tree settings, with the
-       same read copies, in the tile-model and flop builds.
-     - formal-gr_ram_tree (one_copy, per_cluster, one_copy_late,
-       per_cluster_late and cover) and test-ram_tree
+     - A k-induction proof checks gr_ram_1r1w, gr_ram_1r1w_pack and
+       gr_ram_sp in their tile builds, at one tile per group and two
+       groups per cluster (two clusters of two groups), against a flat
+       array of the same latencies at a watched address. Reads come as
+       one copy and as one copy per cluster, at the natural latencies and
+       at a write latency of 4 with a read latency of 6. A random unit
+       test checks every wrapper against a flat array model at the same
+       tree settings, in the tile-model and flop builds.
+     - formal-gr_ram_tree (every task) and test-ram_tree

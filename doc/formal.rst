@@ -41,34 +41,42 @@ example::
 This runs ``sby -f -d build/formal/gr_order.lane0 formal/gr_order.sby
 lane0`` under the same limit.
 
-=================  ================  ====================================  =============================  =================  ======================
-File               Task              Checks                                Engine and depth               Result             Time in ``make ci``
-=================  ================  ====================================  =============================  =================  ======================
-gr_order.sby       lane0             Order, loss, duplication, latency     smtbmc yices, k-induction 6    PASS, unbounded    16 s
-gr_order.sby       lane1             As lane0, on lane 1                   smtbmc yices, k-induction 6    PASS, unbounded    14 s
-gr_order.sby       cover             Watched key returns through the RAM   smtbmc yices, cover 32         PASS               2 s
-gr_credit.sby      lane0             Queue bounds and credit balance       smtbmc yices, k-induction 6    PASS, unbounded    1 s
-gr_credit.sby      lane1             As lane0, on lane 1                   smtbmc yices, k-induction 6    PASS, unbounded    1 s
-gr_credit.sby      ready             Key ready only with intake room       smtbmc yices, k-induction 6    PASS, unbounded    1 s
-gr_epoch.sby       (none)            Epoch counters match the tags         smtbmc yices, k-induction 6    PASS, unbounded    12 s
-gr_alloc.sby       prove             Publish rule and block ownership      smtbmc bitwuzla, BMC 34        PASS, 34 cycles    316 s
-gr_alloc.sby       cover             Block reclaimed and handed out again  smtbmc yices, cover 40         PASS               32 s
-gr_alloc_node.sby  prove             Free list grants, counts and waits    smtbmc bitwuzla, BMC 36        PASS, 36 cycles    105 s
-gr_alloc_node.sby  cover             Node granted back through the RAM     smtbmc yices, cover 40         PASS               9 s
-gr_overlap.sby     prove             Old or new longest match              smtbmc yices, BMC 32           PASS, 32 cycles    21 s
-gr_overlap.sby     cover             Both answers seen across the write    smtbmc yices, cover 32         PASS               28 s
-gr_cuckoo.sby      prove             Rules stay reachable, from reset      smtbmc yices, BMC 20           PASS, 20 cycles    36 s
-gr_cuckoo.sby      moves             As prove, through a cuckoo insert     smtbmc yices, BMC 160          PASS, 160 cycles   48 s
-gr_cuckoo.sby      cover             Committed rule moved                  smtbmc yices, cover 150        PASS               125 s
-gr_walk_addr.sby   level0            Level stage tokens at level 0         smtbmc yices, k-induction 8    PASS, unbounded    2 s
-gr_walk_addr.sby   level1            As level0, at level 1                 smtbmc yices, k-induction 8    PASS, unbounded    1 s
-gr_walk_addr.sby   cover             Head, tail and sparse reads           smtbmc yices, cover 12         PASS               1 s
-gr_ram_tree.sby    one_copy          RAM tree reads against a flat array   smtbmc yices, k-induction 10   PASS, unbounded    6 s
-gr_ram_tree.sby    per_cluster       As one_copy, one copy per cluster     smtbmc yices, k-induction 10   PASS, unbounded    5 s
-gr_ram_tree.sby    one_copy_late     As one_copy, write 4 and read 6       smtbmc yices, k-induction 10   PASS, unbounded    10 s
-gr_ram_tree.sby    per_cluster_late  As per_cluster, write 4 and read 6    smtbmc yices, k-induction 10   PASS, unbounded    10 s
-gr_ram_tree.sby    cover             Checked reads in both clusters        smtbmc yices, cover 16         PASS               2 s
-=================  ================  ====================================  =============================  =================  ======================
+=================  =====================  ====================================  =============================  =================  ======================
+File               Task                   Checks                                Engine and depth               Result             Time in ``make ci``
+=================  =====================  ====================================  =============================  =================  ======================
+gr_order.sby       lane0                  Order, loss, duplication, latency     smtbmc yices, k-induction 6    PASS, unbounded    16 s
+gr_order.sby       lane1                  As lane0, on lane 1                   smtbmc yices, k-induction 6    PASS, unbounded    14 s
+gr_order.sby       cover                  Watched key returns through the RAM   smtbmc yices, cover 32         PASS               2 s
+gr_credit.sby      lane0                  Queue bounds and credit balance       smtbmc yices, k-induction 6    PASS, unbounded    1 s
+gr_credit.sby      lane1                  As lane0, on lane 1                   smtbmc yices, k-induction 6    PASS, unbounded    1 s
+gr_credit.sby      ready                  Key ready only with intake room       smtbmc yices, k-induction 6    PASS, unbounded    1 s
+gr_epoch.sby       (none)                 Epoch counters match the tags         smtbmc yices, k-induction 6    PASS, unbounded    12 s
+gr_alloc.sby       prove                  Publish rule and block ownership      smtbmc bitwuzla, BMC 34        PASS, 34 cycles    316 s
+gr_alloc.sby       cover                  Block reclaimed and handed out again  smtbmc yices, cover 40         PASS               32 s
+gr_alloc_node.sby  prove                  Free list grants, counts and waits    smtbmc bitwuzla, BMC 36        PASS, 36 cycles    105 s
+gr_alloc_node.sby  cover                  Node granted back through the RAM     smtbmc yices, cover 40         PASS               9 s
+gr_overlap.sby     prove                  Old or new longest match              smtbmc yices, BMC 32           PASS, 32 cycles    21 s
+gr_overlap.sby     cover                  Both answers seen across the write    smtbmc yices, cover 32         PASS               28 s
+gr_cuckoo.sby      prove                  Rules stay reachable, from reset      smtbmc yices, BMC 20           PASS, 20 cycles    36 s
+gr_cuckoo.sby      moves                  As prove, through a cuckoo insert     smtbmc yices, BMC 160          PASS, 160 cycles   48 s
+gr_cuckoo.sby      cover                  Committed rule moved                  smtbmc yices, cover 150        PASS               125 s
+gr_walk_addr.sby   level0                 Level stage tokens at level 0         smtbmc yices, k-induction 8    PASS, unbounded    2 s
+gr_walk_addr.sby   level1                 As level0, at level 1                 smtbmc yices, k-induction 8    PASS, unbounded    1 s
+gr_walk_addr.sby   cover                  Head, tail and sparse reads           smtbmc yices, cover 12         PASS               1 s
+gr_ram_tree.sby    one_copy               Tree reads against a flat array       smtbmc yices, k-induction 10   PASS, unbounded    4 s
+gr_ram_tree.sby    per_cluster            As one_copy, one copy per cluster     smtbmc yices, k-induction 10   PASS, unbounded    4 s
+gr_ram_tree.sby    one_copy_late          As one_copy, write 4 and read 6       smtbmc yices, k-induction 10   PASS, unbounded    10 s
+gr_ram_tree.sby    per_cluster_late       As per_cluster, write 4 and read 6    smtbmc yices, k-induction 10   PASS, unbounded    8 s
+gr_ram_tree.sby    cover                  Checked reads in both clusters        smtbmc yices, cover 16         PASS               1 s
+gr_ram_tree.sby    pack_one_copy          As one_copy, on gr_ram_1r1w_pack      smtbmc yices, k-induction 10   PASS, unbounded    4 s
+gr_ram_tree.sby    pack_per_cluster       As per_cluster, on gr_ram_1r1w_pack   smtbmc yices, k-induction 10   PASS, unbounded    4 s
+gr_ram_tree.sby    pack_one_copy_late     As one_copy_late, packed              smtbmc yices, k-induction 10   PASS, unbounded    4 s
+gr_ram_tree.sby    pack_per_cluster_late  As per_cluster_late, packed           smtbmc yices, k-induction 10   PASS, unbounded    4 s
+gr_ram_tree.sby    pack_cover             As cover, with a one-bank write       smtbmc yices, cover 16         PASS               2 s
+gr_ram_tree.sby    sp                     As one_copy, on gr_ram_sp             smtbmc yices, k-induction 10   PASS, unbounded    2 s
+gr_ram_tree.sby    sp_late                As sp, write 4 and read 6             smtbmc yices, k-induction 10   PASS, unbounded    4 s
+gr_ram_tree.sby    sp_cover               As cover, on gr_ram_sp                smtbmc yices, cover 16         PASS               1 s
+=================  =====================  ====================================  =============================  =================  ======================
 
 The run times are those of the formal steps of one clean-clone run of
 ``make ci`` (``bash .ci/run``) on the current sources, on 8 cores, where
@@ -399,30 +407,39 @@ engine eventually completes every command is not proved.
 RAM tile trees
 --------------
 
-The harness ``gr_ram_tree_harness`` drives one ``gr_ram_1r1w`` in its tile
+The harness ``gr_ram_tree_harness`` drives one RAM wrapper in its tile
 build, as ``make test-ram_tree`` compiles it: with ``GR_ASAP7_MACROS``, the
-tile model ``fakeregfile_128x64`` of the unit testbenches at its full depth
-of 128 words, one tile per group and two groups per cluster
-(``GR_RAM_GROUP_TILES=1`` and ``GR_RAM_CLUSTER_GROUPS=2``). The wrapper is
-512 words of 16 bits, which gives one tile column, four tile rows, four
-groups and two clusters. The proof does not use ``GR_FORMAL_CFG``. The
-harness refuses to elaborate any other shape. The tasks differ in the read
-copies and the latencies:
+tile models ``fakeregfile_128x64`` and ``fakeram7_2048x39`` of the unit
+testbenches at their full depth, one tile per group and two groups per
+cluster (``GR_RAM_GROUP_TILES=1`` and ``GR_RAM_CLUSTER_GROUPS=2``). Each
+wrapper has one tile column, four tile rows, four groups and two clusters:
 
-================  ===========  =============  ============
-Task              Read copies  Write latency  Read latency
-================  ===========  =============  ============
-one_copy          1            3              3
-per_cluster       2            3              2
-one_copy_late     1            4              6
-per_cluster_late  2            4              6
-================  ===========  =============  ============
+* ``gr_ram_1r1w``, 512 words of 16 bits;
+* ``gr_ram_1r1w_pack``, 512 words of two 9-bit banks, written with a
+  free bank mask;
+* ``gr_ram_sp``, 8,192 words of 8 bits.
 
-The first two use the latencies that ``gr_ram_pkg`` gives the shape
-(``ram_1r1w_lat`` and ``ram_1r1w_rd_lat``). The two late tasks add one
-cycle to the write and give the read two more cycles than the write. The
-two copies of a read always carry the same request, as the wrapper
-requires.
+The proof does not use ``GR_FORMAL_CFG``, and the harness refuses to
+elaborate any other shape. The tasks differ in the wrapper, the read copies
+and the latencies:
+
+=======================================  ===========  =============  ============
+Task                                     Read copies  Write latency  Read latency
+=======================================  ===========  =============  ============
+one_copy, pack_one_copy                  1            3              3
+per_cluster, pack_per_cluster            2            3              2
+one_copy_late, pack_one_copy_late        1            4              6
+per_cluster_late, pack_per_cluster_late  2            4              6
+sp                                       1            3              3
+sp_late                                  1            4              6
+=======================================  ===========  =============  ============
+
+The tasks without ``late`` use the latencies that ``gr_ram_pkg`` gives the
+shape (``ram_1r1w_lat`` and ``ram_1r1w_rd_lat``, their ``pack`` forms and
+``ram_sp_lat``). The late tasks add one cycle to the write and give the
+read two more cycles than the write. The two copies of a read always carry
+the same request, as the wrappers require. The single-port wrapper gets a
+read or a write in a cycle, never both.
 
 The reference is a flat array of the same latencies, followed at one
 address. The address is picked freely in the first cycle and held, and the
@@ -438,6 +455,9 @@ The proof checks that:
 * ``held_data``: that word stays on ``rdata`` until the data of the next
   read, of any address, is due.
 
+Both are checked for each bank of the packed wrapper on its own, once a
+write of that bank has landed.
+
 Writes, reads, addresses and data are free in every cycle, so reads and
 writes of both clusters come back to back. The harness starts in reset,
 with no request in the reset cycle, and never resets again.
@@ -447,18 +467,24 @@ watched address equals the reference word once a write has landed. The
 tile contents outlast any number of steps, so the induction cannot succeed
 without it. The harness reaches the tiles through the names of the
 wrapper's generate blocks and instances
-(``u_ram.g_tree.g_cluster[c].g_group[g].u_group.g_row[0].g_col[0].u_tile``),
+(for example
+``u_ram.g_tree.g_cluster[c].g_group[g].u_group.g_row[0].g_col[0].u_tile``),
+and it takes the banks of a packed word side by side from bit 0 of the
+tile,
 so a change of these names stops the proof from elaborating, and the paths
 must be updated with it.
 
-The cover task, at the latencies of ``one_copy``, reaches a checked read in
-each cluster (step 5), a read that samples the watched word at the edge
-where a write of other data lands (step 4), a held word across a write of
-other data to its address (step 6) and a read of the watched word directly
-behind a read of the other cluster (step 4).
+The three cover tasks, at the natural latencies with one read copy, reach
+a checked read in each cluster (step 5), a read of the watched word
+directly behind a write of new data to it and directly behind a read of
+the other cluster (step 4), and a held word across a write of other data to
+its address (step 6). On the two-port wrappers a read also samples the
+watched word at the edge where a write of other data lands (step 4), and
+``pack_cover`` reaches a write of one bank beside a known word (step 4).
+The single-port wrapper cannot reach a read in the edge of a write,
+because it takes one request a cycle.
 
-A copy of ``gr_ram_1r1w`` with one of the faults below gives the results
-shown. The faults were applied by hand to copies of the wrapper and run
+A copy of a wrapper with one of the faults below gives the results shown. The faults were applied by hand to copies of the wrapper and run
 with copies of the ``.sby`` file. The tasks fail first on
 ``tile_holds_word`` where a write is lost. With that assertion removed from
 a copy of the harness, a bounded check of 12 cycles of the same four tasks
@@ -488,11 +514,21 @@ fails on the port assertions named in brackets.
      - PASS, the path is not built
      - FAIL, ``held_data``
 
+The same faults in ``gr_ram_1r1w_pack`` give the same results in the four
+``pack`` tasks. In ``gr_ram_sp`` both ``sp`` and ``sp_late`` fail on
+``tile_holds_word`` (``read_data``) with the cluster address register
+loaded on the accesses of the other cluster or with the accesses sent to
+the other cluster, and on ``read_data`` with the group read flags set by a
+read of either cluster. The bounded check of the unchanged ``gr_ram_sp``
+without ``tile_holds_word`` ran out of its 600 s limit in the task ``sp``
+and passed in ``sp_late``, so the port assertions alone are not shown to
+hold there.
+
 A wrong choice among the read copies cannot be seen, because every copy
-carries the same request. The proof leaves out ``gr_ram_1r1w_pack``,
-``gr_ram_sp``, the flop build, resets after the first cycle and wrappers
-of more than one tile column or with a short last group. The random unit
-test (``make test-ram_tree``) covers these.
+carries the same request. The proof leaves out the flop build, resets
+after the first cycle and wrappers of more than one tile column or with a
+short last group. The random unit test (``make test-ram_tree``) covers
+these.
 
 What is not proved
 ------------------
