@@ -6,6 +6,7 @@ rtl/acl/gr_acl_hash.sv
 rtl/acl/gr_acl_table.sv
 rtl/acl/gr_acl_reduce.sv
 rtl/acl/gr_acl_stash.sv
+rtl/acl/gr_acl_stash_bank.sv
 rtl/acl/gr_acl_lane.sv
 rtl/acl/gr_acl.sv
 rtl/acl/gr_aclupd_pkg.sv

@@ -83,7 +83,7 @@ module gr_acl_chk
   acl_slot_t [ACL_TABLES-1:0][ACL_STASH-1:0] stash;
 
   for (genvar table_index = 0; table_index < ACL_TABLES; table_index++) begin : g_stash
-    assign stash[table_index] = gr_acl.g_table[table_index].u_stash.entries;
+    assign stash[table_index] = gr_acl.u_stash_bank.g_table[table_index].u_stash.entries;
   end
 
   logic [LANES-1:0][LAST:1] valid_q;

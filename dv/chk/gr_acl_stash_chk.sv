@@ -14,7 +14,7 @@ module gr_acl_stash_chk
   acl_slot_t [ACL_TABLES-1:0][ACL_STASH-1:0] entries;
 
   for (genvar table_index = 0; table_index < ACL_TABLES; table_index++) begin : g_gather
-    assign entries[table_index] = gr_fib.g_acl.u_acl.g_table[table_index].u_stash.entries;
+    assign entries[table_index] = gr_fib.g_acl.u_acl.u_stash_bank.g_table[table_index].u_stash.entries;
   end
 
   // The rule engine's state copy matches the classifier's stash every cycle

@@ -27,8 +27,6 @@ module gr_acl
   acl_match_key_t [     LANES-1:0]                                     stash_key;
   acl_cand_t      [ACL_TABLES-1:0][     LANES-1:0][ACL_STASH_KEEP-1:0] table_stash_cand;
   acl_cand_t      [     LANES-1:0][ACL_TABLES-1:0][ACL_STASH_KEEP-1:0] lane_stash_cand;
-  acl_slot_t      [ACL_TABLES-1:0]                                     stash_rd_data;
-  acl_slot_t                                                           stash_rd_merged;
 
   if (ACL_WIN_CYCLES > ACL_RES_CYCLES) begin : g_too_slow
     $error("ACL winner arrives after the resolve stage");
@@ -51,39 +49,31 @@ module gr_acl
     assign group_rst[group] = rst[group%RESETS];
   end
 
-  // Keep each table's stash beside the compares of both lanes
-  for (genvar table_index = 0; table_index < ACL_TABLES; table_index++) begin : g_table
-    gr_acl_stash u_stash (
-        .clk          (clk),
-        .rst          (group_rst[1+table_index]),
-        .table_id     (ACL_TABLE_W'(table_index)),
-        .wr_en        (tbl.stash_wr_en),
-        .wr_table     (tbl.wr_table),
-        .wr_index     (tbl.stash_wr_index),
-        .wr_data      (tbl.stash_wr_data),
-        .rd_en        (tbl.stash_rd_en),
-        .rd_table     (tbl.stash_rd_table),
-        .rd_index     (tbl.stash_rd_index),
-        .rd_data      (stash_rd_data[table_index]),
-        .committed_gen(tbl.committed_gen),
-        .key          (stash_key),
-        .cand         (table_stash_cand[table_index])
-    );
+  // Keep the stashes beside the compares of both lanes
+  gr_acl_stash_bank #(
+      .RESETS(ACL_STASH_RESETS)
+  ) u_stash_bank (
+      .clk          (clk),
+      .rst          (group_rst[1+:ACL_STASH_RESETS]),
+      .wr_en        (tbl.stash_wr_en),
+      .wr_table     (tbl.wr_table),
+      .wr_index     (tbl.stash_wr_index),
+      .wr_data      (tbl.stash_wr_data),
+      .rd_en        (tbl.stash_rd_en),
+      .rd_table     (tbl.stash_rd_table),
+      .rd_index     (tbl.stash_rd_index),
+      .rd_data      (tbl.stash_rd_data),
+      .committed_gen(tbl.committed_gen),
+      .key          (stash_key),
+      .cand         (table_stash_cand)
+  );
 
+  // Regroup the candidates by lane
+  for (genvar table_index = 0; table_index < ACL_TABLES; table_index++) begin : g_table
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
       assign lane_stash_cand[lane][table_index] = table_stash_cand[table_index][lane];
     end
   end
-
-  // Merge the stash reads, of which only the table read last is nonzero
-  always_comb begin
-    stash_rd_merged = '0;
-    for (int table_index = 0; table_index < ACL_TABLES; table_index++) begin
-      stash_rd_merged |= stash_rd_data[table_index];
-    end
-  end
-
-  assign tbl.stash_rd_data = stash_rd_merged;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     // Reserved key bits are not classified

@@ -13,6 +13,7 @@ rtl/prim/gr_ram_1r1w.sv
 rtl/lkfe/gr_crc32.sv
 rtl/acl/gr_acl_reduce.sv
 rtl/acl/gr_acl_stash.sv
+rtl/acl/gr_acl_stash_bank.sv
 rtl/acl/gr_acl_hash.sv
 rtl/acl/gr_acl_table.sv
 rtl/acl/gr_acl_lane.sv

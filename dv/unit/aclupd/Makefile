@@ -10,7 +10,7 @@ RTL_FILES := rtl/pkg/gr_ram_pkg.sv rtl/pkg/gr_pkg.sv rtl/if/gr_cmd_if.sv rtl/if/
              rtl/acl/gr_acl_pkg.sv rtl/acl/gr_aclupd_pkg.sv rtl/if/gr_aclupd_req_if.sv \
              rtl/acl/gr_aclupd_hash.sv rtl/acl/gr_aclupd_dir.sv rtl/acl/gr_aclupd_path.sv \
              rtl/acl/gr_aclupd_stage.sv rtl/acl/gr_aclupd_stash.sv rtl/acl/gr_aclupd_ctl.sv \
-             rtl/acl/gr_acl_reduce.sv rtl/acl/gr_acl_stash.sv \
+             rtl/acl/gr_acl_reduce.sv rtl/acl/gr_acl_stash.sv rtl/acl/gr_acl_stash_bank.sv \
              rtl/acl/gr_aclupd_insert.sv rtl/acl/gr_aclupd_norm.sv rtl/acl/gr_aclupd.sv
 TB_FILES  := dv/unit/aclupd/gr_aclupd_tb.vlt dv/unit/aclupd/gr_aclupd_tb_pkg.sv \
              formal/gr_cuckoo_sva.sv dv/chk/gr_aclupd_chk.sv dv/unit/aclupd/gr_aclupd_tb.sv

@@ -20,6 +20,7 @@ rtl/acl/gr_aclupd_stash.sv
 rtl/acl/gr_acl_pkg.sv
 rtl/acl/gr_acl_reduce.sv
 rtl/acl/gr_acl_stash.sv
+rtl/acl/gr_acl_stash_bank.sv
 rtl/acl/gr_aclupd_insert.sv
 rtl/acl/gr_aclupd_norm.sv
 rtl/acl/gr_aclupd.sv

@@ -48,46 +48,35 @@ module gr_aclupd_smoke_tb;
   );
 
   // Classifier's stash, written and read by the engine
+  // The classifier's compares are not used here.
   acl_slot_t [ACL_TABLES-1:0][ACL_STASH-1:0] stash;
 
-  acl_slot_t [ACL_TABLES-1:0] stash_rd_data;
-  acl_slot_t                  stash_rd_merged;
+  /* verilator lint_off UNUSEDSIGNAL */
+  gr_acl_pkg::acl_cand_t [ACL_TABLES-1:0][LANES-1:0][gr_acl_pkg::ACL_STASH_KEEP-1:0] stash_cand;
+  /* verilator lint_on UNUSEDSIGNAL */
 
+  gr_acl_stash_bank #(
+      .RESETS(1)
+  ) u_stash_bank (
+      .clk          (clk),
+      .rst          (rst),
+      .wr_en        (tbl_if.stash_wr_en),
+      .wr_table     (tbl_if.wr_table),
+      .wr_index     (tbl_if.stash_wr_index),
+      .wr_data      (tbl_if.stash_wr_data),
+      .rd_en        (tbl_if.stash_rd_en),
+      .rd_table     (tbl_if.stash_rd_table),
+      .rd_index     (tbl_if.stash_rd_index),
+      .rd_data      (tbl_if.stash_rd_data),
+      .committed_gen(tbl_if.committed_gen),
+      .key          ('0),
+      .cand         (stash_cand)
+  );
+
+  // Read the entries of each table through the hierarchy
   for (genvar table_index = 0; table_index < ACL_TABLES; table_index++) begin : g_stash
-    // The classifier's compares are not used here
-    /* verilator lint_off UNUSEDSIGNAL */
-    gr_acl_pkg::acl_cand_t [LANES-1:0][gr_acl_pkg::ACL_STASH_KEEP-1:0] cand;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    gr_acl_stash u_stash (
-        .clk          (clk),
-        .rst          (rst),
-        .table_id     (ACL_TABLE_W'(table_index)),
-        .wr_en        (tbl_if.stash_wr_en),
-        .wr_table     (tbl_if.wr_table),
-        .wr_index     (tbl_if.stash_wr_index),
-        .wr_data      (tbl_if.stash_wr_data),
-        .rd_en        (tbl_if.stash_rd_en),
-        .rd_table     (tbl_if.stash_rd_table),
-        .rd_index     (tbl_if.stash_rd_index),
-        .rd_data      (stash_rd_data[table_index]),
-        .committed_gen(tbl_if.committed_gen),
-        .key          ('0),
-        .cand         (cand)
-    );
-
-    assign stash[table_index] = u_stash.entries;
+    assign stash[table_index] = u_stash_bank.g_table[table_index].u_stash.entries;
   end
-
-  // Merge the stash reads as the classifier does
-  always_comb begin
-    stash_rd_merged = '0;
-    for (int table_index = 0; table_index < ACL_TABLES; table_index++) begin
-      stash_rd_merged |= stash_rd_data[table_index];
-    end
-  end
-
-  assign tbl_if.stash_rd_data = stash_rd_merged;
 
   // Lane copy and stash as a lookup would see them
   acl_bucket_t                       shadow              [ACL_TABLES] [        2] [ACL_BUCKETS];
