@@ -316,9 +316,9 @@ Cuckoo moves
 ------------
 
 The harness ``gr_cuckoo_harness`` drives the rule engine ``gr_aclupd``
-together with the classifier's stash, one ``gr_acl_stash`` per table, which
-the engine writes and reads. The harness merges the read data of the tables
-as the classifier does. At the small parameter set it has 2 tables, 2 buckets per way, 2
+together with the classifier's stash bank (``gr_acl_stash_bank``, one
+``gr_acl_stash`` per table and the merge of their read data), which the
+engine writes and reads as in the classifier. At the small parameter set it has 2 tables, 2 buckets per way, 2
 slots per bucket, a stash of 2 entries, paths of at most 4 moves, 4 staged
 changes and 3-bit rule identifiers. The harness starts in reset and never
 resets again. The command input is free within these rules:

@@ -1354,9 +1354,9 @@ testbench makefile sets from ``ACL_LAT`` and which gives ``ACL_WR_LAT`` and
 at every latency, and the expected command times follow the latency.
 
 A bucket or stash write presented in cycle t lands at the end of cycle
-t + ``ACL_WR_LAT`` - 1. The testbench holds the classifier's stash modules
-(one ``gr_acl_stash`` per table) and merges their read data, so the engine
-writes and reads them as it does in the block. Besides the model checks, the testbench fails a run
+t + ``ACL_WR_LAT`` - 1. The testbench holds the classifier's stash bank
+(``gr_acl_stash_bank``), so the engine writes and reads the stash as it
+does in the block. Besides the model checks, the testbench fails a run
 when a completion is first offered in a cycle at whose end the last bucket
 or stash write has not landed, when a command is accepted in or before the cycle in
 which that write lands, and when the committed generation flips before every
