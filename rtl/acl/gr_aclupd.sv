@@ -53,6 +53,7 @@ module gr_aclupd
   acl_tuple_t    [    ACL_TABLES-1:0]             tuple_q;
   logic          [    ACL_TABLES-1:0][FILL_W-1:0] fill_q;
   logic          [       RULE_ID_W:0]             rules_q;
+  logic                                           tuple_load;
   logic          [        LFSR_W-1:0]             lfsr;
   logic                                           cmd_fire;
   acl_tuple_t                                     table_tuple;
@@ -132,10 +133,11 @@ module gr_aclupd
   gr_aclupd_req_if norm_req ();
 
   // Spread the reset copies over the register groups and submodules
-  // Copies 0 to 3 reset the sequencer, the counts and timers, the insert
-  // search and the directory. The tuples, fill counts, control copy, stash
-  // and staged list follow.
-  localparam int unsigned TUPLE_RESET = 4;
+  // Copies 0 to 4 reset the sequencer, the counts and timers, the insert
+  // search, the directory and the sweep counter. The tuples, fill counts,
+  // control copy, stash and staged list follow.
+  localparam int unsigned SWEEP_RESET = 4;
+  localparam int unsigned TUPLE_RESET = 5;
   localparam int unsigned FILL_RESET = TUPLE_RESET + ACL_TABLES;
   localparam int unsigned CTL_RESET = FILL_RESET + (ACL_TABLES + 1) / 2;
   localparam int unsigned STASH_RESET = CTL_RESET + ACLUPD_CTL_RESETS;
@@ -216,11 +218,9 @@ module gr_aclupd
   end
 
   // Sequence each command
-  // Each table's tuple register takes its own reset copy, applied last.
   always_ff @(posedge clk) begin
     if (group_rst[0]) begin
       state <= S_SWEEP;
-      sweep_bucket <= '0;
       init_done_q <= 1'b0;
       committed_gen_q <= 1'b0;
       code_q <= ERR_NONE;
@@ -232,7 +232,6 @@ module gr_aclupd
     end else begin
       unique case (state)
         S_SWEEP: begin
-          sweep_bucket <= sweep_bucket + 1'b1;
           if (sweep_bucket == ACL_BUCKET_AW'(ACL_BUCKETS - 1)) begin
             state <= S_SWEEP_WAIT;
           end
@@ -325,16 +324,9 @@ module gr_aclupd
         S_PATH_PICK: begin
           exec_index_q <= PATH_INDEX_W'(path_length - 1'b1);
           exec_new_q <= 1'b0;
-          dest_q <= '0;
-          dest_q.table_id <= cmd_q.acl_table;
           if (path_end_free) begin
-            dest_q.way <= cur_way_q;
-            dest_q.bucket <= cur_bucket;
-            dest_q.index <= INDEX_W'(cur_free_slot);
             state <= S_EXEC_READ;
           end else if (path_end_stash) begin
-            dest_q.stash <= 1'b1;
-            dest_q.index <= INDEX_W'(stash_free_index);
             if (stash_free_any) begin
               state <= S_EXEC_READ;
             end else begin
@@ -360,7 +352,6 @@ module gr_aclupd
           if (exec_new_q) begin
             state <= S_CPL;
           end else begin
-            dest_q <= src_location;
             if (exec_index_q == '0) begin
               exec_new_q <= 1'b1;
             end else begin
@@ -436,8 +427,6 @@ module gr_aclupd
             code_q <= ERR_BAD_FIELD;
           end else if (fill_q[cmd_q.acl_table] != '0) begin
             code_q <= ERR_TABLE_BUSY;
-          end else begin
-            tuple_q[cmd_q.acl_table] <= cmd_q.acl_tuple;
           end
           state <= S_CPL;
         end
@@ -451,9 +440,48 @@ module gr_aclupd
         default: state <= S_IDLE;
       endcase
     end
-    for (int table_index = 0; table_index < ACL_TABLES; table_index++) begin
+  end
+
+  // Step through the buckets of the initial sweep
+  always_ff @(posedge clk) begin
+    if (group_rst[SWEEP_RESET]) begin
+      sweep_bucket <= '0;
+    end else if (state == S_SWEEP) begin
+      sweep_bucket <= sweep_bucket + 1'b1;
+    end
+  end
+
+  // Pick the destination of each move
+  // The registers hold no reset value and take no reset term, so that the
+  // reset copy of the sequencer reaches no hold logic.
+  always_ff @(posedge clk) begin
+    if (state == S_PATH_PICK) begin
+      dest_q <= '0;
+      dest_q.table_id <= cmd_q.acl_table;
+      if (path_end_free) begin
+        dest_q.way <= cur_way_q;
+        dest_q.bucket <= cur_bucket;
+        dest_q.index <= INDEX_W'(cur_free_slot);
+      end else if (path_end_stash) begin
+        dest_q.stash <= 1'b1;
+        dest_q.index <= INDEX_W'(stash_free_index);
+      end
+    end else if ((state == S_EXEC_WRITE) && !exec_new_q) begin
+      dest_q <= src_location;
+    end
+  end
+
+  // Load a table's tuple
+  assign tuple_load = (state == S_TUPLE)
+      && !tuple_bad(cmd_q.acl_tuple.family, cmd_q.acl_tuple.src_len, cmd_q.acl_tuple.dst_len)
+      && (fill_q[cmd_q.acl_table] == '0);
+
+  for (genvar table_index = 0; table_index < ACL_TABLES; table_index++) begin : g_tuple
+    always_ff @(posedge clk) begin
       if (group_rst[TUPLE_RESET+table_index]) begin
         tuple_q[table_index] <= '0;
+      end else if (tuple_load && (cmd_q.acl_table == ACL_TABLE_W'(table_index))) begin
+        tuple_q[table_index] <= cmd_q.acl_tuple;
       end
     end
   end
@@ -478,21 +506,31 @@ module gr_aclupd
     end
   end
 
-  // Count occupied slots per table and identifiers present
-  // Two tables' counts share a reset copy, applied last.
+  // Count identifiers present
   always_ff @(posedge clk) begin
     if (group_rst[1]) begin
       rules_q <= '0;
     end else if (request.fill_up) begin
-      fill_q[request.fill_table] <= fill_q[request.fill_table] + 1'b1;
       rules_q <= rules_q + 1'b1;
     end else if (request.fill_down) begin
-      fill_q[request.fill_table] <= fill_q[request.fill_table] - 1'b1;
       rules_q <= rules_q - 1'b1;
     end
-    for (int table_index = 0; table_index < ACL_TABLES; table_index++) begin
+  end
+
+  // Count occupied slots per table
+  // Two tables' counts share a reset copy.
+  for (genvar table_index = 0; table_index < ACL_TABLES; table_index++) begin : g_fill
+    logic table_hit;
+
+    assign table_hit = (request.fill_table == ACL_TABLE_W'(table_index));
+
+    always_ff @(posedge clk) begin
       if (group_rst[FILL_RESET+table_index/2]) begin
         fill_q[table_index] <= '0;
+      end else if (request.fill_up && table_hit) begin
+        fill_q[table_index] <= fill_q[table_index] + 1'b1;
+      end else if (request.fill_down && table_hit) begin
+        fill_q[table_index] <= fill_q[table_index] - 1'b1;
       end
     end
   end

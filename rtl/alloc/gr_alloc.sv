@@ -28,7 +28,8 @@ module gr_alloc
   localparam int unsigned NODE_RESERVE = 1;
 
   // Spread the reset copies over the register groups and submodules
-  localparam int unsigned EPOCH_RESET = 2;
+  localparam int unsigned RESULT_RESET = 2;
+  localparam int unsigned EPOCH_RESET = 3;
   localparam int unsigned LIMBO_RESET = EPOCH_RESET + EPOCH_RESETS;
 
   logic [ALLOC_RESETS-1:0] group_rst;
@@ -303,7 +304,6 @@ module gr_alloc
       req_order_q <= '0;
       req_ok_q <= 1'b0;
       req_split_q <= 1'b0;
-      req_result_q <= '0;
     end else begin
       case (req_state_q)
         REQ_IDLE: begin
@@ -313,7 +313,6 @@ module gr_alloc
             req_level_q <= pick_run ? alloc.run_level : alloc.node_level;
             req_order_q <= pick_run ? alloc.run_order : '0;
             req_ok_q <= 1'b0;
-            req_result_q <= '0;
             req_state_q <= reject ? REQ_ACK : REQ_ISSUE;
           end
         end
@@ -326,13 +325,23 @@ module gr_alloc
         REQ_WAIT: begin
           if (engine_done) begin
             req_ok_q <= engine_ok;
-            req_result_q <= engine_result;
             req_state_q <= REQ_ACK;
           end
         end
         REQ_ACK: req_state_q <= REQ_IDLE;
         default: req_state_q <= REQ_IDLE;
       endcase
+    end
+  end
+
+  // Keep the result of the request
+  always_ff @(posedge clk) begin
+    if (group_rst[RESULT_RESET]) begin
+      req_result_q <= '0;
+    end else if ((req_state_q == REQ_IDLE) && picked) begin
+      req_result_q <= '0;
+    end else if ((req_state_q == REQ_WAIT) && engine_done) begin
+      req_result_q <= engine_result;
     end
   end
 

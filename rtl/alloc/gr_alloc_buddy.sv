@@ -60,9 +60,9 @@ module gr_alloc_buddy #(
   localparam int unsigned SWEEP_W = $clog2(SWEEP + 1);
 
   // Spread the reset copies over the register groups
-  // Three copies reset the control registers, and one more resets every two
+  // Four copies reset the control registers, and one more resets every two
   // map banks and every RESET_LOADS summary flops.
-  localparam int unsigned BANK_RESET = 3;
+  localparam int unsigned BANK_RESET = 4;
   localparam int unsigned SUMMARY_RESET = BANK_RESET + (MAP_BANKS + 1) / 2;
   localparam int unsigned GROUP_RESETS = gr_pkg::buddy_resets(DEPTH, MAX_ORDER);
 
@@ -386,12 +386,19 @@ module gr_alloc_buddy #(
   assign next_chunk = (state_q == ST_SELECT) ? CHUNK_AW'({word_q, select_slot}) :
       CHUNK_AW'(head_base >> MAX_ORDER);
 
-  // Copy the chunk address into every bank register
-  // Each pair of bank registers takes its own reset copy, applied last.
+  // Select the bank of the chunk
   always_ff @(posedge clk) begin
     if (group_rst[2]) begin
       bank_sel_q <= '0;
-    end else if (state_q == ST_INIT) begin
+    end else if ((state_q != ST_INIT) && load_chunk) begin
+      bank_sel_q <= (MAP_BANKS > 1) ? BANK_W'(32'(next_chunk) >> BANK_AW) : '0;
+    end
+  end
+
+  // Copy the chunk address into every bank register
+  // Each pair of bank registers takes its own reset copy, applied last.
+  always_ff @(posedge clk) begin
+    if (state_q == ST_INIT) begin
       for (int bank = 0; bank < MAP_BANKS; bank++) begin
         bank_addr_q[bank] <= bank_addr_q[bank] + 1'b1;
       end
@@ -399,7 +406,6 @@ module gr_alloc_buddy #(
       for (int bank = 0; bank < MAP_BANKS; bank++) begin
         bank_addr_q[bank] <= BANK_AW'(next_chunk);
       end
-      bank_sel_q <= (MAP_BANKS > 1) ? BANK_W'(32'(next_chunk) >> BANK_AW) : '0;
     end
     for (int bank = 0; bank < MAP_BANKS; bank++) begin
       if (group_rst[BANK_RESET+bank/2]) begin
@@ -445,8 +451,6 @@ module gr_alloc_buddy #(
   end
 
   // Sequence one allocation, refill or free at a time
-  // The counters, the result and the summary flops take further reset
-  // copies, applied last.
   always_ff @(posedge clk) begin
     if (group_rst[0]) begin
       state_q <= ST_INIT_LOAD;
@@ -473,40 +477,23 @@ module gr_alloc_buddy #(
             is_alloc_q <= 1'b1;
             refill_q <= 1'b1;
             refilled_q <= 1'b1;
-            reserve_q <= 1'b0;
-            split_q <= 1'b0;
-            order_q <= refill_order;
             state_q <= ST_PICK;
           end else if (take_alloc) begin
             is_alloc_q <= 1'b1;
             refill_q <= 1'b0;
             refilled_q <= 1'b0;
-            order_q <= alloc_order;
-            reserve_q <= alloc_reserve;
-            split_q <= alloc_split;
             state_q <= ST_PICK;
-          end else if (take_free && stash_free) begin
-            reserve_valid_q[head_order] <= 1'b1;
-            reserve_base_q[head_order] <= head_base;
-            used_q <= used_q - head_words;
-          end else if (take_free) begin
+          end else if (take_free && !stash_free) begin
             is_alloc_q <= 1'b0;
             refill_q <= 1'b0;
             blocked_q <= '0;
-            order_q <= head_order;
-            offset_q <= OFFSET_W'(head_base);
-            word_q <= AVAIL_AW'(32'(head_base) >> (MAX_ORDER + SLOT_W));
-            slot_q <= SLOT_W'(head_base >> MAX_ORDER);
             state_q <= ST_FREE_READ;
           end
         end
 
         // Allocate from the free structure, or hand a delete its reserve block
         ST_PICK: begin
-          found_q <= pick_order;
-          word_q <= pick_word;
           source_found_q <= reserve_q && source_found;
-          source_q <= source_order;
           if (pick_ok) begin
             state_q <= ST_AVAIL;
           end else if (refill_q) begin
@@ -525,84 +512,157 @@ module gr_alloc_buddy #(
         ST_RESERVE: begin
           done <= 1'b1;
           done_ok <= source_found_q;
-          done_base <= reserve_base_q[source_q];
-          if (source_found_q) begin
-            reserve_valid_q[source_q] <= 1'b0;
-            for (int order = 0; order < MAX_ORDER; order++) begin
-              if ((32'(order) >= 32'(order_q)) && (32'(order) < 32'(source_q))) begin
-                reserve_valid_q[order] <= 1'b1;
-                reserve_base_q[order]  <= reserve_base_q[source_q] | (ADDR_W'(1) << order);
-              end
-            end
-            used_q <= used_q + block_words;
-          end
           state_q <= ST_IDLE;
         end
-        ST_AVAIL: begin
-          avail_q <= avail_rdata;
-          state_q <= ST_SELECT;
-        end
-        ST_SELECT: begin
-          slot_q  <= select_slot;
-          state_q <= ST_READ;
-        end
+        ST_AVAIL: state_q <= ST_SELECT;
+        ST_SELECT: state_q <= ST_READ;
         ST_READ: state_q <= ST_CHUNK;
-        ST_CHUNK: begin
-          map_q   <= map_rdata;
-          state_q <= ST_FIND;
-        end
-        ST_FIND: begin
-          offset_q <= find_offset;
-          state_q  <= ST_SPLIT;
-        end
-        ST_SPLIT: begin
-          map_q   <= split_map;
-          state_q <= ST_UPDATE;
-        end
+        ST_CHUNK: state_q <= ST_FIND;
+        ST_FIND: state_q <= ST_SPLIT;
+        ST_SPLIT: state_q <= ST_UPDATE;
 
         // Return a block
         ST_FREE_READ: state_q <= ST_FREE_WAIT;
-        ST_FREE_WAIT: begin
-          map_q   <= map_rdata;
-          avail_q <= avail_rdata;
-          state_q <= ST_MERGE;
-        end
-        ST_MERGE: begin
-          map_q   <= merge_map;
-          state_q <= ST_UPDATE;
-        end
+        ST_FREE_WAIT: state_q <= ST_MERGE;
+        ST_MERGE: state_q <= ST_UPDATE;
 
         // Write the chunk back
-        ST_UPDATE: begin
-          avail_q <= update_avail;
-          state_q <= ST_WRITE;
-        end
+        ST_UPDATE: state_q <= ST_WRITE;
         ST_WRITE: begin
-          for (int order = 0; order <= MAX_ORDER; order++) begin
-            summary_q[order][word_q] <= (avail_q[order] != '0);
-          end
-          if (refill_q) begin
-            reserve_valid_q[order_index] <= 1'b1;
-            reserve_base_q[order_index]  <= ADDR_W'({chunk_index, offset_q});
-          end else if (is_alloc_q) begin
-            used_q <= used_q + block_words;
+          if (!refill_q && is_alloc_q) begin
             done <= 1'b1;
             done_ok <= 1'b1;
-            done_base <= ADDR_W'({chunk_index, offset_q});
-          end else begin
-            used_q <= used_q - block_words;
           end
           state_q <= ST_IDLE;
         end
         default: state_q <= ST_IDLE;
       endcase
     end
+  end
+
+  // Latch the request and the words of the chunk in flight
+  // They take no reset term, so that the reset copy of the sequencer reaches
+  // no hold logic. Every step writes them before it reads them.
+  always_ff @(posedge clk) begin
+    case (state_q)
+      ST_IDLE: begin
+        if (start_refill) begin
+          reserve_q <= 1'b0;
+          split_q <= 1'b0;
+          order_q <= refill_order;
+        end else if (take_alloc) begin
+          order_q <= alloc_order;
+          reserve_q <= alloc_reserve;
+          split_q <= alloc_split;
+        end else if (take_free && !stash_free) begin
+          order_q <= head_order;
+          offset_q <= OFFSET_W'(head_base);
+          word_q <= AVAIL_AW'(32'(head_base) >> (MAX_ORDER + SLOT_W));
+          slot_q <= SLOT_W'(head_base >> MAX_ORDER);
+        end
+      end
+      ST_PICK: begin
+        found_q <= pick_order;
+        word_q <= pick_word;
+        source_q <= source_order;
+      end
+      ST_AVAIL: avail_q <= avail_rdata;
+      ST_SELECT: slot_q <= select_slot;
+      ST_CHUNK: map_q <= map_rdata;
+      ST_FIND: offset_q <= find_offset;
+      ST_SPLIT: map_q <= split_map;
+      ST_FREE_WAIT: begin
+        map_q   <= map_rdata;
+        avail_q <= avail_rdata;
+      end
+      ST_MERGE: map_q <= merge_map;
+      ST_UPDATE: avail_q <= update_avail;
+      default: ;
+    endcase
+  end
+
+  // Count the words in use and mark the reserve blocks held
+  always_ff @(posedge clk) begin
     if (group_rst[1]) begin
       used_q <= '0;
       reserve_valid_q <= '0;
+    end else begin
+      case (state_q)
+        ST_IDLE: begin
+          if (!start_refill && !take_alloc && take_free && stash_free) begin
+            reserve_valid_q[head_order] <= 1'b1;
+            used_q <= used_q - head_words;
+          end
+        end
+        ST_RESERVE: begin
+          if (source_found_q) begin
+            reserve_valid_q[source_q] <= 1'b0;
+            for (int order = 0; order < MAX_ORDER; order++) begin
+              if ((32'(order) >= 32'(order_q)) && (32'(order) < 32'(source_q))) begin
+                reserve_valid_q[order] <= 1'b1;
+              end
+            end
+            used_q <= used_q + block_words;
+          end
+        end
+        ST_WRITE: begin
+          if (refill_q) begin
+            reserve_valid_q[order_index] <= 1'b1;
+          end else if (is_alloc_q) begin
+            used_q <= used_q + block_words;
+          end else begin
+            used_q <= used_q - block_words;
+          end
+        end
+        default: ;
+      endcase
     end
-    if (group_rst[2]) begin
+  end
+
+  // Keep the base of each reserve block
+  always_ff @(posedge clk) begin
+    case (state_q)
+      ST_IDLE: begin
+        if (!start_refill && !take_alloc && take_free && stash_free) begin
+          reserve_base_q[head_order] <= head_base;
+        end
+      end
+      ST_RESERVE: begin
+        if (source_found_q) begin
+          for (int order = 0; order < MAX_ORDER; order++) begin
+            if ((32'(order) >= 32'(order_q)) && (32'(order) < 32'(source_q))) begin
+              reserve_base_q[order] <= reserve_base_q[source_q] | (ADDR_W'(1) << order);
+            end
+          end
+        end
+      end
+      ST_WRITE: begin
+        if (refill_q) begin
+          reserve_base_q[order_index] <= ADDR_W'({chunk_index, offset_q});
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // Return the base of the block handed out
+  always_ff @(posedge clk) begin
+    if (group_rst[3]) begin
       done_base <= '0;
+    end else if (state_q == ST_RESERVE) begin
+      done_base <= reserve_base_q[source_q];
+    end else if ((state_q == ST_WRITE) && !refill_q && is_alloc_q) begin
+      done_base <= ADDR_W'({chunk_index, offset_q});
+    end
+  end
+
+  // Mark the words that have a free block of each order
+  // Every RESET_LOADS summary flops take their own reset copy, applied last.
+  always_ff @(posedge clk) begin
+    if (state_q == ST_WRITE) begin
+      for (int order = 0; order <= MAX_ORDER; order++) begin
+        summary_q[order][word_q] <= (avail_q[order] != '0);
+      end
     end
     for (int order = 0; order <= MAX_ORDER; order++) begin
       for (int word = 0; word < AVAIL_WORDS; word++) begin

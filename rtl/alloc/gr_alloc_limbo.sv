@@ -102,8 +102,7 @@ module gr_alloc_limbo
       .rdata(ring_rdata)
   );
 
-  // Move the pointers
-  // The read side takes the second reset copy, applied last.
+  // Move the write pointers
   always_ff @(posedge clk) begin
     if (rst[0]) begin
       tail_q <= '0;
@@ -117,15 +116,18 @@ module gr_alloc_limbo
       if (publish) begin
         commit_q <= tail_q;
       end
-      if (issue) begin
-        head_q <= head_q + 1'b1;
-        out_valid_q <= 1'b1;
-      end else if (out_ready) begin
-        out_valid_q <= 1'b0;
-      end
     end
+  end
+
+  // Move the read side
+  always_ff @(posedge clk) begin
     if (rst[1%RESETS]) begin
       head_q <= '0;
+      out_valid_q <= 1'b0;
+    end else if (issue) begin
+      head_q <= head_q + 1'b1;
+      out_valid_q <= 1'b1;
+    end else if (out_ready) begin
       out_valid_q <= 1'b0;
     end
   end
@@ -139,14 +141,20 @@ module gr_alloc_limbo
     end else begin
       if (batch_push) begin
         batch_valid_q[batch_tail_q] <= 1'b1;
-        batch_end_q[batch_tail_q] <= tail_q;
-        batch_tag_q[batch_tail_q] <= epoch;
         batch_tail_q <= batch_tail_q + 1'b1;
       end
       if (batch_pop) begin
         batch_valid_q[batch_head_q] <= 1'b0;
         batch_head_q <= batch_head_q + 1'b1;
       end
+    end
+  end
+
+  // Keep each batch's end and epoch
+  always_ff @(posedge clk) begin
+    if (batch_push) begin
+      batch_end_q[batch_tail_q] <= tail_q;
+      batch_tag_q[batch_tail_q] <= epoch;
     end
   end
 

@@ -124,8 +124,7 @@ module gr_alloc_node
     end
   end
 
-  // Move the stack top and the mark
-  // The stack top takes the second reset copy, applied last.
+  // Move the mark
   always_ff @(posedge clk) begin
     if (rst[0]) begin
       mark_q <= '0;
@@ -134,11 +133,16 @@ module gr_alloc_node
       if (take_mark) begin
         mark_q <= mark_q + 1'b1;
       end
-      stored_q   <= stored_q + CNT_W'(push_stack) - CNT_W'(refill);
       inflight_q <= inflight_q + SLOT_W'(refill) - SLOT_W'(refill_arrive);
     end
+  end
+
+  // Move the stack top
+  always_ff @(posedge clk) begin
     if (rst[1%RESETS]) begin
       stored_q <= '0;
+    end else begin
+      stored_q <= stored_q + CNT_W'(push_stack) - CNT_W'(refill);
     end
   end
 

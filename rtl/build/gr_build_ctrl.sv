@@ -131,9 +131,6 @@ module gr_build_ctrl
           if (cmd.cmd_valid && cmd.cmd_ready) begin
             cur <= '0;
             retry_q <= 1'b0;
-            cpl_code_q <= ERR_NONE;
-            cpl_no_change_q <= 1'b0;
-            cpl_level_q <= '0;
             cover_q <= 1'b0;
             cover_seen_q <= 1'b0;
             cover_changed_q <= 1'b0;
@@ -151,7 +148,6 @@ module gr_build_ctrl
         ST_DFLT_DATA: begin
           if (rd_ready) begin
             if (!is_add && !root_dflt_valid) begin
-              cpl_no_change_q <= 1'b1;
               cpl_valid_q <= 1'b1;
               state <= ST_CPL;
             end else begin
@@ -204,7 +200,6 @@ module gr_build_ctrl
             cur   <= cur + 1'b1;
             state <= ST_NODE_READ;
           end else if (!is_add) begin
-            cpl_no_change_q <= 1'b1;
             cpl_valid_q <= 1'b1;
             state <= ST_CPL;
           end else begin
@@ -249,10 +244,8 @@ module gr_build_ctrl
               retry_q <= 1'b1;
               state   <= (state == ST_RUN_REQ) ? ST_RUN_WAIT : ST_NODE_WAIT;
             end else begin
-              cpl_code_q  <= ERR_POOL_FULL;
-              cpl_level_q <= cur;
-              abort_q     <= 1'b1;
-              state       <= ST_ABORT;
+              abort_q <= 1'b1;
+              state   <= ST_ABORT;
             end
           end
         end
@@ -284,17 +277,14 @@ module gr_build_ctrl
         // Pass the result up
         ST_RETURN: begin
           if (res_kind == RES_SAME) begin
-            cover_publish_q <= 1'b0;
             if (cover_q) begin
               state <= ST_COVER_START;
             end else begin
-              cpl_no_change_q <= !is_add;
               cpl_valid_q <= 1'b1;
               state <= ST_CPL;
             end
           end else if ((cur == '0) ||
                        (res_child && !lv_virtual[cur-1'b1] && lv_path_child[cur-1'b1])) begin
-            cover_publish_q <= 1'b1;
             state <= cover_q ? ST_COVER_START : ST_PUBLISH;
           end else begin
             cur   <= cur - 1'b1;
@@ -334,7 +324,6 @@ module gr_build_ctrl
           end else if (cover_publish_q) begin
             state <= ST_PUBLISH;
           end else begin
-            cpl_no_change_q <= !is_add && !cover_changed_q;
             cpl_valid_q <= 1'b1;
             state <= ST_CPL;
           end
@@ -391,6 +380,54 @@ module gr_build_ctrl
         end
       end
     end
+  end
+
+  // Completion fields and publish flag
+  // They take no reset term, so that the reset copy of the control state
+  // reaches no hold logic. Every command writes them before they are read.
+  always_ff @(posedge clk) begin
+    unique case (state)
+      ST_IDLE: begin
+        if (cmd.cmd_valid && cmd.cmd_ready) begin
+          cpl_code_q <= ERR_NONE;
+          cpl_no_change_q <= 1'b0;
+          cpl_level_q <= '0;
+        end
+      end
+      ST_DFLT_DATA: begin
+        if (rd_ready && !is_add && !root_dflt_valid) begin
+          cpl_no_change_q <= 1'b1;
+        end
+      end
+      ST_WALK_STEP: begin
+        if (!walk_old_child && !is_add) begin
+          cpl_no_change_q <= 1'b1;
+        end
+      end
+      ST_RUN_REQ, ST_NODE_REQ: begin
+        if (alloc_ack && !alloc_ok && (retry_q || alloc_limbo_empty)) begin
+          cpl_code_q  <= ERR_POOL_FULL;
+          cpl_level_q <= cur;
+        end
+      end
+      ST_RETURN: begin
+        if (res_kind == RES_SAME) begin
+          cover_publish_q <= 1'b0;
+          if (!cover_q) begin
+            cpl_no_change_q <= !is_add;
+          end
+        end else if ((cur == '0) ||
+                     (res_child && !lv_virtual[cur-1'b1] && lv_path_child[cur-1'b1])) begin
+          cover_publish_q <= 1'b1;
+        end
+      end
+      ST_COVER_NEXT: begin
+        if (!cover_descend && !cover_more && (cur == depth_q) && !cover_publish_q) begin
+          cpl_no_change_q <= !is_add && !cover_changed_q;
+        end
+      end
+      default: ;
+    endcase
   end
 
   // Command fields and completion defaults

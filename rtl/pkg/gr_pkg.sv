@@ -167,7 +167,7 @@ package gr_pkg;
   localparam int unsigned ACLUPD_CTL_RESETS = 1 + (ACL_TABLES + 7) / 8;
   localparam int unsigned ACLUPD_STASH_RESETS = 1 + ACL_TABLES;
   localparam int unsigned ACLUPD_STAGE_RESETS = 1 + ACL_STAGE_DEPTH;
-  localparam int unsigned ACLUPD_RESETS = 4 + ACL_TABLES + (ACL_TABLES + 1) / 2 + ACLUPD_CTL_RESETS
+  localparam int unsigned ACLUPD_RESETS = 5 + ACL_TABLES + (ACL_TABLES + 1) / 2 + ACLUPD_CTL_RESETS
       + ACLUPD_STASH_RESETS + ACLUPD_STAGE_RESETS;
   localparam int unsigned CNT_SLICES = 1 << ((RULE_ID_W > 10) ? RULE_ID_W - 9 : 1);
   localparam int unsigned CNT_LANE_RESETS = 1 + (CNT_SLICES + 5) / 6;
@@ -180,12 +180,12 @@ package gr_pkg;
     int unsigned chunks = depth >> max_order;
     int unsigned banks = (chunks + 255) / 256;
     int unsigned words = (chunks < 64) ? 1 : chunks / 64;
-    return 3 + (banks + 1) / 2 + ((max_order + 1) * words + RESET_LOADS - 1) / RESET_LOADS;
+    return 4 + (banks + 1) / 2 + ((max_order + 1) * words + RESET_LOADS - 1) / RESET_LOADS;
   endfunction
 
   // First allocator copy of a level, or the allocator total for LEVELS
   function automatic int unsigned alloc_level_reset(input int unsigned level);
-    int unsigned copies = 2 + EPOCH_RESETS + LIMBO_RESETS;
+    int unsigned copies = 3 + EPOCH_RESETS + LIMBO_RESETS;
     for (int unsigned below = 0; below < level; below++) begin
       copies += ((below > 0) ? NODE_RESETS : 0) + buddy_resets(RUN_DEPTH[below], MAX_ORDER);
     end
