@@ -492,16 +492,21 @@ Findings
        = 4 stages (gr_reset_tree) to every unit, every ready and valid of
        the block is low until the leaves have left reset, and the block
        timing has no exception on the reset port. Each unit takes one leaf
-       per group of at most 32 reset flip-flops, counted with Yosys on the
-       elaborated full-size route design and on the route-ACL units one by
-       one, before the wrapper cluster registers were added. Three leaves are above 32 (35 in gr_alloc, 33 in one buddy
-       copy, 38 in gr_aclupd). Where a block resets some registers and
-       only holds others, the leaf also reaches the hold logic of the
-       others, up to about 4,100 cell inputs, and the reset registers of
-       the tile groups were not counted.
-     - The top-level reset, init_time, ready_valid and register tests and
-       the route-ACL reset tests. make gates was not run after the leaves
-       were split.
+       per group of reset registers, and the registers that a block holds
+       through reset sit in always blocks with no reset term, so no leaf
+       reaches hold logic. The loads were counted with Yosys after proc on
+       each unit at full size, with the tile macros as black boxes, because
+       the whole route design takes more than 2 GB to elaborate. The run
+       buddy copies were counted apart from gr_alloc. No leaf that stays
+       out of the RAM wrappers resets more than 32 flip-flops. The leaves
+       that also reach RAM wrappers reset their group and cluster
+       registers as well and stay far above 32 (up to 1,732 in gr_nhop, 1,440 in the pool of level 4,
+       1,278 in a gr_alloc node copy and 112 in gr_aclupd). gr_acl and the
+       pools of levels 2, 3 and 5 were not counted, because each took more
+       than 2 GB to elaborate.
+     - The top-level smoke, route and reset tests, the allocator and
+       rebuilder unit tests and the gr_alloc and gr_alloc_node proofs.
+       make gates was not run after the leaves were split.
    * - T-6 (DR-27)
      - At stride 2 with two levels every wrapper has one group and one
        cluster, so the cluster enables, stale requests in unloaded clusters

@@ -236,17 +236,14 @@ Each figure names the make target whose run printed it.
   write latency of 3.
 - The reset passes a registered tree of RESET_STAGES (four) stages, every
   ready and valid of the block stays low until its last stage has left
-  reset, and the block timing has no false path on the `rst` port. Each
-  unit takes one leaf per group of at most 32 reset flip-flops, counted
-  with Yosys on the elaborated full-size route design before the wrapper
-  cluster registers were added, except three
-  leaves of 33 to 38 (in gr_alloc and gr_aclupd). Where a block resets
-  some registers and only holds others, a leaf also reaches the hold logic
-  of the others (up to about 4,100 cell inputs), and the reset registers
-  inside the tile groups were not counted. The route-ACL units were
-  counted one at a time, not as one design. `make gates` has not been run
-  since the leaves were split, and the gate-level test of the route-ACL
-  build has not been run with the tree.
+  reset, and the block timing has no false path on the `rst` port. The
+  registers that a block holds through reset take no reset term, so no
+  leaf reaches hold logic. The leaves that also reset the group and
+  cluster registers of RAM wrappers reach far more than 32 flip-flops (up
+  to 1,732 in gr_nhop), and gr_acl and the pools of levels 2, 3 and 5 were
+  not counted. `make gates` has not been run since the leaves were split,
+  and the gate-level test of the route-ACL build has not been run with
+  the tree.
 - The stash compares do not yet meet the rule of about 32 loads. The
   snapshot key of each lane reaches the compares of all 512 stash entries,
   and the write enable of an entry reaches all 423 of its flip-flops. The
