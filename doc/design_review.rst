@@ -504,8 +504,10 @@ Findings
        1,278 in a gr_alloc node copy and 112 in gr_aclupd). gr_acl and the
        pools of levels 2, 3 and 5 were not counted, because each took more
        than 2 GB to elaborate.
-     - The top-level smoke, route and reset tests, the allocator and
-       rebuilder unit tests and the gr_alloc and gr_alloc_node proofs.
+     - The top-level smoke, route, reset, reset_values, reset_command and
+       init_time tests, the route-ACL reset and reset_traffic tests, the
+       allocator, rebuilder and rule engine unit tests and the gr_alloc
+       and gr_alloc_node proofs.
        make gates was not run after the leaves were split.
    * - T-6 (DR-27)
      - At stride 2 with two levels every wrapper has one group and one
