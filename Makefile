@@ -668,15 +668,30 @@ SYN_MAKE = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/syn \
 	UNIT=$(UNIT) NUM_CORES=3
 
-# The whole block and the units that hold deep tables are synthesized around
-# one netlist per tile-group shape (syn/block_synth.sh), because the front end
-# would make a module of every one of their thousands of groups.
-BLOCK_UNITS := gr_fib gr_fib_acl gr_nhop gr_levels gr_pool gr_acl gr_aclupd gr_alloc
+# The units that hold deep tables are synthesized around one netlist per
+# tile-group shape (syn/block_synth.sh), because the front end would make a
+# module of every one of their thousands of groups. The whole block is timed
+# hierarchically: each distinct unit and each shape is synthesized in its own
+# process and timed through its model. HIER=1 times the builds at the proof
+# parameter set the same way, and FLAT=1 times the flat netlist of make gates
+# with the same script, for a comparison.
+BLOCK_UNITS := gr_nhop gr_levels gr_pool gr_acl gr_aclupd gr_alloc
+HIER_UNITS := gr_fib gr_fib_acl $(if $(HIER),gr_fib_formal gr_fib_acl_formal)
+
+# Synthesis jobs of a block run
+# One job per 4 GB of available memory, at most half the cores, at least 1
+ifeq ($(origin SYNTH_JOBS),undefined)
+SYNTH_JOBS := $(call at_least_one,$(shell m=$$(( $(CI_MEM_GB) / 4 )); c=$$(( $(CI_CORES) / 2 )); echo $$(( m < c ? m : c ))))
+endif
 
 synth:
 	@echo "synth: $(UNIT) on ASAP7 at 2.604 ns"
-ifneq ($(filter $(UNIT),$(BLOCK_UNITS)),)
-	FLOW_HOME=$(FLOW_HOME) syn/block_synth.sh $(UNIT) $(CURDIR)/$(BUILD)/syn
+ifneq ($(FLAT),)
+	FLOW_HOME=$(FLOW_HOME) BLOCK_FLAT=1 syn/block_synth.sh $(UNIT) $(CURDIR)/$(BUILD)/syn
+else ifneq ($(filter $(UNIT),$(HIER_UNITS)),)
+	FLOW_HOME=$(FLOW_HOME) BLOCK_HIER=1 SYNTH_JOBS=$(SYNTH_JOBS) syn/block_synth.sh $(UNIT) $(CURDIR)/$(BUILD)/syn
+else ifneq ($(filter $(UNIT),$(BLOCK_UNITS)),)
+	FLOW_HOME=$(FLOW_HOME) SYNTH_JOBS=$(SYNTH_JOBS) syn/block_synth.sh $(UNIT) $(CURDIR)/$(BUILD)/syn
 else
 	$(SYN_MAKE) synth
 	$(SYN_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=1_3_timing

@@ -51,4 +51,4 @@ file delete $raw $fixed
 
 hierarchy -check -top $::env(DESIGN_NAME)
 opt_clean -purge
-write_rtlil $::env(RESULTS_DIR)/1_1_yosys_canonicalize.rtlil
+write_rtlil $::env(BLOCK_READ_OUT)

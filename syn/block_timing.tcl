@@ -10,26 +10,39 @@ foreach lib $::env(WC_LIB_FILES) {
 foreach lib $::env(BC_LIB_FILES) {
   read_liberty -corner BC $lib
 }
-# Read the timing model and abstract of every shape
+# Read the timing model and abstract of every shape and unit
 # A group is timed through its model, which holds the paths to and from its
 # ports. The paths inside a group are reported by its own model run. Read
 # with their netlists, the groups of two adjacent levels took more than 15 GB.
-set shape_cells [dict create]
+# A unit of a hierarchical run is read the same way, and its model holds
+# the models of its shapes.
+set models {}
 foreach shape $::env(BLOCK_SHAPES) {
-  read_liberty -corner WC [file join $::env(SHAPE_DIR) $shape.WC.lib]
-  read_liberty -corner BC [file join $::env(SHAPE_DIR) $shape.BC.lib]
-  set counts [open [file join $::env(SHAPE_DIR) $shape.WC.rpt]]
+  lappend models $shape [file join $::env(SHAPE_DIR) $shape]
+}
+set units {}
+if { [info exists ::env(BLOCK_UNITS)] } {
+  set units $::env(BLOCK_UNITS)
+}
+foreach unit $units {
+  lappend models $unit [file join $::env(UNIT_DIR) $unit]
+}
+set shape_cells [dict create]
+foreach {name path} $models {
+  read_liberty -corner WC $path.WC.lib
+  read_liberty -corner BC $path.BC.lib
+  set counts [open $path.WC.rpt]
   if { ![regexp {cells (\d+) macros (\d+)} [gets $counts] -> cells macros] } {
-    error "block: no cell count for shape $shape"
+    error "block: no cell count for $name"
   }
   close $counts
-  dict set shape_cells $shape [list $cells $macros]
+  dict set shape_cells $name [list $cells $macros]
 }
 foreach lef [list $::env(TECH_LEF) $::env(SC_LEF) {*}$::env(ADDITIONAL_LEFS)] {
   read_lef $lef
 }
-foreach shape $::env(BLOCK_SHAPES) {
-  read_lef [file join $::env(SHAPE_DIR) $shape.lef]
+foreach {name path} $models {
+  read_lef $path.lef
 }
 foreach netlist $::env(BLOCK_NETLISTS) {
   read_verilog $netlist
@@ -38,16 +51,13 @@ link_design $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
 source $::env(PLATFORM_DIR)/setRC.tcl
 
-# Buffer the ports and build the buffer trees before timing
-# The nets that cross the kept hierarchy (a write enable of one bank reaches
-# every group of both lane copies) are left unbuffered by synthesis, which
-# maps each module on its own. The pre-placement repair builds a buffer
-# tree on each of them. Wires are not modeled until placement.
+# Time the netlist as synthesized
+# The request trees bound the load of every register, so no buffer tree is
+# built before placement, and the report gives the largest register load to
+# show it. No port is buffered, and each input is driven by the cell that
+# the constraints give it. Wires are not modeled until placement.
 set_wire_rc -signal -resistance 0 -capacitance 0
 set_wire_rc -clock -resistance 0 -capacitance 0
-buffer_ports -inputs -outputs
-set_max_fanout 24 [current_design]
-repair_design -pre_placement
 
 set report [open $::env(BLOCK_REPORT) w]
 # Count the cells and macros
@@ -109,6 +119,50 @@ proc report_worst { report label check corner args } {
 # Report the whole block
 report_worst $report block max WC
 report_worst $report block min BC
+
+# Report the largest load of a register output
+# A unit model counts as a register, because its outputs leave the unit's
+# registers or pass through it, and a shape model does not, because the
+# read data of a group comes from its tiles through the read tree.
+set unit_insts [dict create]
+foreach inst [get_cells *] {
+  if { [lsearch -exact $units [get_property $inst ref_name]] >= 0 } {
+    dict set unit_insts [get_full_name $inst] $inst
+  }
+}
+note $report "fanout [largest_register_load [concat [all_registers -cells] [dict values $unit_insts]]]"
+
+# Report the units of a hierarchical run
+# The worst path inside each distinct unit comes from its model run. A
+# boundary line gives the worst path that leaves any unit and ends at an
+# input of one unit instance, through the logic of the top.
+foreach unit $units {
+  foreach corner {WC BC} {
+    set lines [open [file join $::env(UNIT_DIR) $unit.$corner.rpt]]
+    while { [gets $lines line] >= 0 } {
+      if { [string match "module $unit internal *" $line] || [string match "module $unit fanout *" $line] } {
+        note $report $line
+      }
+    }
+    close $lines
+  }
+}
+if { [dict size $unit_insts] > 0 } {
+  set unit_outputs [get_pins -of_objects [dict values $unit_insts] -filter "direction == output"]
+  foreach name [lsort -dictionary [dict keys $unit_insts]] {
+    set inst [dict get $unit_insts $name]
+    set inputs [get_pins -of_objects $inst -filter "direction == input"]
+    foreach {check corner} {max WC min BC} {
+      set ends [find_timing_paths -path_delay $check -corner $corner -through $unit_outputs \
+        -to $inputs -group_path_count 1 -sort_by_slack]
+      if { [llength $ends] == 0 } {
+        note $report "boundary $name [get_property $inst ref_name] $check $corner none"
+      } else {
+        note $report "boundary $name [get_property $inst ref_name] $check $corner [path_figures [lindex $ends 0]]"
+      }
+    }
+  }
+}
 
 # Collect the registers and tiles by name
 set sequential {}

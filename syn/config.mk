@@ -221,3 +221,18 @@ else ifneq ($(filter $(UNIT),gr_ram_rf_group gr_ram_sp_group),)
 else ifeq ($(filter $(UNIT),$(LAYOUT_UNITS)),)
   $(error Unknown UNIT $(UNIT))
 endif
+
+# Keep the results of a hierarchical block run apart
+# Its top is read with the units as black boxes, which a plain run of the
+# same UNIT must not take for its own elaboration.
+ifeq ($(BLOCK_HIER),1)
+  export DESIGN_NICKNAME = $(UNIT)_hier
+endif
+
+# One unit of a hierarchical block run
+# The unit comes from the elaboration of the whole block, with its parameters
+# applied there, so only the top module changes.
+ifneq ($(HIER_MODULE),)
+  export DESIGN_NAME = $(HIER_MODULE)
+  export VERILOG_TOP_PARAMS =
+endif

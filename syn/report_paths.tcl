@@ -55,3 +55,39 @@ proc report_table_paths { report sequential } {
     [cells_matching $sequential {(^|[./])u_pool[./](.*[./])?g_run_pair.*(u_tile|u_group)$}] \
     [cells_matching $sequential {(^|[./])u_pool[./](.*[./])?g_node_lane.*u_group([./]|$)} 1]
 }
+
+# Give the largest load of a net driven by a register or a given cell
+# The connected pins of a net reach across the kept hierarchy, so the count
+# is that of the leaf cell inputs and top-level outputs of the whole net.
+proc largest_register_load { drivers } {
+  set most_loads -1
+  foreach inst $drivers {
+    foreach pin [get_pins -of_objects $inst -filter "direction == output"] {
+      set net [get_nets -quiet -of_objects $pin]
+      if { $net eq "" } {
+        continue
+      }
+      set loads 0
+      set pins [$net connected_pin_iterator]
+      while { [$pins has_next] } {
+        set load [$pins next]
+        if { [$load is_top_level_port] } {
+          if { [get_property $load direction] eq "output" } {
+            incr loads
+          }
+        } elseif { ![$load is_hierarchical] && [get_property $load direction] eq "input" } {
+          incr loads
+        }
+      }
+      $pins finish
+      if { $loads > $most_loads } {
+        set most_loads $loads
+        set most [list [get_full_name $net] [get_full_name $pin]]
+      }
+    }
+  }
+  if { $most_loads < 0 } {
+    return "none"
+  }
+  return [format "loads %d net %s driver %s" $most_loads {*}$most]
+}
