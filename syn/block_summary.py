@@ -25,6 +25,7 @@ def main():
     # A figure may be "none" only where a path can be missing: inside a unit
     # without registers, or into a unit that no other unit feeds.
     needed = [r"unit \S+ cells \d+ macros \d+$", r"block max WC slack", r"block min BC slack",
+              r"build max WC slack", r"build min BC slack",
               r"fanout loads \d+ net "]
     if shapes:
         needed += [r"shape \S+ internal max WC slack", r"shape \S+ internal min BC slack"]

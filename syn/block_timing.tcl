@@ -124,6 +124,33 @@ report_worst $report block min BC
 # A unit model counts as a register, because its outputs leave the unit's
 # registers or pass through it, and a shape model does not, because the
 # read data of a group comes from its tiles through the read tree.
+# Report the whole build
+# Its worst path is the worst of the block and of the paths inside every
+# shape and unit, which only their own runs time.
+foreach {check corner} {max WC min BC} {
+  set worst ""
+  set ends [find_timing_paths -path_delay $check -corner $corner -group_path_count 1 -sort_by_slack]
+  if { [llength $ends] > 0 } {
+    set worst [list [get_property [lindex $ends 0] slack] [path_figures [lindex $ends 0]]]
+  }
+  foreach {name path} $models {
+    set lines [open $path.$corner.rpt]
+    while { [gets $lines line] >= 0 } {
+      if { [regexp "^\\S+ \\S+ internal $check $corner (slack +(\\S+) .*)" $line -> figures slack] } {
+        if { $worst eq "" || $slack < [lindex $worst 0] } {
+          set worst [list $slack "$figures inside $name"]
+        }
+      }
+    }
+    close $lines
+  }
+  if { $worst eq "" } {
+    note $report "build $check $corner none"
+  } else {
+    note $report "build $check $corner [lindex $worst 1]"
+  }
+}
+
 set unit_insts [dict create]
 foreach inst [get_cells *] {
   if { [lsearch -exact $units [get_property $inst ref_name]] >= 0 } {

@@ -123,7 +123,7 @@ def main():
     for kind, cell in modules[args.top]["cells"]:
         if kind not in modules or modules[kind]["blackbox"]:
             continue
-        prefix, separator, path = kind.partition("$")
+        prefix, _, path = kind.partition("$")
         if path != f"{args.top}.{cell}":
             sys.exit(f"hier_units: cell {cell} has an unexpected module name {kind}")
         members = subtree(modules, kind)
