@@ -231,20 +231,22 @@ The earlier run of ``gr_alloc_buddy`` failed setup by 11,062 ps on the address p
 Whole block and sub-blocks
 --------------------------
 
-The synthesis front end makes a module of every instance, so a full-size block becomes tens of thousands of modules, and each of them is mapped on its own. The route build elaborates to 34,167 modules, of which 31,460 are pieces of read trees and 1,842 are register-file tile groups. The whole block (``gr_fib`` and ``gr_fib_acl``) and the units that hold deep tables (``gr_nhop``, ``gr_pool``, ``gr_acl``, ``gr_aclupd``, ``gr_alloc`` and the two adjacent level stages of ``gr_levels``) are therefore synthesized around their tile groups. They form ``BLOCK_UNITS`` in the Makefile, and ``make synth UNIT=<unit>`` runs ``syn/block_synth.sh`` for them, which works as follows.
+The synthesis front end makes a module of every instance, so a full-size block becomes tens of thousands of modules, and each of them is mapped on its own. The route build elaborates to 34,167 modules, of which 31,460 are pieces of read trees and 1,842 are register-file tile groups. The units that hold deep tables (``gr_nhop``, ``gr_pool``, ``gr_acl``, ``gr_aclupd``, ``gr_alloc`` and the two adjacent level stages of ``gr_levels``) are therefore synthesized around their tile groups. They form ``BLOCK_UNITS`` in the Makefile, and ``make synth UNIT=<unit>`` runs ``syn/block_synth.sh`` for them, which works as follows. The whole block (``gr_fib`` and ``gr_fib_acl``) is split further into its units, as described in "Hierarchical timing of the whole block".
 
 #. Yosys elaborates the block with ``gr_ram_rf_group`` and ``gr_ram_sp_group`` as black boxes (``syn/block_read.tcl``). ``syn/block_shapes.py`` renames every group instance after its shape (rows, columns, write mask and read register) and declares one black box per shape with its own port widths.
 #. A unit can also name modules to keep as shapes in ``SHAPE_MODULES`` (``syn/config.mk``). ``gr_acl`` and ``gr_fib_acl`` name ``gr_acl_table``. Each such module is elaborated alone first and reduced to a black box, so its port list is that of its elaborated definition. Its instances keep the module name and become one shape, and ``syn/block_shapes.py`` stops the run if they differ in their parameters.
 #. The flow synthesizes each shape once, as a unit of its own. A kept module is synthesized by its own ``UNIT`` entry.
 #. The flow synthesizes the block around the shapes, with every module above 2,000 gate equivalents kept (``SYNTH_MINIMUM_KEEP_SIZE``).
 #. OpenSTA writes a timing model of every shape at WC and at BC (``syn/shape_model.tcl``, with ``write_timing_model``), and ``syn/shape_lef.py`` writes an abstract of it for OpenROAD. The same run reports the worst path inside the shape, between its own registers and tiles, and counts its cells and tiles.
-#. OpenROAD reads the block netlist with every group as one cell of its shape's model, buffers the ports, builds a buffer tree on every net of more than 24 loads (``repair_design -pre_placement``), and times it at WC for setup and at BC for hold (``syn/block_timing.tcl``). The report is ``build/syn/reports/asap7/<unit>/base/block_timing.rpt``.
+#. OpenROAD reads the block netlist with every group as one cell of its shape's model and times it as synthesized, at WC for setup and at BC for hold (``syn/block_timing.tcl``). The report is ``build/syn/reports/asap7/<unit>/base/block_timing.rpt``, and ``syn/block_summary.py`` prints its figures. A run whose report lacks a line that it must hold fails.
 
-The buffer trees are needed because synthesis maps each kept module on its own, so a net that leaves one module for hundreds of others (the write enable of one run bank reaches every group of both lane copies) is driven by a single gate. The unit runs repair the drivers without ``-pre_placement``, which resizes cells but inserts no buffer before placement. Wires are not modeled in either run.
+The block timing builds no buffer tree before placement, and it buffers no port. Each input is driven by the cell that ``syn/constraint.sdc`` gives it. The request trees bound the load of every register, and the report shows it in its ``fanout`` line: the net with the most cell inputs that a register drives, with its driver and its load count. A net counts every cell input that it reaches across the kept hierarchy. The unit runs of the plain flow still repair the drivers without ``-pre_placement``, which resizes cells but inserts no buffer before placement. Wires are not modeled in either run.
 
 A model holds the paths from the group's input pins to its registers and tiles and from its clock to its read data, so every path that crosses a group boundary is timed as before, and the paths inside a group are given by its shape line (``shape <name> internal``). A kept module is timed the same way. The cell and macro counts of the report include the groups and the kept modules. The block synthesis marks a kept module as kept hierarchy, because its hierarchy pass needs a cost for every black box, and the gates of a kept module then count toward no parent. The models were added because the two adjacent levels of ``gr_levels`` (2,364,343 cells) were ended by the out-of-memory killer at 15.8 GB when OpenROAD read every group as a netlist. With the models the same timing took 4 min 33 s at a peak of 1.8 GB, plus about a minute for the sixteen models.
 
-The reset port is timed like any other input, with no timing exception. In the whole block it drives only the root stage of the registered reset tree (``gr_reset_tree``) and the gates that close the ports, and each register of the tree drives at most 32 registers of the next stage. Within a unit, a leaf of the tree still reaches every control register of that unit, so the leaves do not meet the rule of about 32 loads. In the route build at the small parameter set (the ``1_2_yosys.v`` netlist of ``make gates UNIT=gr_fib_formal``), counting the cell inputs that each tree register reaches through the buffers and inverters of synthesis, the leaf of ``gr_cmd`` reaches 308, that of ``gr_alloc`` 289 and that of ``gr_nhop`` 88, while no stage before the leaves drives more than 12. In a unit run the ``rst`` port is such a leaf, and the pre-placement repair builds its buffer tree like that of any other net of more than 24 loads. The report gives the worst paths of the block, the three paths between tables and a line per unit instance, as described in "Reports of the whole block".
+The reset port is timed like any other input, with no timing exception. In the whole block it drives only the root stage of the registered reset tree (``gr_reset_tree``) and the gates that close the ports, and each register of the tree drives at most 32 registers of the next stage. Within a unit, a leaf of the tree still reaches every control register of that unit, so the leaves do not meet the rule of about 32 loads. In the route build at the small parameter set (the ``1_2_yosys.v`` netlist of ``make gates UNIT=gr_fib_formal``), counting the cell inputs that each tree register reaches through the buffers and inverters of synthesis, the leaf of ``gr_cmd`` reaches 308, that of ``gr_alloc`` 289 and that of ``gr_nhop`` 88, while no stage before the leaves drives more than 12. In a unit run the ``rst`` port is such a leaf. It is a port, not a register, so the ``fanout`` line of a unit does not count its loads. The report gives the worst paths of the block, the three paths between tables and a line per unit instance, as described in "Reports of the whole block".
+
+The figures below were taken while the block timing still built buffer trees (``repair_design -pre_placement``) and buffered the ports. They have not been taken again without them.
 
 .. list-table::
    :header-rows: 1
@@ -308,7 +310,97 @@ The rows of ``gr_levels`` come from ``make synth UNIT=gr_levels`` (levels 2 and 
 
 Before the timing built buffer trees, both pools failed setup, level 3 by 4,224.2 ps and level 2 by 1,540.5 ps (2,364,343 cells, on sources that differ only in three package functions rewritten with the same behaviour). The rebuilder's write enable of one run bank (``ctl_run_we``) is ANDed with the bank's enable and mask into one net that reaches every tile row of that bank in both lane copies. At level 3 the lane copies are flat arrays (write latency 1), so that net drove 522 gate inputs that lead straight to the tile write enables and masks, and the AND gate alone took 4,234 ps. At level 2 the same net feeds the write compare of every group of both lane copies, ahead of the group registers. With the trees the same nets meet, and no register stage was added. Wire delay on these nets is not in the figures and will be seen only after placement.
 
-The whole route build (``make synth UNIT=gr_fib``) was tried twice on the tile-group wrappers. Read with one module per instance, it was stopped after 46 minutes in the first coarse pass. Read with the group shapes, it has 1,966 groups in 14 shapes, and the shapes took 17 minutes. The block's own synthesis was then stopped after 29 minutes, still in the first coarse pass (``wreduce``), to leave the machine to the test run. A third run on the current sources read 2,078 groups in 14 shapes, and its block synthesis passed coarse synthesis and was stopped after 2 h 4 min, at 7.1 GB, in the optimization that follows the generic technology mapping (pass 7.5), before ABC. It shared the machine with unit syntheses, testbench builds and the test run. The route-ACL build was not started.
+The whole route build (``make synth UNIT=gr_fib``) was tried twice on the tile-group wrappers. Read with one module per instance, it was stopped after 46 minutes in the first coarse pass. Read with the group shapes, it has 1,966 groups in 14 shapes, and the shapes took 17 minutes. The block's own synthesis was then stopped after 29 minutes, still in the first coarse pass (``wreduce``), to leave the machine to the test run. A third run on the current sources read 2,078 groups in 14 shapes, and its block synthesis passed coarse synthesis and was stopped after 2 h 4 min, at 7.1 GB, in the optimization that follows the generic technology mapping (pass 7.5), before ABC. It shared the machine with unit syntheses, testbench builds and the test run. The route-ACL build was not started. All of these runs synthesized the whole block as one design, before it was split into units.
+
+Hierarchical timing of the whole block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth UNIT=gr_fib`` and ``make synth UNIT=gr_fib_acl`` time the whole block hierarchically. The two builds at the proof parameter set take the same flow when you add ``HIER=1``::
+
+   make synth UNIT=gr_fib_formal HIER=1
+   make synth UNIT=gr_fib_acl_formal HIER=1
+
+``syn/block_synth.sh`` runs the following steps.
+
+#. Yosys elaborates the whole block once, with its tile groups as shapes (``syn/block_read.tcl`` and ``syn/block_shapes.py``, as above).
+#. ``syn/hier_units.py`` takes every instance at the top of the elaborated design as a unit and groups the instances whose elaborated modules are equal, apart from the names that the front end numbers. Each group is one distinct unit. It is named after its module, with a number where the module has several parameter sets (``gr_walk_0`` and ``gr_walk_1`` are the walks of levels 0 and 1). The script writes each distinct unit with its submodules, and the top with one black box per distinct unit. The ports of an interface array (``ctl[0].node_addr``) are renamed (``ctl_0.node_addr``), because a liberty reader does not take brackets in a bus name. The units and their instances are listed in ``build/syn/units/<UNIT>/units.txt``.
+#. Every shape, every distinct unit and the top are synthesized, each in its own process and ``SYNTH_JOBS`` at a time. A unit starts from its part of the elaboration, so it has the parameters that it has in the block. It is synthesized like a unit of ``make synth``, with its modules above 2,000 gate equivalents kept and its tile groups left as black boxes.
+#. OpenSTA writes the model of every shape at WC and at BC, then that of every distinct unit, read with the models of the unit's shapes (``syn/shape_model.tcl``). The same run counts the cells and tiles of the unit, those of its shapes included, and reports the worst setup path at WC and the worst hold path at BC inside the unit, and its largest register load.
+#. OpenROAD reads the top netlist with every unit instance as one cell of its unit's model and times it (``syn/block_timing.tcl``), with no buffer tree and no port buffer, as above.
+
+``SYNTH_JOBS`` is one job per 4 GB of available memory and at most half the cores, at least one. You can set it on the command line. With ``HIER=1`` and ``SYNTH_JOBS=2`` the runs below stayed under 0.5 GB.
+
+A unit model holds, at its corner, the setup and hold check of each input, taken from the paths from that input to the unit's registers, tiles and shapes, the clock-to-output delay of each output and the delay of each path from an input through the unit to an output. A path that leaves one unit and ends in another is therefore timed in full, from the launching register through the top to the capturing register. The following are not timed across a model.
+
+* The paths between two registers, tiles or shapes of one unit. The unit's own model run reports the worst of them, and the ``build`` lines take them into account.
+* The paths inside a shape, which its own run reports, as in the block flow.
+* The effect of the load outside a unit on the cells inside it. A model output drives with the delay tables of the unit's last cell, and no cell inside a unit is sized for its load in the block.
+* The register loads beyond a unit port. A net that reaches a unit input counts as one load at the top, and the unit's ``fanout`` line counts only nets driven by its own registers.
+
+Synthesis of a unit cannot use what the top does with its ports. A constant that the top ties to a unit input is not carried into the unit, and logic that drives only an unused output is kept, so the whole build has more cells than a flat synthesis of the same design.
+
+The report holds these lines, which ``syn/block_summary.py`` checks and prints. The path and ``inst`` lines of "Reports of the whole block" find no register or tile at the top of a hierarchical run, because all of them lie inside the unit models. Its ``path`` lines print ``none``, and it prints no ``inst`` line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Content
+   * - ``unit <top> cells <n> macros <n>``
+     - Cells and tiles of the whole build, the sum over the top and every unit instance with its shapes
+   * - ``block max WC``, ``block min BC``
+     - Worst setup and hold path of the top netlist timed with the unit models
+   * - ``build max WC``, ``build min BC``
+     - Worst of the ``block`` line and of every path inside a unit or shape, followed by ``inside <name>`` when it lies in one
+   * - ``fanout``
+     - Largest register load at the top, where a unit model output counts as a register output
+   * - ``module <unit> internal max WC``, ``min BC``
+     - Worst path inside one distinct unit
+   * - ``module <unit> fanout``
+     - Largest register load inside one distinct unit
+   * - ``boundary <instance> <unit> max WC``, ``min BC``
+     - Worst path that leaves an output of any unit and ends at an input of one unit instance, through the top, or ``none`` when no unit drives the instance
+
+``make synth UNIT=gr_fib_formal FLAT=1`` synthesizes the same build flat, with the flow of ``make gates``, and times its netlist with the same script and no models, for a comparison. The two runs of the route build at the proof parameter set gave the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``HIER=1``
+     - ``FLAT=1``
+   * - Distinct units (instances)
+     - 10 (12)
+     - None
+   * - Cells, macros
+     - 57,293, 26
+     - 35,684, 26
+   * - Registers
+     - 10,095
+     - 6,355
+   * - Setup slack (WC)
+     - +933.1, ``rst`` to ``cmd_tready``, 3 cells
+     - +805.9, ``rst`` to ``s_axil_wready``, 6 cells
+   * - Hold slack (BC)
+     - -1.7, inside ``gr_nhop`` (``read_ptr`` to ``raddr_in`` of a result queue tile), +35.1 at the top
+     - -1.9, ``out_result`` to ``wdata_in`` of a result queue tile
+   * - Largest register load
+     - 33, a stage register of ``gr_reset_tree``, 5 at the top
+     - 33, the same register
+   * - Run time, peak memory
+     - 4 min 5 s, 0.32 GB
+     - 2 min 17 s, 0.50 GB
+
+The peak memory is that of the largest process. With two jobs, two such processes ran side by side. The differences have the following reasons.
+
+* The cells and registers differ because every unit is synthesized with all its ports in use, as explained above. The route build ties the ACL result, the readiness of the ACL and counter engines and their completions to zero at the top, and these constants reach ``gr_cmd`` and ``gr_nhop`` only in the flat run. Most of the difference is in ``gr_cmd``, which has 5,717 registers in its own run and 2,220 registers under ``u_cmd`` in the flat netlist. The flat netlist names too few of its cells to split the rest by unit, and the registers that make the difference were not traced one by one.
+* Both worst setup paths run from ``rst`` through the port gate of the top (``port_open``, which is low while ``rst`` is high) to a ready output of the block. In the hierarchical run the path passes the combinational arc of the reset tree model, a buffer and an AND gate, and reaches the port about 108 ps after its input delay. In the flat run synthesis merged the gate with the ready logic of ``gr_axil`` and drove the port through two BUFx2 cells, and the path takes 235.7 ps. The same logic is timed in both, but it is mapped differently.
+* Both hold figures are the result-queue tile paths of ``gr_nhop`` described above, a register straight into a tile pin with no cell between. They differ by 0.2 ps.
+* The largest register load is the same net in both runs. In the hierarchical run it is inside ``gr_reset_tree``, so the top shows only the 5 loads of ``port_open``.
+
+The route-ACL build at the proof parameter set (``make synth UNIT=gr_fib_acl_formal HIER=1 SYNTH_JOBS=2``) has 15 unit instances in 13 distinct units and took 8 min 0 s, with 0.34 GB in its largest process. It has 121,206 cells and 26 macros. Its worst setup path is the same as that of the route build (+933.1 ps), and its worst hold path is the same ``gr_nhop`` path (-1.7 ps). Every register load is 33 or less. The flat run of this build has not been made.
+
+The full-size builds (``UNIT=gr_fib`` and ``UNIT=gr_fib_acl``) have not been run this way.
 
 RAM tile trees
 --------------
