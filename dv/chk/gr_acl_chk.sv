@@ -14,7 +14,10 @@ module gr_acl_chk
     input acl_res_t    [LANES-1:0]                      res,
     input logic        [LANES-1:0]                      inc_valid,
     input logic        [LANES-1:0][ RULE_ID_W-1:0]      inc_id,
-    input logic        [LANES-1:0][          15:0]      inc_bytes
+    input logic        [LANES-1:0][          15:0]      inc_bytes,
+    // Bucket read copies of every table and way
+    input logic        [LANES-1:0][ACL_READ_COPIES-1:0] read_valid,
+    input logic        [LANES-1:0][ACL_TABLES-1:0][ACL_READ_COPIES-1:0][1:0][ACL_BUCKET_AW-1:0] read_bucket
 );
 
   // Check nothing before the first reset
@@ -111,6 +114,7 @@ module gr_acl_chk
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic  copies_equal;
     best_t stash_best;
     best_t [SKEW:1] stash_best_q;
     best_t best;
@@ -148,6 +152,22 @@ module gr_acl_chk
       end
       expect_q     <= {expect_q[LAST-1:DATA+1], best.res};
     end
+
+    // Compare the read copies, buckets only where a read is made
+    always_comb begin
+      copies_equal = 1'b1;
+      for (int copy = 1; copy < ACL_READ_COPIES; copy++) begin
+        copies_equal &= (read_valid[lane][copy] == read_valid[lane][0]);
+        for (int table_index = 0; table_index < ACL_TABLES; table_index++) begin
+          copies_equal &= !read_valid[lane][0] ||
+              (read_bucket[lane][table_index][copy] == read_bucket[lane][table_index][0]);
+        end
+      end
+    end
+
+    // Every bucket read copy carries the first copy's request
+    a_read_copies :
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) copies_equal);
 
     // A lookup without a visible matching rule never hits
     a_miss :
@@ -189,5 +209,7 @@ bind gr_acl gr_acl_chk u_acl_chk (
     .res          (res.res),
     .inc_valid    (cnt.inc_valid),
     .inc_id       (cnt.inc_id),
-    .inc_bytes    (cnt.inc_bytes)
+    .inc_bytes    (cnt.inc_bytes),
+    .read_valid   ({g_lane[1].u_lane.read_valid, g_lane[0].u_lane.read_valid}),
+    .read_bucket  ({g_lane[1].u_lane.bucket, g_lane[0].u_lane.bucket})
 );

@@ -23,7 +23,16 @@ module gr_nhop_chk
     input logic    [LANES-1:0]                                   ram_write,
     input logic    [LANES-1:0][$clog2(RESULT_QUEUE_DEPTH+1)-1:0] ram_count,
     input logic                                                  bkt_re,
-    input logic                                                  bkt_we
+    input logic                                                  bkt_we,
+    // Lane reads as merged, and their copies
+    input logic    [LANES-1:0]                                   bucket_re,
+    input logic    [LANES-1:0][                   BUCKET_AW-1:0] bucket_addr,
+    input logic    [LANES-1:0][             BKT_READ_COPIES-1:0] bucket_copy_re,
+    input logic    [LANES-1:0][BKT_READ_COPIES-1:0][BUCKET_AW-1:0] bucket_copy_addr,
+    input logic    [LANES-1:0]                                   nh_re,
+    input logic    [LANES-1:0][                        NH_W-1:0] nh_addr,
+    input logic    [LANES-1:0][              NH_READ_COPIES-1:0] nh_copy_re,
+    input logic    [LANES-1:0][NH_READ_COPIES-1:0][NH_W-1:0]     nh_copy_addr
 );
 
   // Check nothing before the first reset
@@ -77,6 +86,43 @@ module gr_nhop_chk
   assert property (@(posedge clk) disable iff (rst || !reset_seen) !(bkt_re && bkt_we));
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic bucket_first;
+    logic bucket_copies_equal;
+    logic nh_first;
+    logic nh_copies_equal;
+
+    // Compare the read copies, addresses only where a read is made
+    always_comb begin
+      bucket_first = (bucket_copy_re[lane][0] == bucket_re[lane]) &&
+          (!bucket_re[lane] || (bucket_copy_addr[lane][0] == bucket_addr[lane]));
+      bucket_copies_equal = 1'b1;
+      for (int copy = 1; copy < BKT_READ_COPIES; copy++) begin
+        bucket_copies_equal &= (bucket_copy_re[lane][copy] == bucket_copy_re[lane][0]) &&
+            (!bucket_copy_re[lane][0] || (bucket_copy_addr[lane][copy] == bucket_copy_addr[lane][0]));
+      end
+      nh_first = (nh_copy_re[lane][0] == nh_re[lane]) &&
+          (!nh_re[lane] || (nh_copy_addr[lane][0] == nh_addr[lane]));
+      nh_copies_equal = 1'b1;
+      for (int copy = 1; copy < NH_READ_COPIES; copy++) begin
+        nh_copies_equal &= (nh_copy_re[lane][copy] == nh_copy_re[lane][0]) &&
+            (!nh_copy_re[lane][0] || (nh_copy_addr[lane][copy] == nh_copy_addr[lane][0]));
+      end
+    end
+
+    // The first copy of each lane read is the merged request, and every
+    // other copy carries the first copy's request
+    a_bucket_request :
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) bucket_first);
+
+    a_bucket_copies :
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) bucket_copies_equal);
+
+    a_nh_request :
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) nh_first);
+
+    a_nh_copies :
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) nh_copies_equal);
+
     // Result source holds a beat until it is taken
     a_res_valid_held :
     assert property (@(posedge clk) disable iff (rst || !reset_seen)
@@ -143,5 +189,13 @@ bind gr_nhop gr_nhop_chk #(
     .ram_write    ({g_lane[1].u_resq.ram_write, g_lane[0].u_resq.ram_write}),
     .ram_count    ({g_lane[1].u_resq.ram_count, g_lane[0].u_resq.ram_count}),
     .bkt_re       (wr_if.bkt_re),
-    .bkt_we       (wr_if.bkt_we)
+    .bkt_we       (wr_if.bkt_we),
+    .bucket_re    ({g_lane[1].u_resolve.bucket_re, g_lane[0].u_resolve.bucket_re}),
+    .bucket_addr  ({g_lane[1].u_resolve.bucket_addr, g_lane[0].u_resolve.bucket_addr}),
+    .bucket_copy_re({g_lane[1].bkt_re, g_lane[0].bkt_re}),
+    .bucket_copy_addr({g_lane[1].bkt_addr, g_lane[0].bkt_addr}),
+    .nh_re        ({g_lane[1].u_resolve.nh_request, g_lane[0].u_resolve.nh_request}),
+    .nh_addr      ({g_lane[1].u_resolve.nh_pick, g_lane[0].u_resolve.nh_pick}),
+    .nh_copy_re   ({g_lane[1].nh_re, g_lane[0].nh_re}),
+    .nh_copy_addr ({g_lane[1].nh_addr, g_lane[0].nh_addr})
 );

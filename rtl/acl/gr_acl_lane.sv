@@ -32,11 +32,13 @@ module gr_acl_lane
 );
 
   localparam int unsigned CANDS = ACL_LANE_CANDS;
+  localparam int unsigned COPIES = ACL_READ_COPIES;
 
   logic           [ ACL_WIN_CYCLES:1]                                         valid_q;
   acl_match_key_t [ACL_DATA_CYCLES:1]                                         key_q;
   logic           [ ACL_WIN_CYCLES:1][               15:0]                    bytes_q;
-  logic           [   ACL_TABLES-1:0][                1:0][ACL_BUCKET_AW-1:0] bucket;
+  logic           [       COPIES-1:0]                                         read_valid;
+  logic           [   ACL_TABLES-1:0][COPIES-1:0][1:0][ACL_BUCKET_AW-1:0]     bucket;
   acl_bucket_t    [   ACL_TABLES-1:0][                1:0]                    bucket_data;
   acl_cand_t      [   ACL_TABLES-1:0][      ACL_SLOTS-1:0]                    slot_cand;
   acl_cand_t      [   ACL_TABLES-1:0][ACL_TABLE_CANDS-1:0]                    table_cand;
@@ -58,8 +60,29 @@ module gr_acl_lane
 
   assign stash_key = key_q[ACL_SAMPLE_CYCLES];
 
+  // Give each read copy its own enable
+  // The first copy takes the lookup's valid bit. The others register the
+  // bit before it, so each enable reaches the tile groups of one cluster.
+  assign read_valid[0] = valid_q[ACL_ADDR_CYCLES];
+
+  for (genvar copy = 1; copy < COPIES; copy++) begin : g_read_valid
+    (* keep *) logic valid_copy;
+
+    (* keep *) always_ff @(posedge clk) begin
+      if (rst[0]) begin
+        valid_copy <= 1'b0;
+      end else begin
+        valid_copy <= valid_q[ACL_ADDR_CYCLES-1];
+      end
+    end
+
+    assign read_valid[copy] = valid_copy;
+  end
+
   for (genvar table_index = 0; table_index < ACL_TABLES; table_index++) begin : g_table
-    gr_acl_hash u_hash (
+    gr_acl_hash #(
+        .COPIES(COPIES)
+    ) u_hash (
         .clk   (clk),
         .tuple (tuple[table_index]),
         .key   (key_q[1]),
@@ -68,19 +91,26 @@ module gr_acl_lane
 
     // Read both ways, which sample their tiles in the snapshot cycle
     for (genvar way = 0; way < 2; way++) begin : g_way
+      logic [COPIES-1:0][ACL_BUCKET_AW-1:0] way_bucket;
+
+      for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
+        assign way_bucket[copy] = bucket[table_index][copy][way];
+      end
+
       gr_ram_1r1w #(
-          .WIDTH (ACL_BUCKET_BITS),
-          .DEPTH (ACL_BUCKETS),
-          .WR_LAT(ACL_WR_LAT),
-          .RD_LAT(ACL_RD_LAT)
+          .WIDTH      (ACL_BUCKET_BITS),
+          .DEPTH      (ACL_BUCKETS),
+          .WR_LAT     (ACL_WR_LAT),
+          .READ_COPIES(COPIES),
+          .RD_LAT     (ACL_RD_LAT)
       ) u_ram (
           .clk  (clk),
           .rst  (rst[(1+table_index/8)%RESETS]),
           .we   (wr_en[table_index][way]),
           .waddr(wr_bucket),
           .wdata(wr_data),
-          .re   (valid_q[ACL_ADDR_CYCLES]),
-          .raddr(bucket[table_index][way]),
+          .re   (read_valid),
+          .raddr(way_bucket),
           .rdata(bucket_data[table_index][way])
       );
     end

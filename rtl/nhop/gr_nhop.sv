@@ -30,18 +30,22 @@ module gr_nhop
   // The lane copies and the control copy of the buckets share one write
   // latency, so every copy takes a bucket write in the same cycle. The lane
   // copies read at the natural latency of one read copy, which the resolve
-  // stage must fit. The control copy reads through its write pipe.
+  // stage must fit. The lane reads come as one copy per cluster, so they
+  // skip the cluster registers. The control copy reads through its write
+  // pipe.
   localparam int unsigned BKT_WR_LAT = max_lat(
       ram_pack_lat(NH_W, BUCKET_WORDS, BUCKET_SLOTS), ram_sp_lat(NH_W, BUCKET_ROWS)
   );
-  localparam int unsigned BKT_RD_LAT = ram_pack_rd_lat(NH_W, BUCKET_WORDS, BUCKET_SLOTS, 1);
+  localparam int unsigned BKT_RD_LAT = ram_pack_rd_lat(NH_W, BUCKET_WORDS, BUCKET_SLOTS, BKT_READ_COPIES);
   localparam int unsigned NH_WR_LAT = ram_1r1w_lat(NH_DATA_W, NEXT_HOPS);
-  localparam int unsigned NH_RD_LAT = ram_1r1w_rd_lat(NH_DATA_W, NEXT_HOPS, 1);
+  localparam int unsigned NH_RD_LAT = ram_1r1w_rd_lat(NH_DATA_W, NEXT_HOPS, NH_READ_COPIES);
 
   gr_nhop_wr_if wr_if ();
 
   logic    [LANES-1:0] in_valid;
   lookup_t [LANES-1:0] in_token;
+  logic    [LANES-1:0] ahead_valid;
+  lookup_t [LANES-1:0] ahead_token;
 
   // Spread the reset copies over the submodules
   // Copy 0 resets the control copies of the bucket table, copies 1 to 4 the
@@ -67,22 +71,27 @@ module gr_nhop
 
   assign in_valid = {in1.valid, in0.valid};
   assign in_token = {in1.token, in0.token};
+  assign ahead_valid = {in1.ahead_valid, in0.ahead_valid};
+  assign ahead_token = {in1.ahead_token, in0.ahead_token};
 
   // Resolve, lane copies and result queue per lane
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    logic                    bkt_re;
-    logic    [BUCKET_AW-1:0] bkt_addr;
-    logic    [     NH_W-1:0] bkt_rdata;
-    logic                    nh_re;
-    logic    [     NH_W-1:0] nh_addr;
-    logic    [NH_DATA_W-1:0] nh_rdata;
+    logic    [BKT_READ_COPIES-1:0]                bkt_re;
+    logic    [BKT_READ_COPIES-1:0][BUCKET_AW-1:0] bkt_addr;
+    logic    [           NH_W-1:0]                bkt_rdata;
+    logic    [ NH_READ_COPIES-1:0]                nh_re;
+    logic    [ NH_READ_COPIES-1:0][     NH_W-1:0] nh_addr;
+    logic    [      NH_DATA_W-1:0]                nh_rdata;
+    logic    [BKT_READ_COPIES-1:0][BUCKET_AW-BUCKET_SLOT_W-1:0] bkt_word_addr;
     logic                    result_valid;
     result_t                 result;
 
     gr_nhop_lane #(
         .BKT_WR_LAT(BKT_WR_LAT),
+        .BKT_COPIES(BKT_READ_COPIES),
         .BKT_RD_LAT(BKT_RD_LAT),
         .NH_WR_LAT (NH_WR_LAT),
+        .NH_COPIES (NH_READ_COPIES),
         .NH_RD_LAT (NH_RD_LAT)
     ) u_resolve (
         .clk          (clk),
@@ -90,6 +99,8 @@ module gr_nhop
         .in_valid     (in_valid[lane]),
         .in_token     (in_token[lane]),
         .acl          (acl.res[lane]),
+        .ahead_valid  (ahead_valid[lane]),
+        .ahead_token  (ahead_token[lane]),
         .group_live   (wr_if.group_live),
         .bkt_re       (bkt_re),
         .bkt_addr     (bkt_addr),
@@ -113,11 +124,16 @@ module gr_nhop
           wr_if.bkt_we && (wr_if.bkt_addr[BUCKET_SLOT_W-1:0] == BUCKET_SLOT_W'(slot));
     end
 
+    for (genvar copy = 0; copy < BKT_READ_COPIES; copy++) begin : g_bkt_copy
+      assign bkt_word_addr[copy] = bkt_addr[copy][BUCKET_AW-1:BUCKET_SLOT_W];
+    end
+
     gr_ram_1r1w_pack #(
         .WIDTH(NH_W),
         .DEPTH(BUCKET_WORDS),
         .BANKS(BUCKET_SLOTS),
         .WR_LAT(BKT_WR_LAT),
+        .READ_COPIES(BKT_READ_COPIES),
         .RD_LAT(BKT_RD_LAT)
     ) u_bkt_ram (
         .clk  (clk),
@@ -126,13 +142,13 @@ module gr_nhop
         .waddr(wr_if.bkt_addr[BUCKET_AW-1:BUCKET_SLOT_W]),
         .wdata({BUCKET_SLOTS{wr_if.bkt_wdata}}),
         .re   (bkt_re),
-        .raddr(bkt_addr[BUCKET_AW-1:BUCKET_SLOT_W]),
+        .raddr(bkt_word_addr),
         .rdata(bkt_slot_rdata)
     );
 
     // Carry the bucket's slot along with its read
     always_ff @(posedge clk) begin
-      bkt_slot_q[0] <= bkt_addr[BUCKET_SLOT_W-1:0];
+      bkt_slot_q[0] <= bkt_addr[0][BUCKET_SLOT_W-1:0];
       for (int stage = 1; stage < BKT_RD_LAT; stage++) begin
         bkt_slot_q[stage] <= bkt_slot_q[stage-1];
       end
@@ -144,6 +160,7 @@ module gr_nhop
         .WIDTH(NH_DATA_W),
         .DEPTH(NEXT_HOPS),
         .WR_LAT(NH_WR_LAT),
+        .READ_COPIES(NH_READ_COPIES),
         .RD_LAT(NH_RD_LAT)
     ) u_nh_ram (
         .clk  (clk),

@@ -8,9 +8,11 @@ module gr_nhop_lane
     parameter int unsigned BKT_WR_LAT = max_lat(
         ram_pack_lat(NH_W, GROUPS * BUCKETS / 4, 4), ram_sp_lat(NH_W, GROUPS * BUCKETS / RUN_BANKS)
     ),
-    parameter int unsigned BKT_RD_LAT = ram_pack_rd_lat(NH_W, GROUPS * BUCKETS / 4, 4, 1),
+    parameter int unsigned BKT_COPIES = BKT_READ_COPIES,
+    parameter int unsigned BKT_RD_LAT = ram_pack_rd_lat(NH_W, GROUPS * BUCKETS / 4, 4, BKT_COPIES),
     parameter int unsigned NH_WR_LAT = ram_1r1w_lat(NH_DATA_W, NEXT_HOPS),
-    parameter int unsigned NH_RD_LAT = ram_1r1w_rd_lat(NH_DATA_W, NEXT_HOPS, 1)
+    parameter int unsigned NH_COPIES = NH_READ_COPIES,
+    parameter int unsigned NH_RD_LAT = ram_1r1w_rd_lat(NH_DATA_W, NEXT_HOPS, NH_COPIES)
 ) (
     input logic clk,
     input logic rst,
@@ -23,16 +25,23 @@ module gr_nhop_lane
     /* verilator lint_on UNUSEDSIGNAL */
     input acl_res_t acl,
 
-    // ECMP bucket read
-    input  logic [   GROUPS-1:0] group_live,
-    output logic                 bkt_re,
-    output logic [BUCKET_AW-1:0] bkt_addr,
-    input  logic [     NH_W-1:0] bkt_rdata,
+    // Token of the next cycle, for the bucket read copies
+    // Only a table of several clusters takes it.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic    ahead_valid,
+    input lookup_t ahead_token,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-    // Next-hop read
-    output logic                 nh_re,
-    output logic [     NH_W-1:0] nh_addr,
-    input  logic [NH_DATA_W-1:0] nh_rdata,
+    // ECMP bucket read, one copy per cluster
+    input  logic [    GROUPS-1:0]                group_live,
+    output logic [BKT_COPIES-1:0]                bkt_re,
+    output logic [BKT_COPIES-1:0][BUCKET_AW-1:0] bkt_addr,
+    input  logic [      NH_W-1:0]                bkt_rdata,
+
+    // Next-hop read, one copy per cluster
+    output logic [NH_COPIES-1:0]           nh_re,
+    output logic [NH_COPIES-1:0][NH_W-1:0] nh_addr,
+    input  logic [NH_DATA_W-1:0]           nh_rdata,
 
     // Epoch release at the last table read
     output logic               release_valid,
@@ -92,6 +101,12 @@ module gr_nhop_lane
   logic     [  GROUP_W-1:0] route_group;
   logic                     group_ok;
   resolve_t                 pick;
+  // Where the reads come as copies, only the checker reads the merged ones
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                     bucket_re;
+  logic     [BUCKET_AW-1:0] bucket_addr;
+  logic                     nh_request;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                     bucket_valid;
   resolve_t                 bucket_stage;
@@ -166,8 +181,70 @@ module gr_nhop_lane
   end
 
   // Read the bucket of an ECMP hit straight from the merge
-  assign bkt_re   = in_valid && (pick.status == STATUS_HIT) && pick.ecmp;
-  assign bkt_addr = {route_group, in_token.bucket};
+  assign bucket_re   = in_valid && (pick.status == STATUS_HIT) && pick.ecmp;
+  assign bucket_addr = {route_group, in_token.bucket};
+
+  if (BKT_COPIES == 1) begin : g_bucket_single
+    assign bkt_re[0]   = bucket_re;
+    assign bkt_addr[0] = bucket_addr;
+  end else begin : g_bucket_copies
+    // Repeat the token register and the merge once per copy
+    // Each copy drives the tile groups of one cluster, so no net of the
+    // request spans the clusters. The token copies load from the last
+    // level's next token, as the token register does, and the ACL result
+    // fans out to the copies only.
+    for (genvar copy = 0; copy < BKT_COPIES; copy++) begin : g_copy
+      (* keep *) logic                 valid_q;
+      (* keep *) run_t                 run_q;
+      (* keep *) logic                 done_q;
+      (* keep *) logic                 dflt_valid_q;
+      (* keep *) target_t              dflt_target_q;
+      (* keep *) logic  [BUCKET_W-1:0] bucket_q;
+      (* keep *) leaf_t                leaf_word;
+      (* keep *) logic                 found;
+      (* keep *) target_t              target;
+      (* keep *) logic                 request;
+
+      (* keep *) always_ff @(posedge clk) begin
+        if (rst) begin
+          valid_q <= 1'b0;
+        end else begin
+          valid_q <= ahead_valid;
+        end
+      end
+
+      (* keep *) always_ff @(posedge clk) begin
+        if (ahead_valid) begin
+          run_q         <= ahead_token.run;
+          done_q        <= ahead_token.done;
+          dflt_valid_q  <= ahead_token.dflt_valid;
+          dflt_target_q <= ahead_token.dflt_target;
+          bucket_q      <= ahead_token.bucket;
+        end
+      end
+
+      (* keep *) always_comb begin
+        leaf_word = run_as_leaf(run_q);
+        found     = dflt_valid_q;
+        target    = dflt_target_q;
+        if (done_q && !run_q.child && (leaf_word.len != '0)) begin
+          found  = 1'b1;
+          target = leaf_word.target;
+        end
+        if (acl_redirect) begin
+          found  = 1'b1;
+          target = acl.target;
+        end
+        request = valid_q && !acl_deny && found && target.ecmp;
+        if (GUARD_AT_MERGE && !group_live[target.index[GROUP_W-1:0]]) begin
+          request = 1'b0;
+        end
+      end
+
+      assign bkt_re[copy]   = request;
+      assign bkt_addr[copy] = {target.index[GROUP_W-1:0], bucket_q};
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -218,8 +295,37 @@ module gr_nhop_lane
 
   // Read the next hop, the last table read of the lookup
   // The epoch is released in the cycle the next-hop tile samples the read.
-  assign nh_re   = nh_valid && (nh_stage.status == STATUS_HIT);
-  assign nh_addr = nh_pick;
+  assign nh_request = nh_valid && (nh_stage.status == STATUS_HIT);
+
+  if (NH_COPIES == 1) begin : g_nh_single
+    assign nh_re[0]   = nh_request;
+    assign nh_addr[0] = nh_pick;
+  end else begin : g_nh_copies
+    // Register the next-hop operands once per copy
+    // Each copy picks between the returning bucket word and its own index
+    // for the tile groups of one cluster.
+    for (genvar copy = 0; copy < NH_COPIES; copy++) begin : g_copy
+      (* keep *) logic            hit_q;
+      (* keep *) logic            ecmp_q;
+      (* keep *) logic [NH_W-1:0] index_q;
+
+      (* keep *) always_ff @(posedge clk) begin
+        if (rst) begin
+          hit_q <= 1'b0;
+        end else begin
+          hit_q <= bucket_valid && (bucket_next.status == STATUS_HIT);
+        end
+      end
+
+      (* keep *) always_ff @(posedge clk) begin
+        ecmp_q  <= bucket_next.ecmp;
+        index_q <= bucket_next.nh_index;
+      end
+
+      assign nh_re[copy]   = hit_q;
+      assign nh_addr[copy] = ecmp_q ? bucket_word : index_q;
+    end
+  end
 
   if (RELEASE_AT_READ) begin : g_release_read
     assign release_valid = nh_valid;

@@ -334,6 +334,12 @@ package gr_pkg;
   localparam int unsigned NODE_READ_COPIES = max_node_read_copies();
   localparam int unsigned RUN_READ_COPIES = max_run_read_copies();
 
+  // Lane read copies of the next-hop and ECMP bucket tables
+  // Four buckets share a lane tile word. A table of one cluster takes one
+  // copy, as every table does at full size.
+  localparam int unsigned NH_READ_COPIES = ram_1r1w_clusters(NH_DATA_W, NEXT_HOPS);
+  localparam int unsigned BKT_READ_COPIES = ram_pack_clusters(NH_W, GROUPS * BUCKETS / 4, 4);
+
   function automatic level_table_t node_lat_table();
     level_table_t table_lat;
     for (int unsigned level = 0; level < LEVELS; level++) begin
@@ -548,8 +554,11 @@ package gr_pkg;
   // ACL bucket table latencies
   // The lane copies and the control copy share one write latency, so they
   // are written in one cycle. The lane copies read at the natural latency
-  // of one read copy, which can be a cycle below the write latency. The
-  // control copy is single-port and reads through its write pipe.
+  // of one read copy per cluster, which can be a cycle below the write
+  // latency. The control copy is single-port and reads through its write
+  // pipe.
+  localparam int unsigned ACL_READ_COPIES = ram_1r1w_clusters(ACL_BUCKET_BITS, ACL_BUCKETS);
+
 `ifdef GR_FORMAL_LAT
   localparam int unsigned ACL_WR_LAT = 2;
   localparam int unsigned ACL_RD_LAT = 3;
@@ -560,7 +569,7 @@ package gr_pkg;
 `else
   localparam int unsigned ACL_WR_LAT = max_lat(ram_1r1w_lat(ACL_BUCKET_BITS, ACL_BUCKETS),
                                                ram_sp_lat(ACL_BUCKET_BITS, ACL_BUCKETS));
-  localparam int unsigned ACL_RD_LAT = ram_1r1w_rd_lat(ACL_BUCKET_BITS, ACL_BUCKETS, 1);
+  localparam int unsigned ACL_RD_LAT = ram_1r1w_rd_lat(ACL_BUCKET_BITS, ACL_BUCKETS, ACL_READ_COPIES);
 `endif
   localparam int unsigned ACL_CTL_RD_LAT = ACL_WR_LAT;
 
