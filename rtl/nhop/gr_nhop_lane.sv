@@ -235,10 +235,8 @@ module gr_nhop_lane
           found  = 1'b1;
           target = acl.target;
         end
-        request = valid_q && !acl_deny && found && target.ecmp;
-        if (GUARD_AT_MERGE && !group_live[target.index[GROUP_W-1:0]]) begin
-          request = 1'b0;
-        end
+        request = valid_q && !acl_deny && found && target.ecmp &&
+            (!GUARD_AT_MERGE || group_live[target.index[GROUP_W-1:0]]);
       end
 
       assign bkt_re[copy]   = request;
