@@ -81,6 +81,13 @@
   logic [RESULT_W-1:0] res_seen[2];
   logic res_held[2] = '{1'b0, 1'b0};
   logic [RESULT_W-1:0] res_held_data[2];
+  int unsigned closed_cycles = 0;
+  logic cpl_held = 1'b0;
+  logic [127:0] cpl_held_data;
+  logic b_held = 1'b0;
+  logic [1:0] b_held_data;
+  logic r_held = 1'b0;
+  logic [33:0] r_held_data;
   logic cmd_fire;
   logic cpl_fire;
   logic [127:0] cpl_seen;
@@ -100,7 +107,15 @@
   int unsigned completions = 0;
 
   // Expected results per lane, in order
+  // Keys of the table and group sweeps are timed, because the sinks take
+  // every result then and the result queues start empty.
   logic [RESULT_W-1:0] expect_result[2][0:EXPECT_DEPTH-1];
+  logic expect_timed[2][0:EXPECT_DEPTH-1];
+  int unsigned expect_accept[2][0:EXPECT_DEPTH-1];
+  int unsigned accept_index[2] = '{0, 0};
+  logic timing_lookups = 1'b0;
+  int unsigned lookup_latency = 0;
+  int unsigned timed_results = 0;
   int unsigned expect_head[2] = '{0, 0};
   int unsigned expect_tail[2] = '{0, 0};
 
@@ -152,10 +167,11 @@
     end
   endtask
 
-  // Check that a result refused in the last cycle is still offered unchanged
+  // Check that a refused result, completion or response is offered unchanged
+  // Reset closes every port, so nothing is held across a cycle with rst high.
   task automatic check_held();
     for (int lane = 0; lane < 2; lane++) begin
-      if (res_held[lane]) begin
+      if (res_held[lane] && rst === 1'b0) begin
         checks++;
         if (res_tvalid[lane] !== 1'b1 || res_tdata[lane] !== res_held_data[lane]) begin
           fail($sformatf(
@@ -166,14 +182,93 @@
                ));
         end
       end
-      res_held[lane] = (res_tvalid[lane] === 1'b1) && !res_tready[lane];
+      res_held[lane] = (res_tvalid[lane] === 1'b1) && !res_tready[lane] && rst === 1'b0;
       res_held_data[lane] = res_tdata[lane];
+    end
+    if (cpl_held && rst === 1'b0) begin
+      checks++;
+      if (cpl_tvalid !== 1'b1 || cpl_tdata !== cpl_held_data) begin
+        fail($sformatf("completion %h withdrawn or changed to %h while refused", cpl_held_data,
+                       cpl_tdata));
+      end
+    end
+    cpl_held = (cpl_tvalid === 1'b1) && !cpl_tready && rst === 1'b0;
+    cpl_held_data = cpl_tdata;
+    if (b_held && rst === 1'b0) begin
+      checks++;
+      if (bvalid !== 1'b1 || bresp !== b_held_data) begin
+        fail($sformatf("write response %0d withdrawn or changed to %0d while refused", b_held_data,
+                       bresp));
+      end
+    end
+    b_held = (bvalid === 1'b1) && !bready && rst === 1'b0;
+    b_held_data = bresp;
+    if (r_held && rst === 1'b0) begin
+      checks++;
+      if (rvalid !== 1'b1 || {rresp, rdata} !== r_held_data) begin
+        fail($sformatf("read response %h withdrawn or changed to %h while refused", r_held_data,
+                       {rresp, rdata}));
+      end
+    end
+    r_held = (rvalid === 1'b1) && !rready && rst === 1'b0;
+    r_held_data = {rresp, rdata};
+  endtask
+
+  // Check that every ready and valid of the block and irq are low
+  task automatic check_closed(input string what);
+    logic [11:0] ports;
+    ports = {
+      key_tready[0],
+      key_tready[1],
+      cmd_tready,
+      res_tvalid[0],
+      res_tvalid[1],
+      cpl_tvalid,
+      awready,
+      wready,
+      arready,
+      bvalid,
+      rvalid,
+      irq
+    };
+    checks++;
+    if (ports !== 12'd0) begin
+      fail($sformatf("%s: port open, key ready %b%b command ready %b result valid %b%b completion valid %b AXI4-Lite aw w ar b r %b%b%b%b%b irq %b",
+                     what, ports[11], ports[10], ports[9], ports[8], ports[7], ports[6],
+                     ports[5], ports[4], ports[3], ports[2], ports[1], ports[0]));
+    end
+  endtask
+
+  // Flip each key valid for a moment and expect its ready to stay
+  task automatic check_ready_alone();
+    logic ready_before;
+    for (int lane = 0; lane < 2; lane++) begin
+      ready_before = key_tready[lane];
+      key_tvalid[lane] = !key_tvalid[lane];
+      #0.1;
+      checks++;
+      if (key_tready[lane] !== ready_before) begin
+        fail($sformatf("lane %0d key ready %b follows key valid %b in the same cycle, %b before",
+                       lane, key_tready[lane], key_tvalid[lane], ready_before));
+      end
+      key_tvalid[lane] = !key_tvalid[lane];
+      #0.1;
     end
   endtask
 
   // Sample one cycle before the clock edge, then step past it
   task automatic step();
-    #8;
+    #7.5;
+    if (checking_x && rst === 1'b0) begin
+      check_ready_alone();
+    end
+    #0.1;
+    if (rst === 1'b1) begin
+      check_closed("reset high");
+    end else if (closed_cycles != 0) begin
+      check_closed($sformatf("cycle %0d after reset", RESET_STAGES - closed_cycles));
+      closed_cycles--;
+    end
     if (checking_x) begin
       check_known();
       check_held();
@@ -208,6 +303,8 @@
       if (key_fire[lane]) begin
         key_tvalid[lane] = 1'b0;
         keys_accepted[lane]++;
+        expect_accept[lane][accept_index[lane]] = cycle_count;
+        accept_index[lane]++;
       end
       if (res_fire[lane]) begin
         check_result(lane, res_seen[lane]);
@@ -225,7 +322,23 @@
              "lane %0d result %h, expected %h", lane, result, expect_result[lane][expect_head[lane]]
              ));
       end
+      if (expect_timed[lane][expect_head[lane]]) begin
+        check_latency(lane, cycle_count - expect_accept[lane][expect_head[lane]]);
+      end
       expect_head[lane]++;
+    end
+  endtask
+
+  // Expect every timed result after the latency of the first one
+  task automatic check_latency(input int lane, input int unsigned latency);
+    checks++;
+    timed_results++;
+    if (lookup_latency == 0) begin
+      lookup_latency = latency;
+      $display("gates: lookup latency %0d cycles on lane %0d", latency, lane);
+    end else if (latency != lookup_latency) begin
+      fail($sformatf("lane %0d result after %0d cycles, expected %0d", lane, latency,
+                     lookup_latency));
     end
   endtask
 
@@ -395,6 +508,7 @@
     end
     result = reference(key);
     expect_result[lane][expect_tail[lane]] = result;
+    expect_timed[lane][expect_tail[lane]] = timing_lookups;
     expect_tail[lane]++;
     if (result[2] && result[29] == GROUP[0]) begin
       bucket_hits[flow_bucket(key)]++;

@@ -82,6 +82,7 @@
 
   // Step through the cycles in which the reset tree holds the ports closed
   task automatic step_closed(input string what);
+    closed_cycles = RESET_STAGES;
     for (int cycle = 0; cycle < RESET_STAGES; cycle++) begin
       step();
       checks++;
@@ -621,6 +622,7 @@
     completions = 0;
     expect_head[0] = expect_tail[0];
     expect_head[1] = expect_tail[1];
+    accept_index = '{expect_tail[0], expect_tail[1]};
   endtask
 
   // Offer keys on both lanes until each is taken, and queue their expected results
@@ -673,6 +675,7 @@
 
   // Look up every address of both VRFs and families on both lanes
   task automatic sweep_table(input int unsigned offset);
+    timing_lookups = 1'b1;
     for (int index = 0; index < LOOKUPS; index++) begin
       int unsigned vrf;
       int unsigned family;
@@ -681,15 +684,18 @@
       send_keys(make_key(vrf, family, index[3:0], index + offset, (index + offset) % 8), make_key(
                 vrf, family, 15 - index[3:0], index + 3 + offset, (index + 3 + offset) % 8));
     end
+    timing_lookups = 1'b0;
     drain_results();
   endtask
 
   // Look up the group routes with every source address and port
   task automatic sweep_groups();
+    timing_lookups = 1'b1;
     for (int index = 0; index < LOOKUPS; index++) begin
       send_keys(make_key(0, 1, 8 + index[1:0], index[5:2], index % 8), make_key(
                 1, 0, {index[3:2], 1'b1, index[0]}, index * 5, index % 8));
     end
+    timing_lookups = 1'b0;
     drain_results();
   endtask
 
@@ -723,7 +729,11 @@
   int unsigned stream_accepted[2];
 
   task automatic stream_keys(input int unsigned cycles, input int unsigned pattern);
+    int unsigned first_result;
+    int unsigned gaps;
     stream_accepted = '{0, 0};
+    first_result = 0;
+    gaps = 0;
     for (int cycle = 0; cycle < cycles; cycle++) begin
       res_tready[0] = (pattern != 0);
       res_tready[1] = (pattern != 1) || (cycle % 5 >= 3);
@@ -743,6 +753,25 @@
         if (key_fire[lane]) begin
           stream_accepted[lane]++;
         end
+      end
+
+      // Count the cycles without a lane 1 result once its results have begun
+      if (res_fire[1] && first_result == 0) begin
+        first_result = cycle + 1;
+      end else if (!res_fire[1] && first_result != 0) begin
+        gaps++;
+      end
+    end
+
+    // With its sink ready and a key in every cycle lane 1 returns a result in every cycle
+    if (pattern == 0) begin
+      checks++;
+      if (first_result == 0 || gaps != 0) begin
+        fail($sformatf("lane 1 results during the stall: first in cycle %0d, %0d cycles without one",
+                       first_result, gaps));
+      end else begin
+        $display("gates: lane 1 returned a result in every cycle from cycle %0d of the stall",
+                 first_result - 1);
       end
     end
   endtask

@@ -859,6 +859,12 @@ module gr_fib_gates_tb;
     expect_register(COMMANDS, completions);
     end_phase("reset with register transfers in flight");
 
+    checks++;
+    if (timed_results == 0) begin
+      fail("no result of the sweeps was timed");
+    end
+    $display("gates: %0d results of the sweeps after %0d cycles each", timed_results,
+             lookup_latency);
     $display("gates: %0d checks, %0d errors, %0d cycles", checks, errors, cycle_count);
     if (errors == 0) begin
       $display("gates: PASS");
