@@ -1079,14 +1079,16 @@ The top-level testbench (``dv/tb``) cannot run on a netlist. It is built by Veri
 
 The testbench computes every expected value itself, from the field layout of the small parameter set, a longest-prefix search over its own route list, its own copy of the ECMP buckets and the flow hash of the specification, its own copy of the ACL rules and their staged changes, and its own copy of the error and interrupt registers. Every command must complete with the tag, opcode, code and data that the testbench expects, and a completion that no command is waiting for is an error. It prints the checks and errors of each part as it goes. It checks the following:
 
-* From the first cycle after reset to the end, every control output is known: both key ready signals, both result valid signals, command ready, completion valid, the ready and valid signals of the five AXI4-Lite channels and ``irq``. A result, completion or read response that is valid has no unknown bit, and a result that the sink refuses is still offered, unchanged, in the next cycle.
+* From the first cycle after reset to the end, every control output is known: both key ready signals, both result valid signals, command ready, completion valid, the ready and valid signals of the five AXI4-Lite channels and ``irq``. A result, completion or read response that is valid has no unknown bit. A result, completion, write response or read response that its sink refuses must still be offered, unchanged, in the next cycle, unless ``rst`` is high in that cycle.
+* In every cycle in which ``rst`` is high, from the first cycle of the run, and in cycles 0 to 3 after each reset, both key ready signals, command ready, both result valid signals, completion valid, ``awready``, ``wready``, ``arready``, ``bvalid``, ``rvalid`` and ``irq`` must all be low.
+* In every cycle after the first reset in which ``rst`` is low, the testbench inverts each key valid for 0.1 ns just before the clock edge and then restores it. The key ready of that lane must not change.
 * A read of ID and a key on each lane are offered from the first cycle after reset. No port may take or present a transfer in cycles 0 to 3 after reset, which the reset tree holds closed (see "Reset and initialization" in the interface specification). The read must be taken in cycle 4 and return 0x47524642 with OKAY. The keys must not be taken then, must be taken once initialization is done, and must return a miss with the key's traffic class.
 * STATUS bit 0 rises, and ID, VERSION, BUILD and SIZES read the values of the small parameter set (BUILD 0x01020200 in the route build and 0x01020201 in the route-ACL build, SIZES 0x02010102).
 * Four next-hop writes, a barrier and eight route adds (IPv4 and IPv6, both VRFs, defaults and prefixes of every level) each complete with their tag, opcode and code 0. Every command after them must complete as the testbench expects as well.
-* Every destination address of both VRFs and both families is looked up on both lanes, 64 keys per lane, IPv4 keys with nonzero upper address bits. Every result must equal the expected result in every bit. The whole table is looked up again after each of the later changes.
+* Every destination address of both VRFs and both families is looked up on both lanes, 64 keys per lane, IPv4 keys with nonzero upper address bits. Every result must equal the expected result in every bit. The whole table is looked up again after each of the later changes. During these table sweeps and the group sweeps below, both sinks are always ready, so every result of a sweep must be taken the same number of cycles after its key as the first result of the first sweep.
 * Three member adds fill group 1 with next hops 1, 3 and 2, and an IPv6 /2 and an IPv4 /1 point at it, while an IPv6 /3 points at the empty group 0. A lookup through group 1 must return the member of the bucket that the flow hash picks, with the ECMP flag and the group number, and a lookup through group 0 must miss. The group routes are looked up with 64 keys per lane of different source addresses and ports after the adds, after next hop 1 is removed, and after HASH_SEED is written with 0x9E3779B9 and HASH_ROTATE with 9. Each time every bucket of group 1 must have been picked at least once.
 * Four route deletes are sent, each with the covering route that the testbench finds. A prefix that was never added must complete with the no-change bit set. The others are an IPv6 /4 that falls back to its /3, the group route /2 that falls back to the VRF default and a /2 with no cover, whose addresses then miss.
-* Lane 0's result ready is held low for 300 cycles while a key is offered on both lanes in every cycle. Lane 0 must take exactly 130 keys and lane 1 a key in every cycle. For the next 300 cycles lane 1's result ready is high in two cycles of every five while lane 0 drains. Every result must arrive once and in order.
+* Lane 0's result ready is held low for 300 cycles while a key is offered on both lanes in every cycle. Lane 0 must take exactly 130 keys and lane 1 a key in every cycle, and once lane 1's first result has been taken, lane 1 must return a result in every later cycle of the stall. For the next 300 cycles lane 1's result ready is high in two cycles of every five while lane 0 drains. Every result must arrive once and in order.
 * In the route-ACL build one rule is inserted into table 0 (identifier 5, rank 1, redirect to next hop 2, VRF 1, IPv4, source prefix 10/1, destination ports 1 to 2, protocol 6). Until the commit no lookup may change. After it, every lookup that matches must carry the ACL hit flag, the rule identifier and next hop 2 with the route's length and default flag. A counter read must then return the matching lookups and 64 bytes for each, and a second read 0. In the route build an ACL commit must complete with code 6 (unsupported).
 * The group route /2 is added again, and next hop 3 of group 1 is replaced by next hop 0, so the buckets of 3 must return 0. A replace of a next hop that is not a member must complete with code 10 (not member), a replace whose new next hop is already a member with code 12 (member exists), and a remove of a next hop that is not a member with code 10. A bucket write then gives bucket 2 of group 1 to next hop 1, which becomes a third member, and a bucket write to the empty group 0 fills all of its buckets, so the IPv6 /3 that points at group 0 now hits. The group routes and the whole table are looked up after these changes, and every bucket of group 1 must be picked.
 * In the route-ACL build a tuple command on table 0, which holds rule 5, must complete with code 14 (table busy), and one with a destination length of 200 with code 3 (bad field). A tuple command then sets table 1 to IPv6 with source length 1, destination length 2 and an exact protocol, and ACL_TUPLE must show it while table 0 stays 0.
@@ -1109,13 +1111,15 @@ Pool full and group full are not reached. When a pool runs out depends on how th
      - Cells
      - ``make gates``
    * - Route build, ``GR_FORMAL_CFG``
-     - 35,573, of which 26 are macros and 6,316 are registers
-     - PASS, 7,543 checks and 0 errors in 4,199 cycles
-   * - Route-ACL build, ``GR_FORMAL_CFG``, before the reset tree
-     - 96,441, of which 26 are macros and 19,090 are registers
-     - PASS, 11,480 checks and 0 errors in 6,521 cycles
+     - 35,684, of which 26 are macros and 6,355 are registers
+     - PASS, 17,622 checks and 0 errors in 4,199 cycles
+   * - Route-ACL build, ``GR_FORMAL_CFG``
+     - 96,915, of which 26 are macros and 19,325 are registers
+     - PASS, 27,790 checks and 0 errors in 6,534 cycles
 
-The route-build netlist was synthesized from the RTL with the registered reset tree, and its testbench expects the ports closed in cycles 0 to 3 after reset. It was run with ``make gates UNIT=gr_fib_formal``. Its 15 added registers are the reset tree. ID is answered in cycle 4 after the first reset, which is cycle 16 of the run (after 8 cycles of reset), and initialization is done by cycle 28. The route-ACL figures are from an earlier run on the RTL before the reset tree, with the route delete decode change (commit d476d0d) and the testbench of that time, which expected ID in the first cycle after reset. That run took 23 min 38 s at a peak of 0.99 GB for both builds, and an earlier run before the route delete decode change gave the same check counts (35,733 and 96,477 cells). The route-ACL netlist has not been run with the reset tree. All of these runs shared the machine with other jobs (load average about 11 to 19 on 8 cores).
+Both netlists were synthesized by ``make gates`` from the sources of commit c098f0d, with the registered reset tree, and simulated with the testbench of commit 258f655 (``make gates``, both builds). On these netlists the testbench of commit c098f0d, which lacks the checks of held completions and register responses, closed ports, key ready and the lane 1 flow and latency, passed 7,543 checks in 4,199 cycles on the route build and 11,505 checks in 6,534 cycles on the route-ACL build, with 0 errors in each (``make gates UNIT=gr_fib_formal`` and ``make gates UNIT=gr_fib_acl_formal``). Most of the added checks are the two key ready checks of every cycle. The route build took 1 min 27 s and the route-ACL build 5 min 33 s, synthesis included, with the largest process at 0.39 GB and 1.00 GB (Icarus on the route-ACL netlist). Synthesis peaked at 0.38 GB and 0.53 GB. The machine was shared with other jobs (load average about 2 to 12 on 8 cores).
+
+In both builds ID is answered in cycle 4 after the first reset, which is cycle 16 of the run (after 8 cycles of reset), and initialization is done by cycle 28. Every result of the sweeps is taken 16 cycles after its key in both builds (1,664 results in the route build and 3,200 in the route-ACL build), and lane 1 returns a result in every cycle of the stall from cycle 16 on.
 
 An earlier route-build netlist failed this test. Bit 1 of the rebuilder's node count (``u_build.u_stream.u_collect.count``) was cleared only at the start of a command, and the gates of that clear kept the unknown value of the bit at time zero, which then reached completion valid and both key ready outputs after the first route add (222 checks, 50 errors). The node count and the rest of the collected node are now cleared at reset as well.
 
@@ -1222,3 +1226,35 @@ The checks added next were shown to fail in the same way, each on an earlier net
      - 9
 
 The tuple and table-busy checks, the error codes of the ECMP and ACL commands other than the one above, the unmapped-address checks and the reset values read after the reset were not shown to fail.
+
+The checks added in commit 258f655 were shown to fail in the same way on the route netlist of commit c098f0d. A message prints the value that the unchanged testbench expects.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Expected value changed
+     - First message
+     - Errors
+   * - Latency one cycle above that of the first result
+     - ``lane 1 result after 16 cycles, expected 16``
+     - 50, run stopped
+   * - Refused completion expected to change
+     - ``completion 00000000000000000000000000100385 withdrawn or changed to 00000000000000000000000000100385 while refused``
+     - 16
+   * - Refused write response expected to change
+     - ``write response 0 withdrawn or changed to 0 while refused``
+     - 2
+   * - Refused read response expected to change
+     - ``read response 047524642 withdrawn or changed to 047524642 while refused``
+     - 1
+   * - ``irq`` expected high in reset and in cycles 0 to 3
+     - ``reset high: port open, key ready 00 command ready 0 result valid 00 completion valid 0 AXI4-Lite aw w ar b r 00000 irq 0``
+     - 28
+   * - Key ready expected to follow its key valid
+     - ``lane 0 key ready 0 follows key valid 0 in the same cycle, 0 before``
+     - 50, run stopped
+   * - A cycle without a lane 1 result expected during the stall
+     - ``lane 1 results during the stall: first in cycle 17, 0 cycles without one``
+     - 1
+
+The last message counts the stall cycles from 1, and the pass message from 0.
