@@ -44,6 +44,12 @@
 
   task automatic write_expect(input logic [11:0] address, input logic [31:0] value,
                               input logic [1:0] expected);
+    write_strobed(address, value, 4'hF, expected);
+  endtask
+
+  // Register write with its own byte strobes
+  task automatic write_strobed(input logic [11:0] address, input logic [31:0] value,
+                               input logic [3:0] strobe, input logic [1:0] expected);
     int unsigned wait_cycles;
     logic address_done;
     logic data_done;
@@ -51,7 +57,7 @@
     awaddr = address;
     awvalid = 1'b1;
     wdata = value;
-    wstrb = 4'hF;
+    wstrb = strobe;
     wvalid = 1'b1;
     address_done = 1'b0;
     data_done = 1'b0;

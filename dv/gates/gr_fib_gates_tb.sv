@@ -94,6 +94,13 @@ module gr_fib_gates_tb;
   localparam int IDLE_CYCLES = 8;
   localparam logic [31:0] STALE_SEED = 32'h1234_5678;
   localparam logic [31:0] FRESH_SEED = 32'h0000_0015;
+  localparam logic [31:0] STROBED_SEED = 32'hAABB_CCDD;
+
+  // Completion queue
+  localparam int CPL_QUEUE = 16;
+  localparam int FULL_CYCLES = 200;
+  localparam int FULL_QUIET = 50;
+  localparam logic [15:0] FULL_TAG = 16'd1000;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -190,6 +197,10 @@ module gr_fib_gates_tb;
     acl_rule_t rule;
     logic [511:0] traffic_beats;
     int unsigned beat;
+    int unsigned commands_taken;
+    int unsigned last_taken;
+    int unsigned completions_seen;
+    logic [255:0] full_beats;
 
     key_tvalid = '{1'b0, 1'b0};
     key_tdata = '{'0, '0};
@@ -588,6 +599,88 @@ module gr_fib_gates_tb;
     sweep_table(57);
     end_phase("errors and interrupts");
 
+    // Refuse completions while next-hop writes are offered in every cycle
+    // Each write repeats the installed data of next hop 0, so no lookup changes.
+    $display("gates: completion sink stalled for %0d cycles with next-hop writes offered",
+             FULL_CYCLES);
+    cpl_tready = 1'b0;
+    completion_wanted = 1'b1;
+    full_beats = '0;
+    full_beats[7:0] = 8'h10;
+    full_beats[23:8] = FULL_TAG;
+    full_beats[191:128] = 64'(nh_data[0]);
+    commands_taken = 0;
+    last_taken = 0;
+    beat = 0;
+    for (int cycle = 0; cycle < FULL_CYCLES; cycle++) begin
+      cmd_tvalid = 1'b1;
+      cmd_tdata  = full_beats[128*beat+:128];
+      cmd_tlast  = (beat == 1);
+      step();
+      if (cmd_fire) begin
+        last_taken = cycle;
+        if (beat == 1) begin
+          commands_taken++;
+          full_beats[23:8] = FULL_TAG + 16'(commands_taken);
+        end
+        beat = 1 - beat;
+      end
+    end
+    checks++;
+    if (commands_taken < CPL_QUEUE || last_taken >= FULL_CYCLES - FULL_QUIET) begin
+      fail($sformatf(
+           "%0d next-hop writes taken with completions refused, the last beat in cycle %0d of %0d",
+           commands_taken,
+           last_taken,
+           FULL_CYCLES
+           ));
+    end else begin
+      $display("gates: %0d next-hop writes taken, the last beat in cycle %0d", commands_taken,
+               last_taken);
+    end
+
+    // Release the sink, finish the offered write and expect every completion in order
+    cpl_tready = 1'b1;
+    completions_seen = 0;
+    wait_cycles = 0;
+    while ((cmd_tvalid || completions_seen < commands_taken) && wait_cycles < DRAIN_LIMIT) begin
+      if (cmd_tvalid) begin
+        cmd_tdata = full_beats[128*beat+:128];
+        cmd_tlast = (beat == 1);
+      end
+      step();
+      wait_cycles++;
+      if (cmd_fire) begin
+        if (beat == 1) begin
+          commands_taken++;
+          cmd_tvalid = 1'b0;
+          cmd_tlast  = 1'b0;
+        end
+        beat = 1 - beat;
+      end
+      if (cpl_fire) begin
+        checks++;
+        if (cpl_seen !== {96'd0, 8'd0, 8'h10, FULL_TAG + 16'(completions_seen)}) begin
+          fail($sformatf("completion %h after the stall, expected next-hop write tag %0d",
+                         cpl_seen, FULL_TAG + 16'(completions_seen)));
+        end
+        completions_seen++;
+      end
+    end
+    completion_wanted = 1'b0;
+    irq_status[1] = 1'b1;
+    repeat (4) step();
+    checks++;
+    if (cmd_tvalid || completions_seen != commands_taken) begin
+      fail($sformatf("%0d completions for %0d next-hop writes, last write taken %b",
+                     completions_seen, commands_taken, !cmd_tvalid));
+    end else begin
+      $display("gates: %0d completions in order after the stall", completions_seen);
+    end
+    cmd_tvalid = 1'b0;
+    cmd_tlast  = 1'b0;
+    end_phase("completion queue full");
+
     // Key and completion counters
     expect_register(12'h050, keys_accepted[0]);
     expect_register(12'h054, keys_accepted[1]);
@@ -839,10 +932,13 @@ module gr_fib_gates_tb;
     end
     hash_seed = FRESH_SEED;
 
-    // Read back the registers, then wait for initialization
+    // Read back the registers, then write the middle bytes of HASH_SEED alone
     expect_register(12'h000, 32'h4752_4642);
     expect_register(HASH_SEED, FRESH_SEED);
     expect_register(HASH_ROTATE, 32'd0);
+    write_strobed(HASH_SEED, STROBED_SEED, 4'b0110, 2'b00);
+    hash_seed = {FRESH_SEED[31:24], STROBED_SEED[23:8], FRESH_SEED[7:0]};
+    expect_register(HASH_SEED, hash_seed);
     wait_cycles = 0;
     do begin
       read_register(STATUS, value, response);
