@@ -1098,9 +1098,10 @@ The testbench computes every expected value itself, from the field layout of the
 * A counter read of each identifier from 1 to 7 must return the lookups that the rule decided since its previous read, with 64 bytes for each, and a counter read of identifier 65,535 must fail with code 3. In the route build the ACL insert (in four beats and in one), delete, discard, tuple and counter commands must complete with code 6, and ACL_STATE and ACL_TUPLE must read 0.
 * In the route-ACL build rules 4 and 6 are deleted, so that seven identifiers are free, and four IPv6 rules of VRF 0 are staged into table 1. At the small parameter set at most four changes can be staged, and a table has two buckets of two slots for each set of hashed fields and a stash of two entries. The four rules give the same hashed fields (source 1/1, destination 01/2, protocol 6), so they share one pair of buckets. With four changes staged, an insert must fail with code 9 (stage full), and so must the delete of rule 5. After the commit two more rules of that pair must still be taken, which fills the stash, and a third must fail with code 8 (table full). ERR_COUNT and ERR_LOG are read after each of these errors, and ACL_STATE must show neither refused change. No lookup may change before a commit. The refused identifier must then be taken by table 0. Each of the eight identifiers must decide at least one lookup, and its counter must return the lookups it decided.
 * ERR_COUNT, ERR_LOG, IRQ_STATUS and IRQ_ENABLE must match the testbench's copies, which every error completion and every completion update, and ``irq`` must equal the OR of the enabled status bits two cycles after each change. The errors sent are a bad opcode (0x7F), three bad frames (a barrier in two beats and route adds in one and in three beats) and three bad fields (IPv4 and IPv6 route adds of length 200 and a route delete whose covering length equals its length). A barrier after the bad frames must succeed. Writing 1 to one IRQ_STATUS bit must clear that bit only, and both registers are read back after every write. An unmapped address (0x01C) must read 0 with SLVERR and answer a write with SLVERR, and a write to ID must answer OKAY and change nothing. The whole table is then looked up again.
+* The completion sink is then held low for 200 cycles while next-hop writes that repeat the data of next hop 0 are offered in every cycle. At least 16 writes, the depth of the completion queue, must be taken, and no beat may be taken in the last 50 of these cycles. Once the sink is ready again, the write on offer is finished, and every write must complete in order with its tag and code 0.
 * LOOKUPS0, LOOKUPS1 and COMMANDS must equal the keys and completions that the testbench counted.
 * Last, keys are offered on both lanes in every cycle for 40 cycles while the completion sink is stalled and a route add and a next-hop write that repeat installed values are sent. Reset is then held for 4 cycles with a key on each lane, a barrier and an ID read offered, and no transfer may be taken while it is high. Results that leave before the reset must be correct, and no result or completion of the earlier traffic may appear after it. After reset no transfer may be taken in cycles 0 to 3. In cycle 4 the ID read must be taken and the keys and the barrier must not. Once initialization is done the barrier and the keys must go in, the keys must miss and STATUS must read 0x6F. ERR_COUNT, ERR_LOG, IRQ_STATUS (only the barrier's completion bit), IRQ_ENABLE, HASH_SEED, HASH_ROTATE, ACL_STATE and ACL_TUPLE must read their reset values, every lookup must miss, and in the route-ACL build the counters of rules 5 and 6 must read 0. The next hops and the first eight routes are then installed again and looked up, and LOOKUPS0, LOOKUPS1 and COMMANDS must count from the reset.
-* A register write to HASH_SEED and an ID read are then left with their responses waiting (``s_axil_bready`` and ``s_axil_rready`` low), and a write address of HASH_ROTATE without data and a read of STATUS are offered behind them. Reset is asserted for 4 cycles with every request dropped. Both response valid signals must be low after the first reset edge. Write data offered alone from the first cycle after reset must not be taken in cycles 0 to 3 and must be taken in cycle 4, and no response may come in the next 8 cycles. A write address of HASH_SEED then completes the write with OKAY. ID, HASH_SEED (the new data) and HASH_ROTATE (0) are read back, the error and interrupt registers must read their reset values, every lookup must miss, and LOOKUPS0, LOOKUPS1 and COMMANDS must count from this reset.
+* A register write to HASH_SEED and an ID read are then left with their responses waiting (``s_axil_bready`` and ``s_axil_rready`` low), and a write address of HASH_ROTATE without data and a read of STATUS are offered behind them. Reset is asserted for 4 cycles with every request dropped. Both response valid signals must be low after the first reset edge. Write data offered alone from the first cycle after reset must not be taken in cycles 0 to 3 and must be taken in cycle 4, and no response may come in the next 8 cycles. A write address of HASH_SEED then completes the write with OKAY. ID, HASH_SEED (the new data) and HASH_ROTATE (0) are read back. A write of 0xAABBCCDD to HASH_SEED with byte strobes 0110 must change its two middle bytes only. The error and interrupt registers must read their reset values, every lookup must miss, and LOOKUPS0, LOOKUPS1 and COMMANDS must count from this reset.
 
 Pool full and group full are not reached. When a pool runs out depends on how the allocator and the delete reserve share the small pools (``NODE_DEPTH`` and ``RUN_DEPTH`` in ``gr_pkg``), and the interface specification gives no command at which it must happen, so a check could only compare with the netlist. Group full needs a fifth member in a group of four buckets, but the small parameter set has only four next hops, and the add of a next hop that is already a member completes with the no-change bit set. The rules use ranks 1 to 3 only. On the route-ACL netlist, inserts at ranks 4, 5 and 7 complete with code 3 (bad field), while ranks 1 to 3 are taken. This is expected, because the rank field of the small parameter set is 2 bits wide (``RULE_PRIO_W`` in ``gr_pkg``), and a rank that does not fit the field is a bad field.
 
@@ -1227,7 +1228,7 @@ The checks added next were shown to fail in the same way, each on an earlier net
 
 The tuple and table-busy checks, the error codes of the ECMP and ACL commands other than the one above, the unmapped-address checks and the reset values read after the reset were not shown to fail.
 
-The checks added in commit 258f655 were shown to fail in the same way on the route netlist of commit c098f0d. A message prints the value that the unchanged testbench expects.
+The checks added since commit c098f0d were shown to fail in the same way on the route netlist of that commit. A message prints the value that the unchanged testbench expects.
 
 .. list-table::
    :header-rows: 1
@@ -1255,6 +1256,15 @@ The checks added in commit 258f655 were shown to fail in the same way on the rou
      - 50, run stopped
    * - A cycle without a lane 1 result expected during the stall
      - ``lane 1 results during the stall: first in cycle 17, 0 cycles without one``
+     - 1
+   * - 30 next-hop writes expected to be taken with the completion sink stalled
+     - ``29 next-hop writes taken with completions refused, the last beat in cycle 78 of 200``
+     - 1
+   * - Tags of each pair of completions after the stall swapped
+     - ``completion 000000000000000000000000001003e8 after the stall, expected next-hop write tag 1000``
+     - 30
+   * - HASH_SEED expected to take every byte of a write with strobes 0110
+     - ``register 0x030 read 00bbcc15 resp 0, expected aabbccdd OKAY``
      - 1
 
 The last message counts the stall cycles from 1, and the pass message from 0.
