@@ -1209,12 +1209,12 @@ Pool full and group full are not reached. When a pool runs out depends on how th
      - ``make gates``
    * - Route build, ``GR_FORMAL_CFG``
      - 35,684, of which 26 are macros and 6,355 are registers
-     - PASS, 17,622 checks and 0 errors in 4,199 cycles
+     - PASS, 18,573 checks and 0 errors in 4,445 cycles
    * - Route-ACL build, ``GR_FORMAL_CFG``
      - 96,915, of which 26 are macros and 19,325 are registers
-     - PASS, 27,790 checks and 0 errors in 6,534 cycles
+     - PASS, 28,741 checks and 0 errors in 6,780 cycles
 
-Both netlists were synthesized by ``make gates`` from the sources of commit c098f0d, with the registered reset tree, and simulated with the testbench of commit 258f655 (``make gates``, both builds). On these netlists the testbench of commit c098f0d, which lacks the checks of held completions and register responses, closed ports, key ready and the lane 1 flow and latency, passed 7,543 checks in 4,199 cycles on the route build and 11,505 checks in 6,534 cycles on the route-ACL build, with 0 errors in each (``make gates UNIT=gr_fib_formal`` and ``make gates UNIT=gr_fib_acl_formal``). Most of the added checks are the two key ready checks of every cycle. The route build took 1 min 27 s and the route-ACL build 5 min 33 s, synthesis included, with the largest process at 0.39 GB and 1.00 GB (Icarus on the route-ACL netlist). Synthesis peaked at 0.38 GB and 0.53 GB. The machine was shared with other jobs (load average about 2 to 12 on 8 cores).
+Both netlists were synthesized by ``make gates`` from the sources of commit c098f0d, with the registered reset tree, and simulated with the testbench as committed, which adds the completion stall and byte strobe checks to those of commit 258f655 (``make gates``, both builds, 17,622 and 27,790 checks with the testbench of commit 258f655). On these netlists the testbench of commit c098f0d, which lacks the checks of held completions and register responses, closed ports, key ready and the lane 1 flow and latency, passed 7,543 checks in 4,199 cycles on the route build and 11,505 checks in 6,534 cycles on the route-ACL build, with 0 errors in each (``make gates UNIT=gr_fib_formal`` and ``make gates UNIT=gr_fib_acl_formal``). Most of the added checks are the two key ready checks of every cycle. The route build took 1 min 27 s and the route-ACL build 5 min 33 s, synthesis included, with the largest process at 0.39 GB and 1.00 GB (Icarus on the route-ACL netlist). Synthesis peaked at 0.38 GB and 0.53 GB. The machine was shared with other jobs (load average about 2 to 12 on 8 cores).
 
 In both builds ID is answered in cycle 4 after the first reset, which is cycle 16 of the run (after 8 cycles of reset), and initialization is done by cycle 28. Every result of the sweeps is taken 16 cycles after its key in both builds (1,664 results in the route build and 3,200 in the route-ACL build), and lane 1 returns a result in every cycle of the stall from cycle 16 on.
 
