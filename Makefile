@@ -483,9 +483,13 @@ TILE_TOP_TB := $(TILE_TOP_DIR)/obj/Vgr_fib_tb
 TILE_MODELS := dv/unit/ram/fakeregfile_128x64.sv dv/unit/ram/fakeram7_2048x39.sv
 
 # One tile group per cluster
-# The register inside the level-1 node read tree lengthens that stage by one
-# cycle, so this build has a fixed latency of 87 cycles.
-TILE_TREE_DEFINES := -DGR_TB_LATENCY=87
+# Every tree of several groups then has several clusters: the lane copies of
+# the root, the level-1 nodes, the level-2 runs, the next hops, the ECMP
+# buckets and the ACL buckets, the level-1 node control copy and the level-1
+# node free list. The lane reads come as one copy per cluster and keep their
+# latencies. The register inside the level-1 node read tree lengthens that
+# stage by one cycle, so this build has a fixed latency of 87 cycles.
+TILE_TREE_DEFINES := -DGR_RAM_CLUSTER_GROUPS=1 -DGR_TB_LATENCY=87
 RUN_TILE_TOP = $(TILE_TOP_TB) +verilator+rand+reset+2
 
 # Build the model code at -Og

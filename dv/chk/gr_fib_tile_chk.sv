@@ -101,8 +101,8 @@ bind gr_fib gr_fib_tile_chk u_tile_chk (
     .node_ctl_en(g_level[1].u_pool.u_node_ctl.en),
     .node_ctl_we(g_level[1].u_pool.u_node_ctl.we),
     .node_ctl_addr(32'(g_level[1].u_pool.u_node_ctl.addr)),
-    .node_tile_ce  (g_level[1].u_pool.u_node_ctl.g_tree.g_cluster[0].g_group[1].u_group.g_row[0].g_col[0].u_tile.ce_in),
-    .node_tile_we  (g_level[1].u_pool.u_node_ctl.g_tree.g_cluster[0].g_group[1].u_group.g_row[0].g_col[0].u_tile.we_in)
+    .node_tile_ce  (g_level[1].u_pool.u_node_ctl.g_tree.g_cluster[1].g_group[0].u_group.g_row[0].g_col[0].u_tile.ce_in),
+    .node_tile_we  (g_level[1].u_pool.u_node_ctl.g_tree.g_cluster[1].g_group[0].u_group.g_row[0].g_col[0].u_tile.we_in)
 );
 
 `endif

@@ -241,9 +241,9 @@ Each figure names the make target whose run printed it.
   leaf reaches hold logic. The leaves that also reset the group and
   cluster registers of RAM wrappers reach far more than 32 flip-flops (up
   to 1,732 in gr_nhop), and gr_acl and the pools of levels 2, 3 and 5 were
-  not counted. `make gates` has not been run since the leaves were split,
-  and the gate-level test of the route-ACL build has not been run with
-  the tree.
+  not counted. `make gates` passed on both builds on netlists of the
+  sources before the held registers were split from the reset blocks, and
+  has not been run since.
 - The stash compares do not yet meet the rule of about 32 loads. The
   snapshot key of each lane reaches the compares of all 512 stash entries,
   and the write enable of an entry reaches all 423 of its flip-flops. The
