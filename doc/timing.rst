@@ -246,7 +246,50 @@ A model holds the paths from the group's input pins to its registers and tiles a
 
 The reset port is timed like any other input, with no timing exception. In the whole block it drives only the root stage of the registered reset tree (``gr_reset_tree``) and the gates that close the ports, and each register of the tree drives at most 32 registers of the next stage. Within a unit, a leaf of the tree still reaches every control register of that unit, so the leaves do not meet the rule of about 32 loads. In the route build at the small parameter set (the ``1_2_yosys.v`` netlist of ``make gates UNIT=gr_fib_formal``), counting the cell inputs that each tree register reaches through the buffers and inverters of synthesis, the leaf of ``gr_cmd`` reaches 308, that of ``gr_alloc`` 289 and that of ``gr_nhop`` 88, while no stage before the leaves drives more than 12. In a unit run the ``rst`` port is such a leaf. It is a port, not a register, so the ``fanout`` line of a unit does not count its loads. The report gives the worst paths of the block, the three paths between tables and a line per unit instance, as described in "Reports of the whole block".
 
-The figures below were taken while the block timing still built buffer trees (``repair_design -pre_placement``) and buffered the ports. They have not been taken again without them.
+Full-size figures without buffer trees
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The runs below were made with ``make synth UNIT=<unit>`` on a copy of the sources named in each row, one at a time, and timed without buffer trees and without port buffers. The ``gr_nhop`` and ``gr_levels`` rows were timed again with ``syn/block_timing.tcl`` of this release on the same netlists, which gave the same slacks. ``gr_aclupd`` was timed with an earlier form of the same script, which listed every driver above 32 loads instead of the ``fanout`` line. Slacks are in picoseconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - UNIT and sources
+     - Cells, macros
+     - Setup slack (WC)
+     - Hold slack (BC)
+     - Largest load of a register
+   * - gr_nhop, sources before the flat packed arrays took two write cycles
+     - 267,553, 3,334
+     - +114.8, ``rst`` to ``cmd.cmd_ready`` (port to port)
+     - -1.6, ``out_result`` of the resolve stage straight into a result queue tile
+     - 513, a write mask bit of a cluster register of the ECMP bucket lane copy
+   * - gr_levels, the same sources
+     - 1,861,404, 30,896
+     - -20,526.2, the rebuilder's run write enable of one bank through one AND gate of 522 loads to the write enables and masks of a level-3 run lane copy. The ``rst`` port fails by 8,922.8
+     - +12.7
+     - Not reported by that run
+   * - gr_levels, with the flat packed arrays writing in two cycles
+     - 1,862,473, 30,896
+     - -9,001.9, the ``rst`` port (1,057 loads) to a group read flag of the level-3 node control copy. Every failing endpoint (2,347) starts at ``rst``
+     - -2.3, a write address register of a level-3 run control copy straight into its tile
+     - 833, a write mask bit of a cluster register of a level-2 run lane copy
+   * - gr_aclupd, sources before the flat packed arrays took two write cycles
+     - 920,064, 2,832
+     - -509.0, ``rst`` (298 loads) to ``cmd.cmd_ready`` (port to port). The worst path that does not start at ``rst`` is +11.5, in ``u_stage``
+     - -2.3, inside a control tile group of 1 row and 44 columns (write data register straight into the tile)
+     - Drivers above 32 loads: the ``rst`` port and 16 gates of 65 loads each
+
+In the first ``gr_levels`` run each level-3 run lane copy was a flat array of ten tile rows with two banks packed in each tile word. The packed write mask repeats a bank's write enable over its 26 bits in every row, so one gate reached 522 pins in the two lane copies. A flat packed array of more than one tile row now registers its bank enables once per tile row, and its write latency is 2 (section "Level stage timing"). The second run shows no failing path other than those from ``rst``.
+
+The ``rst`` port of a unit run stands for all of the unit's reset leaves, which the test wrapper of ``gr_levels`` and the unit runs tie together. In the block each leaf is a register, but the leaf of a pool also resets every group and cluster flag of its RAM wrappers, so it still reaches several hundred flip-flops (see "Known issues" in the README). The hold misses are registers that drive a tile pin with no cell between, where the fast-corner clock-to-output of the register is shorter than the hold time of the tile model. They are left to the hold repair of a layout. The write mask bits of a cluster register load alike in every bit of a bank, and synthesis merged them into one register per bank despite the keep attribute on the register block, so that register reaches the mask pins of every group of the cluster.
+
+The runs took 5 min (``gr_nhop``, peak 0.8 GB), 9 and 10 min (``gr_levels``, peak 2.1 GB) and 18 min 22 s (``gr_aclupd``, peak 4.6 GB), on a machine shared with test builds.
+
+Earlier figures, with buffer trees
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures below were taken while the block timing still built buffer trees (``repair_design -pre_placement``) and buffered the ports.
 
 .. list-table::
    :header-rows: 1
