@@ -1140,17 +1140,17 @@ A run resumes from its last finished stage, but a source file or a file in ``syn
 Results
 ~~~~~~~
 
-Two runs have ended. The route build at the small parameter set was laid out by ``make pnr UNIT=gr_fib_formal PNR_CORES=3`` on a copy of the sources from before the request trees, the split reset leaves and the per-table ACL stash. It printed::
+Two runs have ended, and both met. The route build at the small parameter set was laid out by ``make pnr UNIT=gr_fib_formal PNR_CORES=3`` on a copy of the sources from before the request trees, the split reset leaves and the per-table ACL stash. It printed::
 
    pnr gr_fib_formal: cells 46048 macros 26 area 13223.4 um2 die 31511.2 um2 nets 46253/46253 routed drc 0 setup WC +54.6 setup BC +597.1 hold WC +62.6 hold BC +23.5 ps ports 543/543 min+max, met
 
 The whole flow took 3 h 7 min, of which detailed routing took 2 h 54 min at a peak of 16.8 GB on a machine shared with test builds. Clock tree synthesis inserted 5,874 hold buffers. The detailed router needed 28 iterations: 10,603 violations after the first, 1,852, 1,331 and 38 after the next three, and then between 5 and 2 until the last, which ended with 0. A first attempt of the same run with 5 threads was ended by the out-of-memory killer at 16.1 GB, 10 minutes into the first iteration. These sources have the reset tree, which the earlier runs (setup +0.3 ps after global route) did not have.
 
-The other run was made on a copy of the sources by the flow call of ``make pnr UNIT=gr_cmd_decode`` with 2 threads, before ``syn/layout.tcl`` was added, so its final report step (``do-6_report``) was run again with the current ``syn/config.mk``. ``python3 syn/pnr_summary.py build/pnr/main gr_cmd_decode`` then printed::
+The other run was made by ``make pnr UNIT=gr_cmd_decode PNR_CORES=2`` on a copy of the sources of the commit before the flat packed arrays took two write cycles (the decoder is the same in this release). It took 10 min 29 s at a peak of 2.0 GB and printed::
 
-   pnr gr_cmd_decode: cells 4527 macros 0 area 488.8 um2 die 1109.6 um2 nets 4641/4641 routed drc 0 setup WC +415.2 setup BC +761.5 hold WC +25.2 hold BC +26.5 ps ports 919/919 min+max, met
+   pnr gr_cmd_decode: cells 4359 macros 0 area 483.6 um2 die 1121.5 um2 nets 4472/4472 routed drc 0 setup WC +478.5 setup BC +793.3 hold WC +25.9 hold BC +28.4 ps ports 919/919 min+max, met
 
-The detailed router took four iterations (971, 159, 69 and 0 violations). For the other runs the summary script prints ``FAILED, missing .../6_layout.rpt``, because none of them has reached the final report. Their state is as follows. Every run used 2 threads on a machine that was shared with other test builds.
+For the other runs the summary script prints ``FAILED, missing .../6_layout.rpt``, because none of them has reached the final report. Their state is as follows. Every run used 2 threads on a machine that was shared with other test builds.
 
 .. list-table::
    :header-rows: 1
