@@ -183,12 +183,18 @@ Each figure names the make target whose run printed it.
   release because its rule engine tests were not run, mapped that module
   in 3 minutes, and its block-flow run was then stopped after 40 minutes
   in ABC on the control copy's 32-way read of 3,384 bits.
-- Levels 2 and 3 at full size (`make synth UNIT=gr_levels`) meet only
-  because the block timing builds buffer trees before placement. Without
-  them the write enable of one run bank, which reaches every tile row of
-  that bank in both lane copies (522 gate inputs at level 3), failed
-  setup by 4,224.2 ps. No placement of these pools has been run, so the
-  wire delay of those trees has not been seen.
+- Levels 2 and 3 at full size (`make synth UNIT=gr_levels`), timed
+  without buffer trees or port buffers, fail setup by 9,001.9 ps, and
+  every failing path starts at the `rst` port, which in the unit run ties
+  together the reset leaves of both pools and reaches 1,057 loads. A
+  first run failed by 20,526.2 ps on the packed write mask of the flat
+  level-3 run lane copies (one gate of 522 loads). Those arrays now
+  register their bank enables once per tile row and write in two cycles,
+  and the second run shows no other failing path. Hold misses by 2.3 ps
+  before placement, from a stage register of a level-3 run control copy
+  straight into its tile. No placement of these pools has been run, so
+  wire delay has not been seen. See doc/timing.rst, "Full-size figures
+  without buffer trees".
 - One lane copy of the level-8 node pool has no placed figure after three
   runs of `make place-unit UNIT=gr_node_lane`. The first was stopped in
   macro placement after 42 minutes. In the second the tiles were placed
@@ -203,26 +209,32 @@ Each figure names the make target whose run printed it.
   row. The tile rows are now centered in their pitch. A run with them was
   stopped in global placement after 34 minutes on a loaded machine, so
   whether they legalize has not been seen.
-- gr_nhop misses hold by 1.6 ps before layout (`make synth UNIT=gr_nhop`),
-  from a register of the resolve stage straight into a data pin of a
-  result queue tile, and the route build at the proof parameter set by
+- gr_nhop meets setup at full size without buffer trees (+114.8 ps, `make
+  synth UNIT=gr_nhop`) and misses hold by 1.6 ps before layout, from a
+  register of the resolve stage straight into a data pin of a result
+  queue tile. The route build at the proof parameter set misses by
   1.7 ps on the same queue's read address (`make synth
-  UNIT=gr_fib_formal`). Both are left to the hold repair of a layout,
-  which has not been run on these designs at full size. The ACL bucket
-  tile group (one row of 27 tiles) misses hold by 2.0 ps at BC inside its
-  own shape, from its write data register straight into a tile data pin,
-  as found in the latest `make synth UNIT=gr_acl` run.
+  UNIT=gr_fib_formal`). gr_aclupd at full size (`make synth
+  UNIT=gr_aclupd`) misses setup by 509.0 ps on its `rst` port (298 loads)
+  to its command ready, port to port, and meets it by +11.5 ps on every
+  path that does not start at `rst`. Its control tile group (one row of
+  44 tiles) misses hold by 2.3 ps inside its own shape. These hold misses
+  are left to the hold repair of a layout, which has not been run on
+  these designs at full size.
 - The request side of every RAM wrapper is a tree of cluster registers,
   group registers and tiles, and the lane reads of levels 2 to 6 are
   given as one copy per cluster, so the fixed latency stays at 86 cycles.
   Two parts of the fan-out rule are not met. The load enable of a cluster
   write register drives the whole register (up to about 300 flip-flops for
-  a node word), because copies of it per 32 bits were merged back into one
-  net by Yosys despite keep attributes, and the packed write mask of a
-  group is one flip-flop per bank that drives every tile row of the group.
-  No full-size synthesis has been run with the trees (`make synth
-  UNIT=gr_levels` and `UNIT=gr_nhop`), so there is no timing figure and no
-  load count read from a netlist. The writes of the engines pass no
+  a node word). Registered copies per 32 bits with the keep attribute on
+  their register block do survive Yosys, but they are not yet in the
+  wrappers. The write mask bits of a packed cluster register load alike
+  for every bit of a bank, and synthesis merged them into one register
+  per bank, which then reaches the mask pins of every group of its
+  cluster: 513 loads in the ECMP bucket lane copy and 833 in a level-2
+  run lane copy, the largest register loads that the full-size runs
+  report. The reset leaf of a pool or of gr_nhop also reaches every group
+  and cluster flag of its RAM wrappers. The writes of the engines pass no
   pipeline stage for distance, because no placement of the pools exists
   to size one.
 - The tile-model testbench has no cluster level. Every tree of its
