@@ -570,7 +570,9 @@ far more tiles than a simulation can carry, so it also defines
 pools, and keeps the tile and group sizes of the shipped build. It also adds
 one cycle to the read latency of the level-1 node lane copies, so that one
 table has a register inside its read tree. The latencies follow from the
-geometry, so the fixed latency stays at 86 cycles.
+geometry. That register lengthens the level-1 stage by one cycle, so the
+fixed latency of this build is 87 cycles, which the Makefile passes to the
+testbench as ``GR_TB_LATENCY``.
 
 The build also sets ``GR_RAM_CLUSTER_GROUPS`` to 1, so every tile group of
 a tree is a cluster of its own. With the shipped 32 groups per cluster,
@@ -585,37 +587,36 @@ reads 12. The level-1 node reads get 11 copies and the root table reads 4.
 When a run starts, the testbench prints the tiles per group and the groups
 per cluster, and for each level the lane and control clusters, the read
 copies and the write and read latencies of the node and run pools, followed
-by the lookup latency. All of them come from the package functions. The
-run fails unless some lane copy and some control copy have more than one
-cluster.
+by the lookup latency. All of them come from the package functions.
 
 =====================  ===================================  ================  ========================
-Table                  Lane copy                            Control copy      Latency (read, write)
+Table                  Lane copy                            Control copy      Lane latency (read, write)
 =====================  ===================================  ================  ========================
-Root table             96 tiles in 4 groups and 4 clusters  9 tiles, 1 group  2, 2
-Level-1 node pool      325 tiles in 11 groups and 11        40 tiles, 2       3, 2 (lane), 2, 2
-(8,320 nodes)          clusters, with the group read        groups and 2      (control)
+Root table             96 tiles in 4 groups and 4 clusters  9 tiles, 1 group  2, 3
+Level-1 node pool      325 tiles in 11 groups and 11        40 tiles, 2       4, 3
+(8,320 nodes)          clusters, with the group read        groups and 2
                        register                             clusters
-Level-2 run pool       Per bank pair, 96 tiles in 3 groups  Per bank, 6       2, 2
+Level-2 run pool       Per bank pair, 96 tiles in 3 groups  Per bank, 6       2, 3
 (98,304 words)         and 3 clusters                       tiles, 1 group
-Next-hop table         512 tiles in 16 groups and 16        None              2, 2
+Next-hop table         512 tiles in 16 groups and 16        None              2, 3
                        clusters
-ECMP buckets           1,024 tiles in 32 groups and 32      Per bank, 32      2, 2
+ECMP buckets           1,024 tiles in 32 groups and 32      Per bank, 32      2, 3
                        clusters                             tiles, 1 group
-ACL buckets (each      54 tiles in 2 groups and 2 clusters  44 tiles,         2, 2
+ACL buckets (each      54 tiles in 2 groups and 2 clusters  44 tiles,         2, 3
 table and way)                                              1 group
 =====================  ===================================  ================  ========================
 
 The level-1 node pool holds 8,320 nodes, so that its control copy has five
 tile rows of eight columns and is a tree of two groups, of four rows and
 one. Its node free list (14 bits by 8,320) is then a tree of
-``gr_ram_1r1w`` tile groups with a latency of 2. The other pools are flat tile arrays or flop arrays
-with a latency of 1. The level-0 run pool keeps its 32,768 words. The other
+``gr_ram_1r1w`` tile groups with a latency of 3. The other node pools are flat tile arrays or flop arrays
+with a latency of 1, and the other run pools write in 2 cycles and read in 1, because their lane copies are flat arrays of packed banks. The level-0 run pool keeps its 32,768 words. The other
 node pools hold 256 to 768 nodes and the other run pools 2,048 or 4,096
 words.
 
-Every other control copy takes the table's write latency of 2, so it is a
-tree with its group registers, but of one group only. The root table and
+Every other control copy of a tree table takes the table's write latency
+of 3, and reads in 3 cycles through the same pipe, but it has one group
+only. The root table and
 ACL bucket copies have a single tile row, and the level-2 run and ECMP
 bucket banks have at most 32 rows of one column. The ECMP bucket control
 copy cannot have more groups, because the 4,096 groups of 128 buckets fix

@@ -237,15 +237,15 @@ Each figure names the make target whose run printed it.
   and cluster flag of its RAM wrappers. The writes of the engines pass no
   pipeline stage for distance, because no placement of the pools exists
   to size one.
-- The tile-model testbench has no cluster level. Every tree of its
-  geometry fits in one cluster, and a smaller cluster size would put a
-  cluster register in the single-copy lane reads of the next-hop and ECMP
-  bucket tables, which the resolve stage has no cycle for. The cluster
-  level is checked by `make test-ram_tree` at one tile per group and two
-  groups per cluster, and by the copy assertions of the full-size
-  top-level tests. The tile-model build has a fixed latency of 87 cycles,
-  because the register inside its level-1 node read tree now follows a
-  write latency of 3.
+- The tile-model testbench builds every tile group as a cluster of its
+  own (`GR_RAM_CLUSTER_GROUPS=1`), so the root table, the level-1 nodes,
+  the level-2 runs, the next hops, the ECMP buckets and the ACL buckets
+  are read as one copy per cluster, and the level-1 node control copy has
+  two clusters. Its fixed latency is 87 cycles, because the register
+  inside its level-1 node read tree follows a write latency of 3. The
+  read copies of the next-hop, ECMP bucket and ACL bucket tables are
+  built only where a table has several clusters, which no table of the
+  full-size build has, so only the tile-model tests run them.
 - The reset passes a registered tree of RESET_STAGES (four) stages, every
   ready and valid of the block stays low until its last stage has left
   reset, and the block timing has no false path on the `rst` port. The
