@@ -461,12 +461,18 @@ Findings
        one copy per group. A cluster write register still loads through
        one enable, which drives its whole width (up to about 300
        flip-flops for a node word). Copies of that enable per 32 bits were
-       tried and Yosys merged them back into one net despite the keep
-       attribute, so the enable copies would have to come registered from
-       the writer. No full-size netlist has been synthesized, so no load
-       count has been read from one.
-     - test-ram and test-ram_tree for the function. No check counts the
-       loads.
+       tried as gates and Yosys merged them back into one net. Registered
+       copies with the keep attribute on their register block survive
+       Yosys, but they are not in the wrappers yet. The full-size runs of
+       ``gr_nhop`` and ``gr_levels`` without buffer trees report a write
+       mask bit of a packed cluster register as the largest register load
+       (513 and 833), because synthesis merged the mask bits of one bank
+       into one register. A flat packed array of more than one tile row
+       now registers its bank enables once per tile row, which removed a
+       gate of 522 loads at level 3.
+     - test-ram and test-ram_tree for the function. The ``fanout`` line
+       of ``make synth`` for a block unit counts the loads (doc/timing.rst,
+       "Full-size figures without buffer trees").
    * - T-4 (DR-25)
      - An IPv6 /32 add above a /32 with 256 level-5 nodes beneath it reads
        each covered node from the control copies, and each request stage
