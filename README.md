@@ -152,25 +152,23 @@ Each figure names the make target whose run printed it.
   after 2 h 4 min of it, at 7.1 GB, in the optimization after its generic
   technology mapping, before ABC, on a machine shared with unit
   syntheses and the test run. The route-ACL build was not started.
-- gr_alloc, gr_acl and gr_aclupd have no full-size figure from `make synth
-  UNIT=...`. Each was run once on flat arrays. In the block flow gr_alloc
-  was run once and stopped at the 45-minute limit before ABC. gr_aclupd
-  was run in the block flow with the hierarchy kept and stopped at the
-  45-minute limit after 37 minutes of ABC on the rule stash, and its later
-  block-flow runs were made on versions that are not in this release (see
-  the next item). gr_acl was run three times in the block flow. The first,
-  with its tile groups in one shape, was ended by the out-of-memory killer
-  at 10.5 GB, and the second, with the ACL tables kept as one shape, was
-  stopped after 18 min 43 s of ABC. The latest, with the 64 ACL tables and
-  the 256 tile groups in two shapes, finished its synthesis in 34 minutes
-  at 1.88 GB, and its table shape has 35,404 cells. Its timing was then
-  stopped by the 60-minute limit of the run, 20 minutes into the
-  pre-placement repair, after a buffer had been placed on each of its
-  219,366 input ports. Almost all of them carried the rule stash of
-  gr_aclupd, which gr_acl then took as flat ports, so gr_acl is still
-  untimed. The stash has since moved into gr_acl, and neither gr_acl nor
-  gr_aclupd has been synthesized since. The RTL of gr_alloc has not been
-  restructured.
+- gr_alloc and gr_acl have no full-size figure from `make synth
+  UNIT=...`, and neither has either whole build. gr_aclupd, with the
+  stash moved out, finished its block-flow run in 18 minutes at 4.6 GB
+  (figures under the gr_nhop item below). In the block flow gr_alloc was
+  run once and stopped at the 45-minute limit before ABC, and its RTL has
+  not been restructured. gr_acl, with the stash inside it, was run on the
+  sources before the stash bank module (the same logic): its shapes were
+  synthesized, and the block's synthesis was ended by the out-of-memory
+  killer at 8.75 GB after 1 h 28 min, in ABC on its 362nd module (the
+  bucket lane copies), while the clean-clone test run of this release
+  shared the machine. Three earlier runs on older versions did not end
+  either. `make synth UNIT=gr_fib` and `UNIT=gr_fib_acl` now time the whole
+  builds through unit models (doc/timing.rst, "Hierarchical timing of the
+  whole block"). That flow has run at the small parameter set only
+  (`make synth UNIT=gr_fib_formal HIER=1` and `UNIT=gr_fib_acl_formal
+  HIER=1`), not at full size, and none of its runs had a tile-group
+  shape.
 - The rule stash (then in gr_aclupd) and the control copy of gr_aclupd
   are read through indexed selects, on which ABC spent most of the 45 minutes of each
   block-flow run (`make synth UNIT=gr_aclupd`). A version that read them
