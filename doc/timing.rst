@@ -284,7 +284,7 @@ In the first ``gr_levels`` run each level-3 run lane copy was a flat array of te
 
 The ``rst`` port of a unit run stands for all of the unit's reset leaves, which the test wrapper of ``gr_levels`` and the unit runs tie together. In the block each leaf is a register, but the leaf of a pool also resets every group and cluster flag of its RAM wrappers, so it still reaches several hundred flip-flops (see "Known issues" in the README). The hold misses are registers that drive a tile pin with no cell between, where the fast-corner clock-to-output of the register is shorter than the hold time of the tile model. They are left to the hold repair of a layout. The write mask bits of a cluster register load alike in every bit of a bank, and synthesis merged them into one register per bank despite the keep attribute on the register block, so that register reaches the mask pins of every group of the cluster.
 
-The runs took 5 min (``gr_nhop``, peak 0.8 GB), 9 and 10 min (``gr_levels``, peak 2.1 GB) and 18 min 22 s (``gr_aclupd``, peak 4.6 GB), on a machine shared with test builds.
+The runs took 5 min (``gr_nhop``, peak 0.8 GB), 9 and 10 min (``gr_levels``, peak 2.1 GB) and 18 min 22 s (``gr_aclupd``, peak 4.6 GB), on a machine shared with test builds. A run of ``make synth UNIT=gr_acl`` on the sources before the stash bank module (the same logic) synthesized its two shapes and was ended by the out-of-memory killer after 1 h 28 min at 8.75 GB, in ABC on the 362nd module of the block, while a clean-clone test run shared the machine. ``gr_alloc`` was not run.
 
 Earlier figures, with buffer trees
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
