@@ -97,7 +97,8 @@ ifneq ($(LAYOUT),)
   # It leaves room for the buffers and the wires that leave the macro pins.
   export MACRO_PLACE_HALO = 5 5
 
-  # Raise the hold buffer limit of the repair after clock tree synthesis
+  # Time the ports from the clock tree in the repairs after clock tree
+  # synthesis, and raise their hold buffer limit
   export PRE_CTS_TCL = $(SYN_DIR)/hold_repair.tcl
   export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/hold_repair.tcl
 
@@ -111,14 +112,6 @@ ifneq ($(LAYOUT),)
     export CORE_UTILIZATION = 6
   else ifeq ($(UNIT),gr_acl_table)
     export CORE_UTILIZATION = 5
-  endif
-
-  # Time the ports from the clock tree of the neighboring units
-  # The value is the earliest sink latency, in ps, that clock tree synthesis
-  # gave the unit's own tree at BC. It is left out of make synth, whose clock
-  # is ideal.
-  ifeq ($(UNIT),gr_lkfe)
-    export PORT_CLOCK_LATENCY = 120
   endif
 endif
 

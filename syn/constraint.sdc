@@ -11,16 +11,10 @@ set ram_hold 50
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # Time the ports from a virtual clock
-# The register at the far end of a port sits on the unit's own clock tree, so
-# the virtual clock carries its insertion delay (PORT_CLOCK_LATENCY in ps, 0
-# when unset). It must be a source latency, because OpenROAD drops the network
-# latency of a virtual clock after clock tree synthesis.
-set port_clock_latency 0
-if { [info exists ::env(PORT_CLOCK_LATENCY)] && $::env(PORT_CLOCK_LATENCY) ne "" } {
-  set port_clock_latency $::env(PORT_CLOCK_LATENCY)
-}
+# The register at the far end of a port sits on the unit's own clock tree.
+# The clock is ideal until clock tree synthesis, and the routed runs then give
+# port_clk the insertion delay of that tree (syn/port_clock.tcl).
 create_clock -name port_clk -period $clk_period
-set_clock_latency -source $port_clock_latency [get_clocks port_clk]
 
 # Collect the port groups
 proc ports_of { variable_name } {

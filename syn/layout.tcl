@@ -1,5 +1,7 @@
 # Layout figures of a routed run
 
+source [file join [file dirname [info script]] port_clock.tcl]
+
 set report_file $::env(REPORTS_DIR)/6_layout.rpt
 set report [open $report_file w]
 
@@ -44,22 +46,30 @@ foreach net [$block getNets] {
 }
 puts $report "nets $nets routed $routed"
 
+# Time the ports from the routed tree
+# The SDC carries the port clock latency of the last repair, which the
+# summary checks. The slack below is taken with the routed tree's own.
+lassign [set_port_clock_from_tree] early late corners
+foreach {corner corner_early corner_late} $corners {
+  puts $report [format "clock %s sinks %.1f %.1f" $corner $corner_early $corner_late]
+}
+puts $report [format "port_clk early %.1f late %.1f" $early $late]
+
 # Report the worst setup and hold slack of each corner
-if { ![info exists ::env(CORNERS)] } {
-  puts $report "corners missing"
-} else {
-  foreach corner $::env(CORNERS) {
-    foreach {check name} {max setup min hold} {
-      set ends [find_timing_paths -path_delay $check -corner $corner \
-        -group_path_count 1 -sort_by_slack]
-      if { [llength $ends] == 0 } {
-        puts $report "$name $corner no constrained path"
-        continue
-      }
-      puts $report [format "%s %s %.1f" $name $corner \
-        [get_property [lindex $ends 0] slack]]
-    }
+# The port lines give the worst hold slack from an input and to an output.
+proc worst_slack { check corner args } {
+  set ends [find_timing_paths -path_delay $check -corner $corner \
+    -group_path_count 1 -sort_by_slack {*}$args]
+  if { [llength $ends] == 0 } {
+    return "no constrained path"
   }
+  return [format "%.1f" [get_property [lindex $ends 0] slack]]
+}
+foreach corner $::env(CORNERS) {
+  puts $report "setup $corner [worst_slack max $corner]"
+  puts $report "hold $corner [worst_slack min $corner]"
+  puts $report "hold $corner inputs [worst_slack min $corner -from [all_inputs -no_clocks]]"
+  puts $report "hold $corner outputs [worst_slack min $corner -to [all_outputs]]"
 }
 
 close $report

@@ -24,25 +24,26 @@ def parse_layout(path):
     figures = {}
     patterns = [
         (r"cells (\d+) macros (\d+) area ([\d.]+) die ([\d.]+)",
-         ("cells", "macros", "area", "die")),
-        (r"nets (\d+) routed (\d+)", ("nets", "routed")),
-        (r"(setup|hold) (WC|BC) (-?[\d.]+)", None),
+         lambda m: {"cells": m[1], "macros": m[2], "area": m[3], "die": m[4]}),
+        (r"nets (\d+) routed (\d+)", lambda m: {"nets": m[1], "routed": m[2]}),
+        (r"clock (WC|BC) sinks (-?[\d.]+) (-?[\d.]+)",
+         lambda m: {f"early {m[1]}": m[2], f"late {m[1]}": m[3]}),
+        (r"port_clk early (-?[\d.]+) late (-?[\d.]+)", lambda m: {"early": m[1], "late": m[2]}),
+        (r"(setup|hold) (WC|BC) (-?[\d.]+)", lambda m: {f"{m[1]} {m[2]}": m[3]}),
+        (r"hold (WC|BC) (inputs|outputs) (-?[\d.]+)", lambda m: {f"hold {m[1]} {m[2]}": m[3]}),
     ]
     for line in read_text(path).splitlines():
-        for pattern, names in patterns:
+        for pattern, fields in patterns:
             match = re.fullmatch(pattern, line.strip())
-            if match is None:
-                continue
-            if names is None:
-                figures[f"{match[1]} {match[2]}"] = float(match[3])
-            else:
-                for name, value in zip(names, match.groups()):
-                    figures[name] = float(value)
-            break
+            if match is not None:
+                figures.update({name: float(value) for name, value in fields(match).items()})
+                break
         else:
             raise ReportError(f"{path}: cannot parse '{line}'")
-    wanted = ["cells", "macros", "area", "die", "nets", "routed"]
-    wanted += [f"{check} {corner}" for check in ("setup", "hold") for corner in CORNERS]
+    wanted = ["cells", "macros", "area", "die", "nets", "routed", "early", "late"]
+    for corner in CORNERS:
+        wanted += [f"setup {corner}", f"hold {corner}", f"early {corner}", f"late {corner}",
+                   f"hold {corner} inputs", f"hold {corner} outputs"]
     for name in wanted:
         if name not in figures:
             raise ReportError(f"{path}: no {name} figure")
@@ -101,6 +102,24 @@ def sdc_delays(path):
     return delays, clocks
 
 
+def port_clock_latency(path):
+    """Return the early and late source latency of port_clk in the SDC."""
+    latency = {}
+    for line in read_text(path).splitlines():
+        words = line.split()
+        if not words or words[0] != "set_clock_latency" or "port_clk" not in line:
+            continue
+        match = re.fullmatch(r"set_clock_latency (.*?)(-?[\d.]+) \[get_clocks \{port_clk\}\]",
+                             line.strip())
+        if match is None or "-source" not in match[1].split():
+            raise ReportError(f"{path}: cannot parse '{line}'")
+        flags = match[1].split()
+        edges = [edge for edge in ("early", "late") if f"-{edge}" in flags] or ["early", "late"]
+        for edge in edges:
+            latency[edge] = float(match[2])
+    return latency
+
+
 def check_ports(netlist, sdc):
     inputs, outputs = netlist_ports(netlist)
     delays, clocks = sdc_delays(sdc)
@@ -117,9 +136,16 @@ def summarize(work_home, run):
     reports = base / "reports" / "asap7" / run / "base"
     logs = base / "logs" / "asap7" / run / "base"
     results = base / "results" / "asap7" / run / "base"
+    # Refuse a run whose repairs saw an ideal port clock
+    sdc = results / "6_final.sdc"
+    latency = port_clock_latency(sdc)
+    if latency.get("early", 0.0) <= 0.0 or latency.get("late", 0.0) <= 0.0:
+        raise ReportError(f"{sdc}: port clock latency unset, port_clk is "
+                          f"{latency or 'ideal'}")
+
     figures = parse_layout(reports / "6_layout.rpt")
     drc = parse_drc(logs / "5_2_route.json")
-    ports, missing = check_ports(results / "6_final.v", results / "6_final.sdc")
+    ports, missing = check_ports(results / "6_final.v", sdc)
 
     misses = []
     if figures["routed"] != figures["nets"]:
@@ -135,12 +161,19 @@ def summarize(work_home, run):
 
     slack = " ".join(f"{check} {corner} {figures[f'{check} {corner}']:+.1f}"
                      for check in ("setup", "hold") for corner in CORNERS)
+    slack += " port hold " + " ".join(
+        f"{corner} in {figures[f'hold {corner} inputs']:+.1f} out {figures[f'hold {corner} outputs']:+.1f}"
+        for corner in CORNERS)
+    sinks = " ".join(f"{corner} {figures[f'early {corner}']:.1f}-{figures[f'late {corner}']:.1f}"
+                     for corner in CORNERS)
+    clocks = (f"sinks {sinks} ps port_clk {figures['early']:.1f}/{figures['late']:.1f} ps "
+              f"(repair {latency['early']:.1f}/{latency['late']:.1f})")
     verdict = "met" if not misses else "MISSED: " + ", ".join(misses)
     print(f"pnr {run}: cells {int(figures['cells'])} macros {int(figures['macros'])} "
           f"area {figures['area']:.1f} um2 die {figures['die']:.1f} um2 "
           f"nets {int(figures['routed'])}/{int(figures['nets'])} routed drc {drc} "
           f"{slack} ps ports {ports - len({entry.split()[0] for entry in missing})}/{ports} "
-          f"min+max, {verdict}")
+          f"min+max, {clocks}, {verdict}")
     return not misses
 
 
