@@ -227,7 +227,8 @@ the units see the reset.
 Cycle          ``rst``      Units        Ports
 =============  ===========  ===========  ==============================
 Before 0       high         reset 4      closed
-                            cycles later
+                            cycles
+                            later
 0 to 3         low          in reset     closed
 4 on           low          initialize   AXI4-Lite open, keys and
                                          commands once initialized
@@ -273,7 +274,8 @@ Opcode   Command              Beats  Fields
 0x01     Route add            2      Beat 0: VRF [41:32], family [42],
                                      length [50:43], target ECMP flag [51],
                                      target index [67:52]. Beat 1: prefix
-                                     [127:0], IPv4 in [31:0]
+                                     [127:0], IPv4 in [31:0], upper bits
+                                     ignored
 0x02     Route delete         2      As route add, with the covering target in
                                      [67:51] and the covering length in [75:68]
 0x10     Next-hop write       2      Beat 0: index [47:32]. Beat 1: data [63:0]
@@ -366,9 +368,10 @@ Commands are dispatched in stream order to their engines: routes to the
 route rebuilder, next-hop and ECMP commands to the next-hop engine, and in
 the route-ACL build rule, commit, discard and tuple commands to the rule
 engine and counter reads to the counter engine.
-Commands to one engine complete in order. Commands to different engines can
-overlap and complete in either order. A barrier holds every later command
-until every earlier command has completed, and then completes itself. If
+Commands to one engine complete in order. A command that fails can complete
+ahead of earlier commands. Commands to different engines can overlap and
+complete in either order. A barrier holds every later command until every
+earlier command has completed, and then completes itself. If
 you need a next-hop write to be in place before a route that uses it is
 added, put a barrier between them.
 
@@ -483,8 +486,9 @@ Tuples
    The tuple selects what is hashed. Rules that agree on the hashed fields
    (the VRF, the family, the prefixes cut to the tuple's lengths and the
    exact fields) share one pair of buckets, so at most 8 of them fit in the
-   buckets and the rest go to the stash. Spread such rules over tables or
-   make more of their fields exact.
+   buckets and the rest go to the stash. A rule stays in the stash until it
+   is deleted, or until a discard drops its staged insert. Spread such
+   rules over tables or make more of their fields exact.
 
    The ACL tuple command sets the tuple of one table. It fails with Bad
    field if a length exceeds 32 (IPv4) or 128 (IPv6), and otherwise with
@@ -532,8 +536,10 @@ ACL rule insert (0x30)
    0     93:91      Remark traffic class
    0     105:96     VRF
    0     106        Family, 0 for IPv4
-   1     127:0      Source prefix, IPv4 in [31:0]
-   2     127:0      Destination prefix, IPv4 in [31:0]
+   1     127:0      Source prefix, IPv4 in [31:0], upper bits
+                    ignored
+   2     127:0      Destination prefix, IPv4 in [31:0], upper bits
+                    ignored
    3     7:0        Source length
    3     15:8       Destination length
    3     31:16      Source port low
@@ -582,8 +588,9 @@ ACL rule delete (0x31)
    and otherwise with Stage full as above. Deleting a rule whose insert is still
    staged removes the staged insert at once, and the identifier is absent
    from then on. This takes one entry of the staged list, the same as any
-   other delete. The slot of a deleted rule is reused only after the
-   commit.
+   other delete. The slot of a staged delete is reused only after the
+   commit, and that of a staged insert whose rule is deleted before the
+   commit is free at once.
 
 Counter read (0x40)
    Returns the packet and byte counts of one rule identifier since its
@@ -599,8 +606,9 @@ Counter read (0x40)
    is lost or counted twice, whatever the lookup rate: each one appears in
    exactly one counter read. A read includes every increment of the
    lookups whose results left the block before the read was accepted, and
-   may include increments of lookups in flight. A counter read completes
-   within 16 cycles of its dispatch when the completion queue has room.
+   may include increments of lookups admitted before the read completes.
+   A counter read completes within 16 cycles of its dispatch when the
+   completion queue has room.
 
 The rule engine takes one command at a time, in order. A commit switches
 the committed generation in one write and then, like a discard, rewrites
@@ -686,51 +694,66 @@ commit writes the generation only after its staged bucket writes have
 reached the lane copies. A rule that is being moved may be found in two places in one
 cycle, and the result is the same.
 
-The table RAMs return the old contents when a word is read and written in
-the same cycle, and the new contents in every later cycle.
+At full size a table read of a lookup returns a write presented two or more
+cycles before it, and the old word for a write presented in the same or
+the previous cycle (section "Table RAMs"). The ACL stash is written in
+the same cycle as the buckets and compared in the cycle in which the
+bucket tiles are sampled, so it follows the same rule.
 
 Table RAMs
 ----------
 
 Each table RAM takes its write and read latencies from its size, as
 ``ram_1r1w_lat``, ``ram_pack_lat``, ``ram_sp_lat``, ``ram_1r1w_rd_lat``
-and ``ram_pack_rd_lat`` in ``gr_ram_pkg`` work them out.
+and ``ram_pack_rd_lat`` in ``gr_ram_pkg`` work them out. With a write
+latency W and a read latency R, a write presented in cycle t updates the
+array at the end of cycle t + W - 1. A read presented in cycle u samples
+the array at the end of cycle u + min(R, W) - 1, before any write that
+updates the array at that edge, and its data arrives in cycle u + R. The
+read therefore returns every write presented up to cycle
+u - 1 - (W - min(R, W)) and none presented later. The RAMs of the shipped
+build come in the following kinds.
 
-==========================================  =============  ================
-RAM                                         Write latency  Read latency
-==========================================  =============  ================
-Flops (an array of at most 4,096 bits)      1              1
-Flat array of at most 32 tiles              1              1
-Tree of tile groups, two-port               3              2, or 3 with a
-                                                           register in its
-                                                           read tree
-Tree of tile groups, single-port            3              3
-==========================================  =============  ================
+============================================  =======  =======  ===============
+RAM                                           Write    Read     Writes returned
+                                              latency  latency  to a read in
+                                                                cycle u
+============================================  =======  =======  ===============
+Flops (an array of at most 4,096 bits)        1        1        Up to u - 1
+Flat array of at most 32 tiles                1        1        Up to u - 1
+Flat packed array of more than one tile row   2        1        Up to u - 2
+Single-port flat array at write latency 2     2        2        Up to u - 1
+Tree of tile groups, two-port                 3        2        Up to u - 2
+Tree of tile groups, two-port                 3        3        Up to u - 1
+Tree of tile groups, single-port              3        3        Up to u - 1
+============================================  =======  =======  ===============
 
-A two-port tree reads in 2 cycles when its read request reaches one
-cluster of at most 32 groups, or comes as one copy per cluster. Every lane
-read of the shipped build is of that kind. A register in a read tree
-delays reads only, and no RAM of the shipped build has one. In a tree a
-write presented in cycle t lands at the end of cycle t + 2, and a lane
-read presented in cycle u samples the array at the end of cycle u + 1,
-before a write that lands at the same edge. A lane read therefore returns
-the writes presented two or more cycles before it. Every copy of a table takes
-the largest write latency of its copies, so that all copies are written in
-the same cycle. A copy of 1 to 32 tiles in a table of latency 3 is
-therefore a tree of one group. Without ``GR_ASAP7_MACROS`` every RAM is
-built from flops and keeps the latencies of its tile mapping. The fixed
-lookup latency of 86 cycles, and the ACL bucket write and control read
-latencies of 3 that the rule engine's command times assume, follow from
-these values at full size. "Timing on ASAP7" gives the latency of every
+A flat array of packed banks (``gr_ram_1r1w_pack``) with more than one tile
+row registers its bank enables once per tile row, which adds a cycle to
+its writes. A two-port tree reads in 2 cycles when its read request
+reaches one cluster of at most 32 groups, or comes as one copy per
+cluster. Every lane read of the shipped build is of that kind. A read
+given as one copy to a tree of several clusters passes the cluster
+registers and takes 3 cycles. The node free lists of the allocator read
+at their write latency of 3. A register in a read tree gives a read
+latency above the write latency, and no RAM of the shipped build has one.
+Every copy of a table takes the largest write latency of its copies, so
+that all copies are written in the same cycle. A copy of 1 to 32 tiles in
+a table of latency 3 is therefore a tree of one group, and a single-port
+copy in a table of latency 2 is a flat array with one input stage.
+Without ``GR_ASAP7_MACROS`` every RAM is built from flops and keeps the
+latencies of its tile mapping. The fixed lookup latency of 86 cycles, and
+the ACL bucket write and control read latencies of 3 that the rule
+engine's command times assume, follow from these values at full size. "Timing on ASAP7" gives the latency of every
 RAM (section "RAM latencies") and the structure of the trees (section
 "RAM tile trees").
 
 Registers
 ---------
 
-Registers are 32 bits wide at byte addresses. Writes honour the byte
-strobes. An unmapped address reads 0 and answers SLVERR, and a write to
-one is ignored and answers SLVERR.
+Registers are 32 bits wide at byte addresses. Address bits 1:0 are
+ignored. Writes honour the byte strobes. An unmapped address reads 0 and
+answers SLVERR, and a write to one is ignored and answers SLVERR.
 
 =============  ================  ======  ======================================
 Address        Name              Access  Contents
@@ -769,7 +792,9 @@ Address        Name              Access  Contents
                                          staged changes, [31:16] rule
                                          identifiers present. 0 in the route
                                          build
-0x100 + 8 L    NODE_USED[L]      RO      Nodes in use at level L (0 to 15)
+0x100 + 8 L    NODE_USED[L]      RO      Nodes in use at level L (0 to 15).
+                                         Reads 0 at level 0, which has no
+                                         node pool
 0x104 + 8 L    RUN_USED[L]       RO      Run words in use at level L, in
                                          whole buddy blocks
 0x180 + 4 L    RESERVE[L]        RO      Delete reserve held at level L:
@@ -785,9 +810,9 @@ Address        Name              Access  Contents
                                          command. 0 in the route build
 =============  ================  ======  ======================================
 
-``irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE.
-Writing 1 to an IRQ_STATUS bit clears it. Blocks in use count blocks that
-are allocated or waiting in limbo.
+``irq`` is high in every cycle that follows a cycle in which some bit is
+set in both IRQ_STATUS and IRQ_ENABLE, and low otherwise. Writing 1 to an IRQ_STATUS bit clears it. Blocks in use
+count blocks that are allocated or waiting in limbo.
 
 A HASH_SEED or HASH_ROTATE write applies to every key that leaves the
 intake buffer after the write response. A key that waits in the intake

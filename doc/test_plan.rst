@@ -1101,9 +1101,12 @@ elaboration stay excluded by name, as in the other lists. The remaining
 holes of the merged top-level builds had three causes:
 
 * The input stages after the first (the loops of ``g_in_stage`` in
-  ``gr_ram_sp.sv`` and ``gr_ram_1r1w.sv``) exist only at a write latency of
-  3 or more on flop arrays. No top-level build has such a copy, but the RAM
-  unit test sweeps write latencies up to 3.
+  ``gr_ram_sp.sv`` and ``g_wr_stage`` in ``gr_ram_1r1w.sv``) exist only
+  where a wrapper has two input stages or more, as a flop array has at a
+  write latency of 3 or more. The RAM unit test sweeps write latencies up
+  to 3 in ``gr_ram_sp`` and up to 4 in the two-port wrappers. The top-level
+  builds had no such copy while the trees wrote in 2 cycles, and their flop
+  copies of the trees now write in 3.
 * The arm of ``gr_ram_sp_group.sv`` that clears the row select after a read
   in another group needs a single-port copy of two groups or more. The
   deep single-port case of the RAM unit test has two.

@@ -2,10 +2,11 @@ Trie format
 ===========
 
 The route tables are a leaf-pushed multibit trie of stride 8. IPv4 uses
-levels 0 to 3 and IPv6 levels 0 to 15. Each level has a node pool and a run
-pool. The level-0 nodes are the root entries, one per {family, VRF}, so the
-root table is the level-0 node pool. You need this page to write a table
-image for the testbench backdoor, or to read the pools in a debugger.
+levels 0 to 3 and IPv6 levels 0 to 15. Every level has a run pool, and
+levels 1 to 15 also have a node pool. Level 0 has no node pool, because its
+node words are held in the root table, one entry per {family, VRF}. You
+need this page to write a table image for the testbench backdoor, or to
+read the pools in a debugger.
 
 Levels and entries
 ------------------
@@ -141,10 +142,11 @@ stages (``WALK_CYCLES``) and the lookup latency from the latency tables.
 The figures per level are in the timing page (section "Level stage
 timing").
 
-A read sees every pool write presented in an earlier cycle, whatever the
-latencies. Because the node read of levels 1 and up is presented one cycle
-ahead of the token, it sees the writes presented up to two cycles before
-the token enters the stage.
+Which pool writes a read returns follows from the write and read latencies
+of the pool (interface specification, section "Table RAMs"). At full size
+the node read of levels 1 and up is presented one cycle ahead of the
+token, so it returns the writes presented three or more cycles before the
+token enters the stage.
 
 Where a lane copy has more tile groups behind one request than a cluster
 holds (``RAM_CLUSTER_GROUPS``, 32 groups), the stage presents the read as
@@ -220,7 +222,8 @@ Level  NODE_DEPTH  RUN_DEPTH  Nodes in table   Run words in table
 
 The run pools add up to 2,246,400 words (58,406,400 bits, 99.5% of
 56 Mbit) per lane copy, which leaves level 2 with 1.24 times the words of
-the table. The level-0 node pool is the 2,048-entry root table.
+the table. At level 0 the NODE_DEPTH column gives the 2,048 entries of the
+root table, which holds the level-0 node words in place of a node pool.
 
 Image files
 -----------

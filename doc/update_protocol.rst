@@ -228,7 +228,10 @@ Pipeline model (model/lookup_pipeline.m)
    stage reads the leaf node, which is the lookup's last table read. The
    stages in between stand for the levels in between. The pipeline never
    stalls, which is what the plan states up to the result queue. Every RAM
-   returns the old contents when it is read and written in one cycle. The
+   of the model is written at the end of the cycle of the write, so a read
+   returns the old contents only when it is read and written in one cycle.
+   The model leaves out the longer write latencies of the design's RAMs
+   (interface specification, section "Table RAMs"). The
    rebuilder either flips the VRF default with one root write, or flips
    the route by allocating a free leaf block, writing it and publishing the
    pointer. Epochs, limbo and reclamation follow rules 1 to 3, one block

@@ -134,7 +134,7 @@ Each figure names the make target whose run printed it.
 | ACL load | Inserts succeed up to 90% load in every tuple table | Every one of the 32 tables filled by command to 1,052 of 1,168 slots (90%) with no refused insert, and lookups of a sample of each table's rules checked (34 minutes). In the unit test one table reached its first table-full at 1,138 rules | `make acl_load`, `make test-aclupd` |
 | Counter read | Bounded with two increments per clock | 6 cycles from dispatch, with both lanes incrementing every cycle | `make test-cnt` |
 | Completion wait | After the last table read of every older lookup | 86 cycles from the engine to the completion port | `make test-cmd` |
-| Clock | 384 MHz on ASAP7 | Met after synthesis, before placement, by gr_walk, gr_crc32, gr_lkfe, gr_nhop_lane, gr_cmd_decode, gr_cmd, gr_alloc_buddy, gr_cnt and gr_build (on the sources before the RAM latencies), and by one lane copy of the level-8 node pool as a tile-group tree (+1,334.3 ps setup, +7.5 ps hold). gr_nhop at full size, with its tile trees: 293,263 cells and 3,334 macros, setup +759.8 ps, hold -1.6 ps (a register straight into a result queue tile). Its two paths between tables meet: a bucket tile to the next-hop group registers +1,558.3 ps setup and +361.1 ps hold, a next-hop tile to the result queue +1,887.7 ps and +243.7 ps. Levels 2 and 3 of both lanes (gr_levels, the deepest run pool and the deepest node pool, 2,387,830 cells, 30,896 macros) meet with buffer trees built before placement: setup +539.1 ps, hold +34.0 ps, and the path from a level-2 run tile to the level-3 node group registers +1,327.3 ps setup and +387.6 ps hold. The whole block has no figure. See doc/timing.rst | `make synth UNIT=...` |
+| Clock | 384 MHz on ASAP7 | Met after synthesis, before placement, by gr_walk, gr_crc32, gr_lkfe, gr_nhop_lane, gr_cmd_decode, gr_cmd, gr_alloc_buddy, gr_cnt and gr_build (on the sources before the RAM latencies), and by one lane copy of the level-8 node pool as a tile-group tree on the sources before the cluster registers (+1,334.3 ps setup, +7.5 ps hold, `make synth UNIT=gr_node_lane`). gr_nhop and gr_levels are timed at full size in the block flow, without buffer trees or port buffers. gr_nhop (267,553 cells, 3,334 macros, on the sources before the flat packed arrays wrote in two cycles) meets setup by 114.8 ps (`rst` to the command ready, port to port) and misses hold by 1.6 ps (a register straight into a result queue tile), `make synth UNIT=gr_nhop`. Levels 2 and 3 of both lanes (gr_levels, the deepest run pool and the deepest node pool, 1,862,473 cells, 30,896 macros) miss setup by 9,001.9 ps, and every one of the 2,347 failing endpoints is reached from the `rst` port (1,057 loads). They miss hold by 2.3 ps (a write address register of a level-3 run control copy straight into its tile), `make synth UNIT=gr_levels`. The whole block has no figure. See doc/timing.rst | `make synth UNIT=<unit>` for the listed units, `make synth UNIT=gr_node_lane`, `UNIT=gr_nhop` and `UNIT=gr_levels` |
 | Layout | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 384 MHz, minimum and maximum delays on every port; the whole block at a reduced size, the units below 40,000 cells at full size | The route build at the small parameter set met, on a copy of the sources from before the request trees, the reset leaves and the per-table ACL stash: 46,048 cells and 26 macros, 46,253 of 46,253 nets routed, 0 DRC, setup +54.6 ps (WC) and +597.1 ps (BC), hold +62.6 ps (WC) and +23.5 ps (BC), 543 of 543 ports with both delays. gr_cmd_decode met on a copy of its current sources: 4,359 cells, 4,472 of 4,472 nets routed, 0 DRC, setup +478.5 ps (WC) and +793.3 ps (BC), hold +25.9 ps (WC) and +28.4 ps (BC), 919 of 919 ports with both delays. gr_nhop_lane (best after global route: setup +822.8 ps, hold +20.4 ps) and gr_lkfe (best after global route with the port clock latency: setup +205.0 ps, hold +37.0 ps) were stopped in detailed routing, gr_acl_table (after clock tree synthesis: setup +9.1 ps, hold +20.0 ps, with 48,655 hold buffers) was stopped in global route, gr_cmd was not started, and the route-ACL build at the small parameter set (96,441 cells) is not laid out. See doc/timing.rst | `make pnr` (its flow call, on a copy of the sources) |
 | Gate-level test | The synthesized netlist passes one top-level test and, from X in Icarus, leaves reset with every control output known | At the small parameter set, on netlists synthesized from the sources of commit c098f0d (with the reset tree) and the testbench as committed, the route build passes 18,573 checks and the route-ACL build 28,741, with 0 errors in each (the testbench of commit c098f0d passed 7,543 and 11,505 on the same netlists). Every control output is known from the first cycle after reset, every ready and valid and `irq` are low while `rst` is high and in cycles 0 to 3 after reset, ID is read in cycle 4, a refused result, completion or register response stays offered unchanged, key ready stays the same when its own key valid is flipped just before a clock edge, every swept result arrives 16 cycles after its key, lane 1 returns a result in every cycle while lane 0's results are refused, at least 16 next-hop writes are taken while completions are refused and complete in order afterwards, a register write with partial byte strobes changes only its strobed bytes, and lookups on both lanes are checked after next-hop and route commands, through ECMP groups after member adds, a member remove, a member replace, bucket writes and new hash settings, after route deletes, across 300 cycles of refused results on one lane, after a reset in the middle of traffic and after a reset with a register write and read waiting for their responses. In the route-ACL build rules of every action are checked through tuple, insert, commit, discard, delete and counter commands, and inserts and a delete are refused with stage full and table full. Failing commands are checked against their codes, ERR_LOG, ERR_COUNT, IRQ_STATUS and `irq`. Pool full and group full are not reached | `make gates` |
 | CI run time | 30 minutes on eight cores, 100 minutes on two, passing | On these sources, 2,305 s (38.4 min) for the whole `.ci/run` on eight cores, 138 of 138 steps passed, 3.0 GB left in the build folder. That run is not a clean figure: for its first 7 minutes it shared the machine with a full-size synthesis of 8.75 GB, and its route testbench build took 1,794 s of wall time for 442 s of its own CPU time. The 30-minute aim is therefore not shown to be met on these sources. The sources before this release's last changes took 1,424 s on eight cores with nothing else running (125 of 125 steps) and 5,877 s (98.0 min) on two cores with `taskset -c 0,1` (125 of 125 steps) | `bash .ci/run` (`make ci`), clean clone, empty HOME |
@@ -275,8 +275,9 @@ Each figure names the make target whose run printed it.
   grow from 54 to 459 tiles.
 - The run pool synthesis top (syn/gr_run_pool_syn.sv, `make synth
   UNIT=gr_run_pool`) builds its banks at the latencies that gr_pool
-  derives (2 for the level-2 pool), with the tile tree, but it has only
-  been elaborated at them, so it has no timing figure.
+  derives (3 for writes and 2 for reads at level 2). It gives each bank
+  pair one read copy where gr_pool gives two, so its level-2 pairs are
+  flat arrays and not tile trees. It has no timing figure.
 - The request registers of the trees cost area. The read registers of a
   group load only on a hit, and its write registers load in every cycle
   from their cluster register, so that synthesis keeps one copy per group:
