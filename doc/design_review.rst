@@ -14,10 +14,11 @@ architecture plan" numbers these findings DR-1 to DR-27.
 
 The table below gives every finding with the case that fails, its
 severity, the fix that the sources carry and the test or run that covers
-it. The review number stands beside the ID of each row. Rows R-1 to R-6
-and R-9 have no review number. R-1 is the failure of the route build that
-led to the second round, and the others come from the project's own later
-readings of the plan. Two findings of the fourth round (T-3 and T-5) are
+it. The review number stands beside the ID of each row. Rows R-1 to R-6,
+R-9 and R-15 have no review number. R-1 is the failure of the route build
+that led to the second round, R-15 comes from a reading of the layout
+flow, and the others come from the project's own later readings of the
+plan. Two findings of the fourth round (T-3 and T-5) are
 fixed only in part, and their rows say what is missing. Each test is named by the target that you give to
 ``make`` (for example test-top_route), with a step or case of it in
 parentheses. Every target named here runs in ``make ci`` unless the row
@@ -404,6 +405,24 @@ Findings
        rebuilder has no path that sets code 4. The top-level model fails
        code 4 on every command, also in the tests that allow pool-full
        errors (test-top_route and the small-pool tests).
+   * - R-15
+     - In a routed run the virtual port clock stays ideal while the
+       registers see the propagated tree. A register that drives an output
+       launches at its insertion delay, so the output's hold check passes
+       by about that delay whatever the path, and the hold figures of the
+       routed runs could not include an output. Inputs are off by the same
+       delay the other way.
+     - Medium
+     - Before each repair after clock tree synthesis and global route, and
+       again in the final report, the layout flow gives ``port_clk`` the
+       earliest clock sink of either corner as its early latency and the
+       latest of either corner as its late latency (doc/timing.rst, "Port
+       constraints"). The layout summary fails a run whose SDC carries no
+       port clock latency.
+     - make pnr (outside CI): gr_cmd_decode met with its worst hold slack
+       at BC on an output (+15.9 ps), and the route build at the small
+       parameter set met with +26.8 ps on its worst output at BC. The summary fails the
+       gr_cmd_decode layout made with an ideal port clock.
    * - M-1 (DR-15)
      - A large delete leaves many blocks in limbo, then seven quick
        changes wrap the epoch onto their tag. They look current, are never

@@ -94,45 +94,33 @@ Every port has a minimum and a maximum delay, and no path is excluded from timin
 
 The 40 ps minimum is the clock-to-output of a register at the fast corner. The 220 ps is the RAM clock-to-output, and the 50 ps figures are its setup and hold times. Inputs are driven by a BUFx2 cell.
 
-The port delays are counted from a virtual clock (``port_clk``) with the period of ``clk``. After clock tree synthesis the registers of a unit see the insertion delay of its tree, and the register at the other end of a port sits on the same tree. The virtual clock is therefore given that insertion delay as its source latency, which is set per unit by ``PORT_CLOCK_LATENCY`` (in ps) in ``syn/config.mk``. Without it, every input that reaches a register directly would need a whole insertion delay of hold buffers. The latency is set for the routed runs of ``make pnr`` only. When it is unset the virtual clock is ideal, so ``make synth`` gives the same slack as with ``clk``. Note that the SDC uses ``set_clock_latency -source``, because OpenROAD drops the network latency of a virtual clock after clock tree synthesis.
+The port delays are counted from a virtual clock (``port_clk``) with the period of ``clk``. The register at the other end of a port sits on the unit's own clock tree, so once the tree is built the port clock must carry the tree's insertion delay. Until clock tree synthesis both clocks are ideal, and ``make synth`` gives the same slack as with ``clk``.
+
+In the routed runs of ``make pnr``, ``syn/port_clock.tcl`` reads the earliest and the latest rising arrival of ``clk`` at the sinks of the tree at each corner. The earliest of any corner becomes the early source latency of ``port_clk``, and the latest of any corner its late source latency. This is done before the repairs after clock tree synthesis and after global route (``syn/hold_repair.tcl``), and the SDC that each stage writes carries the latencies on. The final report sets them again from the routed tree before it reports the slack. The flow's own final report (``6_finish.rpt``) keeps the latencies of the last repair, which the global-route parasitics put above those of the routed tree, so its port slacks differ from those of the summary. With these latencies an output's hold check captures no earlier, and an input's hold check launches no later, than the register at the far end of the port, at both corners. Setup checks are bounded the other way. Note that the SDC uses ``set_clock_latency -source``, because OpenROAD drops the network latency of a virtual clock after clock tree synthesis.
+
+One SDC serves both corners, so the latencies are pessimistic by the difference between the corners' trees. An output's hold check at BC waits for the latest sink at WC, an input's hold check at WC launches at the earliest sink at BC, and a path from an input to an output is charged the whole spread between the two. Hold repair makes up the difference with buffers.
+
+The layout summary fails a run whose ``6_final.sdc`` gives ``port_clk`` no early and late latency, because its repairs then saw an ideal port clock. The routed runs gave the following latencies, in picoseconds.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
-     - ``PORT_CLOCK_LATENCY``
+     - Sinks at WC
+     - Sinks at BC
+     - ``port_clk`` early, late
      - Origin
-   * - gr_lkfe
-     - 120 ps
-     - The earliest sink latency at BC after clock tree synthesis in ``make pnr UNIT=gr_lkfe`` (119.6 ps, with 236.1 ps for the latest sink at WC)
+   * - gr_cmd_decode
+     - 127.0 to 147.3
+     - 63.9 to 75.5
+     - 63.9, 147.3
+     - The routed tree of ``make pnr UNIT=gr_cmd_decode``. The repair after global route used 71.9 and 156.8, from the tree with global-route parasitics
+   * - gr_fib_formal
+     - 256.3 to 317.9
+     - 154.2 to 211.8
+     - 154.2, 317.9
+     - The routed tree of ``make pnr UNIT=gr_fib_formal``. The repair after global route used 192.6 and 374.4
 
-One latency serves both corners, although the tree is slower at WC. A value near the earliest sink at BC keeps the input hold check pessimistic at both corners, and it costs hold buffers at WC. On the placed gr_lkfe with a new clock tree, the worst hold slack was as follows.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Latency
-     - Input to register, BC
-     - Input to register, WC
-     - Register to output, BC
-     - Endpoints below 20 ps (BC, WC)
-   * - 0 ps
-     - -80.2 ps
-     - -138.2 ps
-     - +181.4 ps
-     - 1,621, 1,620
-   * - 120 ps
-     - +39.8 ps
-     - -18.2 ps
-     - +61.4 ps
-     - 0, 641
-   * - 236 ps
-     - +155.8 ps
-     - +97.8 ps
-     - -54.6 ps
-     - 1,089, 0
-
-Separate earliest and latest latencies (``set_clock_latency -source -min 120 -max 236``) were tried first. They charge the whole spread between the corners to every path from an input to an output, and clock tree synthesis then left a hold slack of -19.4 ps on ``acl_key`` after 532 hold buffers.
 
 At the top (``gr_fib``) every port is of the first two kinds: the key and result streams of both lanes, the command and completion streams, the AXI4-Lite port, ``irq`` and ``rst``. They all get the 30% budget.
 
@@ -459,30 +447,30 @@ Each wrapper has two latency parameters.
      - Default
      - Meaning
    * - ``WR_LAT``
-     - 1 for a flop array or at most 32 tiles, 2 above (``ram_1r1w_lat``, ``ram_pack_lat`` and ``ram_sp_lat`` in ``gr_ram_pkg``)
+     - 1 for a flop array or a flat array of at most 32 tiles, 2 for a flat array of packed banks with more than one tile row, and 3 for a tree of tile groups (``ram_1r1w_lat``, ``ram_pack_lat`` and ``ram_sp_lat`` in ``gr_ram_pkg``)
      - A write presented in cycle t updates the array at the end of cycle t + WR_LAT - 1
    * - ``RD_LAT``
-     - ``WR_LAT``
-     - The data of a read presented in cycle t is on ``rdata`` in cycle t + RD_LAT. It must not be less than ``WR_LAT``
+     - ``WR_LAT`` in ``gr_ram_sp``. In the two-port wrappers 1 for a flop or flat array, and for a tree 2, or 3 where a read given as one copy reaches more than one cluster (``ram_1r1w_rd_lat`` and ``ram_pack_rd_lat``)
+     - The data of a read presented in cycle t is on ``rdata`` in cycle t + RD_LAT. A two-port read may be shorter than the write. ``gr_ram_sp`` needs at least ``WR_LAT``, because its reads share the write pipe
 
-Counted in the cycles in which you present them, a read and a write of one word in the same cycle return the old data, and a write is seen by every read presented in a later cycle. ``rdata`` holds until the data of the next read arrives. Give every copy of a table the same ``WR_LAT``, so that all copies are written in the same cycle.
+The writes that a read returns follow from the two latencies, as the interface specification gives them (section "Table RAMs"). ``rdata`` holds until the data of the next read arrives. Give every copy of a table the same ``WR_LAT``, so that all copies are written in the same cycle.
 
-With ``WR_LAT`` = 1 the tiles form one flat array. The write and read enables select one tile row, every tile shares the address pins, and a register of the read row steers one read multiplexer in the next cycle. The default latencies keep such an array within 32 tiles.
+With a ``WR_LAT`` of 1 or 2 the tiles form one flat array. The write and read enables select one tile row, every tile shares the address pins, and a register of the read row steers one read multiplexer in the next cycle. The default latencies keep such an array within 32 tiles.
 
-With a larger ``WR_LAT`` the tiles are built as a tree of tile groups, so that no register drives more than about 32 tile pins. A group holds as many tile rows as fit in 32 tiles (at least one), and the last group takes the rows that remain. The groups are modules of their own (``gr_ram_rf_group`` and ``gr_ram_sp_group``) whose parameters depend only on their shape, so a tree has at most two group shapes. A request passes the tree as follows.
+With a ``WR_LAT`` of 3 or more the tiles are built as a tree of tile groups, so that no register drives more than about 32 tile pins. A group holds as many tile rows as fit in 32 tiles (at least one), and the last group takes the rows that remain. The groups are modules of their own (``gr_ram_rf_group`` and ``gr_ram_sp_group``) whose parameters depend only on their shape, so a tree has at most two group shapes. A request passes the tree as follows.
 
-#. In the cycle before the group registers, the wrapper compares the tile row of the request with the rows of every group and numbers the row from the group's first row.
-#. Each group registers its own read address and row, write address and row, write enable per tile column, write data and, in ``gr_ram_1r1w_pack``, write mask. These registers load only when the request falls in the group, because synthesis would merge copies that load every cycle from one source back into one register.
+#. In the cycle before the cluster registers, the wrapper compares the tile row of a write with the rows of every cluster. Only the cluster that holds the row loads the write address, write data and, in ``gr_ram_1r1w_pack``, write mask into its cluster registers. A two-port read given as one copy to a wrapper of more than one cluster passes a cluster read address register that loads in the same way. Any other two-port read skips this cycle, and each cluster takes its own read copy, or the one copy, to its groups. Every group loads its own copy of the write enable in every cycle, and of the read enables where the read passes the cluster registers. In ``gr_ram_sp`` every access loads the address register of its cluster, and only a write loads the data register.
+#. In the next cycle each group compares the row from its cluster, or of its read copy, with its own rows and numbers the row from the group's first row. Each group registers its own copy of the request. The read address and row load only on a read hit, because synthesis would merge copies that load every cycle from one source back into one register. The write address, row, data and mask load in every cycle from the cluster registers, which change only on writes to the cluster, and the ``keep`` attribute holds the copies of the groups apart. The read and write enables also load in every cycle. In ``gr_ram_sp`` the shared address and row load on a read or write hit, and the write data in every cycle.
 #. In the next cycle each group decodes its row, and the tiles are read and written. A read also loads the group's one-hot row select, and a read that falls in another group clears it.
 #. The read data is the AND of every tile row with its select bit, ORed over the rows of each group and then over the groups. ``gr_ram_or_tree`` writes both ORs out as balanced trees of two-input ORs, so Yosys maps the multiplexer to cells with no ``$shiftx`` or ``$bmux``.
 
-The group registers take the place of the last input stage, so a tree has WR_LAT - 2 input stages before them and a flat array WR_LAT - 1. When ``RD_LAT`` is greater than ``WR_LAT``, a tree registers the read data of each group before the OR across the groups and places any further registers after it. A flat array or a flop array places all of them after the read multiplexer.
+The cluster and group registers take the place of the last two input stages, so a tree has WR_LAT - 3 write input stages before them and a flat array WR_LAT - 1. A two-port read passes min(RD_LAT, WR_LAT) - 2 input stages in a tree, one fewer where it goes through the cluster registers, and min(RD_LAT, WR_LAT) - 1 in a flat array. A two-port wrapper whose read is too short for its tree (below 2 cycles, or 3 through the cluster registers) builds a flat array instead. When ``RD_LAT`` is greater than ``WR_LAT``, a tree registers the read data of each group before the OR across the groups and places any further registers after it. A flat array or a flop array places all of them after the read multiplexer.
 
-At full size the node pools, the root table, the run pools of levels 1, 2, 4 and 5, the next-hop table, the ECMP bucket copies and the ACL bucket tables derive a write latency of 2. A level-8 node lane copy (303 bits by 8,192) has 64 tile rows of five columns in 11 groups, ten of six rows and one of four. A level-2 run pool pair (two 26-bit banks by 210,944) has 1,648 tile rows of one column in 52 groups, 51 of 32 rows and one of 16. The RAMs inside ``gr_alloc_buddy``, ``gr_alloc_pending``, ``gr_alloc_limbo``, ``gr_build_runbuf`` and ``gr_resq`` derive 1 and use the default. The node free lists of ``gr_alloc_node`` (13 to 18 bits by 8,192 to 135,168) derive 2 and use it. ``syn/gr_run_pool_syn.sv`` builds its banks at the latencies of ``gr_pool``, so it also uses 2.
+At full size the node pools, the root table, the run pools of levels 1, 2, 4 and 5, the next-hop table, the ECMP bucket copies and the ACL bucket tables derive a write latency of 3, and their lane copies a read latency of 2. A level-8 node lane copy (303 bits by 8,192) has 64 tile rows of five columns in 11 groups, ten of six rows and one of four. A level-2 run pool pair (two 26-bit banks by 210,944) has 1,648 tile rows of one column in 52 groups, 51 of 32 rows and one of 16. The RAMs inside ``gr_alloc_buddy``, ``gr_alloc_pending``, ``gr_alloc_limbo``, ``gr_build_runbuf`` and ``gr_resq`` derive 1 and use the default. The node free lists of ``gr_alloc_node`` (13 to 18 bits by 8,192 to 135,168) derive 3 and use it for reads as well. ``syn/gr_run_pool_syn.sv`` builds its banks at the latencies of ``gr_pool``, which are 3 for writes and 2 for reads at level 2. It gives each bank pair one read copy where the pool gives two, so at level 2 its pairs are flat arrays, not trees.
 
 A node free list is a stack in its RAM with a few head registers in front of it. A request is granted from the head registers, or above the high-water mark once the list is empty, and is answered one cycle later at any RAM latency. Whenever the head registers and the reads under way leave room, the list reads the top of its stack, and the data fills a head register when it returns. A returned node is placed in a head register while there is room and written to the stack otherwise. ``gr_alloc`` gives every list RD_LAT / 4 + 2 head registers, with the quotient rounded down (two at full size), because its node requests are at least four cycles apart, so a request never waits for a refill. The bound checker ``gr_alloc_chk`` asserts this, and it also asserts that every granted node was free and that ``NODE_USED`` equals the nodes granted and not returned. The free list proof (``formal/gr_alloc_node.sby``) runs one list at a write latency of 2 and a read latency of 3.
 
-A run word is 26 bits wide, so ``gr_ram_1r1w`` would leave 38 bits of every 64-bit tile unused. ``gr_ram_1r1w_pack`` holds several banks that share the write row and the read address, as many to a tile as fit in its 64 bits. Each bank writes its own slice of the tile word through the tile's write mask, so a write to one bank keeps the others. A read returns every bank of the row, and the read latency and the old-data rule are those of ``gr_ram_1r1w``. Without ``GR_ASAP7_MACROS``, or for words wider than half a tile, it is built from one ``gr_ram_1r1w`` per bank.
+A run word is 26 bits wide, so ``gr_ram_1r1w`` would leave 38 bits of every 64-bit tile unused. ``gr_ram_1r1w_pack`` holds several banks that share the write row and the read address, as many to a tile as fit in its 64 bits. Each bank writes its own slice of the tile word through the tile's write mask, so a write to one bank keeps the others. A read returns every bank of the row. Its default read latency is derived as in ``gr_ram_1r1w``, and at equal latencies a read returns the same writes. Without ``GR_ASAP7_MACROS``, or for words wider than half a tile, it is built from one ``gr_ram_1r1w`` per bank.
 
 Two units use it for their lane copies:
 
@@ -610,7 +598,7 @@ With the cluster registers in the wrappers, where every tree has a natural write
 
 A read issued again is not visible at the ports of ``gr_ram_sp``, because no write can reach its array between the two samples.
 
-Two trees of the full-size design are timed on their own, with the wrapper ports budgeted like the ports of a unit. ``make synth UNIT=gr_node_lane`` takes one lane copy of the level-8 node pool, and ``make synth UNIT=gr_run_pair`` one bank pair of the level-2 run pool, both at their default latencies of 2.
+Two trees of the full-size design are timed on their own, with the wrapper ports budgeted like the ports of a unit. ``make synth UNIT=gr_node_lane`` takes one lane copy of the level-8 node pool, and ``make synth UNIT=gr_run_pair`` one bank pair of the level-2 run pool, both at their default latencies. The figures below were taken before the wrappers had cluster registers, when both defaults were 2. At the current defaults ``gr_node_lane`` writes in 3 cycles and reads in 2, and ``gr_run_pair``, read as one copy across its two clusters, writes and reads in 3.
 
 .. list-table::
    :header-rows: 1
@@ -640,11 +628,11 @@ Two trees of the full-size design are timed on their own, with the wrapper ports
      - +7.5 ps, a group's write data register to its tiles, no cell between
      - +7.5 ps, the same path
 
-Synthesis took 3 min 34 s at a peak of 0.3 GB. Every tile pin is driven from a register of its own group, which loads at most 30 pins. In an earlier run of this tree the group registers loaded in every cycle, and Yosys merged the copies of all 11 groups into one register per bit, which drove all 2,240 read address pins and missed setup by 117.6 ps. The registers now load only on a hit.
+Synthesis took 3 min 34 s at a peak of 0.3 GB. Every tile pin is driven from a register of its own group, which loads at most 30 pins. In an earlier run of this tree the group registers loaded in every cycle, and Yosys merged the copies of all 11 groups into one register per bit, which drove all 2,240 read address pins and missed setup by 117.6 ps. The read address registers now load only on a hit, and the write registers, which load in every cycle from their cluster register, carry the ``keep`` attribute.
 
 The other figures are missing. ``make place-unit UNIT=gr_node_lane`` was tried three times. The first run was stopped after 42 minutes in macro placement (step 2_2, 320 macros), on a machine shared with other runs. For the second, ``syn/tile_macros.tcl`` placed the tiles in rows of 39 from the top of the 486 um die in 8 seconds, in name order so that the tiles of each group sit together, with the 2 um halo around each tile. Global placement and the resizer then ran (41% and, after repair, 45% utilization), but detailed placement failed after 48 minutes on 7,486 instances (DPL-0036). Of the 1,000 that the log names, 998 are buffers that the resizer added on the group nets and 2 are write data registers of a group. The tiles leave only 4 um channels between them, which their halos block, and the likely cause is that the cells which global placement put beside their tiles could not be moved to free rows within the legalizer's reach. This was not checked in the failed database.
 
-For the third run the die was enlarged and the tile rows were spread down the core. ``CORE_UTILIZATION`` is 35 for this unit instead of 40, which gives a 519.8 um die in which the tiles take 34% of the core (517.7 by 517.6 um). ``syn/tile_macros.tcl`` places eight rows of 41 tiles, still in name order with the halos of neighboring tiles touching, and leaves a 27.1 um channel of free cell rows between tile rows. Its synthesis step, on the current sources, gave the figures in the second column of the table above.
+For the third run the die was enlarged and the tile rows were spread down the core. ``CORE_UTILIZATION`` is 35 for this unit instead of 40, which gives a 519.8 um die in which the tiles take 34% of the core (517.7 by 517.6 um). ``syn/tile_macros.tcl`` places eight rows of 41 tiles, still in name order with the halos of neighboring tiles touching, and leaves a 27.1 um channel of free cell rows between tile rows. Its synthesis step gave the figures in the second column of the table above.
 
 In the first attempt of the third run the top tile row lay against the top of the core. Global placement passed (8 min 25 s without the pins and 10 min 31 s with them, 5,663 um² of cells), and the resizer inserted 29,648 buffers on 6,722 nets and resized 2,554 cells, which raised the utilization from 35% to 38%. Detailed placement was stopped by hand after 11 minutes, at 39 min 7 s of the run and a peak of 1.0 GB, because a check of the resized database (step 3_4) showed cells beyond its reach. Of its 89,099 cells, 28,377 lay inside the tile rows, where the rows are cut, and 764 of them, all in the top 11 um of the core, were more than 100 rows from a free row, the vertical limit that the legalizer reports (``DPL-0005``). The script now centers every tile row in its pitch, so that the top row also has half a channel above it and no point of a tile row is more than 70 rows from a channel.
 
@@ -785,7 +773,8 @@ write, because every write passes a cluster register and a group
 register, and 2 cycles to read, because a lane read reaches the group
 registers either directly (one cluster) or as one copy per cluster. The
 single-port control copies send reads through the same pipe as writes, so
-they read in 3 cycles. The package turns these into one table per pool
+they read at their write latency, 3 cycles in a tree and 2 in the flat
+copies of levels 0, 3 and 6 to 15. The package turns these into one table per pool
 (``NODE_WR_LAT``, ``NODE_RD_LAT``, ``RUN_WR_LAT``, ``RUN_RD_LAT``,
 ``NODE_CTL_RD_LAT`` and ``RUN_CTL_RD_LAT``). Every copy of a table has the
 table's write latency, so the lane and control copies are written in the
@@ -1083,7 +1072,7 @@ Layout settings
      - A channel around each macro for buffers and its pin escape
    * - ``PRE_CTS_TCL``, ``PRE_GLOBAL_ROUTE_TCL``
      - ``syn/hold_repair.tcl``
-     - Lets hold repair insert as many buffers as the design has cells, instead of 20%
+     - Gives ``port_clk`` the latencies of the clock tree before each repair (see "Port constraints"), and lets hold repair insert as many buffers as the design has cells, instead of 20%
    * - ``CORE_UTILIZATION``
      - 6 for gr_nhop_lane, 5 for gr_acl_table
      - A die whose edges hold the unit's pins
@@ -1105,14 +1094,18 @@ Summary line
      - ``reports/.../6_layout.rpt``, written by ``syn/layout.tcl`` in the final report step
    * - Signal nets with two or more pins, and how many of them have wires
      - The same report
-   * - Worst setup and hold slack at WC and at BC
-     - The same report, from the final report's timing, which uses the extracted parasitics
+   * - Earliest and latest sink of the clock tree at WC and at BC, and the ``port_clk`` latencies taken from them
+     - The same report, from the routed tree with the extracted parasitics
+   * - Worst setup and hold slack at WC and at BC, and the worst hold slack from an input and to an output
+     - The same report, from the final report's timing, which uses the extracted parasitics and the latencies above
+   * - The ``port_clk`` latencies of the last repair
+     - ``results/.../6_final.sdc``
    * - Detailed-router violations after the last iteration
      - ``detailedroute__route__drc_errors`` in ``logs/.../5_2_route.json``
    * - Ports with both a minimum and a maximum delay
      - ``results/.../6_final.sdc`` against the ports of ``results/.../6_final.v``, clock ports left out
 
-A missing file, a missing figure or a line that the script cannot parse fails the run, and the script exits with 2. A run that misses (an unrouted net, a violation, negative slack or a port without both delays) prints ``MISSED`` with the reasons, and the script exits with 1.
+A missing file, a missing figure, a line that the script cannot parse or an SDC without both ``port_clk`` latencies fails the run, and the script exits with 2. A run that misses (an unrouted net, a violation, negative slack or a port without both delays) prints ``MISSED`` with the reasons, and the script exits with 1.
 
 Runs
 ~~~~
@@ -1140,17 +1133,19 @@ A run resumes from its last finished stage, but a source file or a file in ``syn
 Results
 ~~~~~~~
 
-Two runs have ended, and both met. The route build at the small parameter set was laid out by ``make pnr UNIT=gr_fib_formal PNR_CORES=3`` on a copy of the sources from before the request trees, the split reset leaves and the per-table ACL stash. It printed::
+Two runs have ended on the current sources, and both met. The route build at the small parameter set was laid out by the flow call of ``make pnr UNIT=gr_fib_formal``, with 4 threads up to global route and 5 in detailed routing, and printed::
 
-   pnr gr_fib_formal: cells 46048 macros 26 area 13223.4 um2 die 31511.2 um2 nets 46253/46253 routed drc 0 setup WC +54.6 setup BC +597.1 hold WC +62.6 hold BC +23.5 ps ports 543/543 min+max, met
+   pnr gr_fib_formal: cells 43206 macros 26 area 13025.0 um2 die 31553.5 um2 nets 43425/43425 routed drc 0 setup WC +36.2 setup BC +479.6 hold WC +55.1 hold BC +20.4 port hold WC in +56.0 out +318.3 BC in +82.5 out +26.8 ps ports 543/543 min+max, sinks WC 256.3-317.9 BC 154.2-211.8 ps port_clk 154.2/317.9 ps (repair 192.6/374.4), met
 
-The whole flow took 3 h 7 min, of which detailed routing took 2 h 54 min at a peak of 16.8 GB on a machine shared with test builds. Clock tree synthesis inserted 5,874 hold buffers. The detailed router needed 28 iterations: 10,603 violations after the first, 1,852, 1,331 and 38 after the next three, and then between 5 and 2 until the last, which ended with 0. A first attempt of the same run with 5 threads was ended by the out-of-memory killer at 16.1 GB, 10 minutes into the first iteration. These sources have the reset tree, which the earlier runs (setup +0.3 ps after global route) did not have.
+Its stages took 48 minutes, of which detailed routing took 27 minutes at a peak of 16.7 GB with no other large job on the machine. Hold repair inserted 136 buffers after clock tree synthesis and 349 after global route. The detailed router needed 6 iterations, which left 9,423, 1,155, 774, 20, 4 and 0 violations. The worst setup path at WC runs from ``rst`` to ``key1_tready``, from an input to an output, which is charged the whole spread of the port clock. The worst hold path at BC runs from a register of the allocator's pending list into its tile. The flow's own final report, with the latencies of the last repair, gives -29.7 ps of hold slack at BC on ``cpl_tdata[4]``, because it waits for a latest sink of 374.4 ps that the routed tree does not have.
 
-The other run was made by ``make pnr UNIT=gr_cmd_decode PNR_CORES=2`` on a copy of the sources of the commit before the flat packed arrays took two write cycles (the decoder is the same in this release). It took 10 min 29 s at a peak of 2.0 GB and printed::
+``make pnr UNIT=gr_cmd_decode PNR_CORES=2`` took 16 minutes at a peak of 2.0 GB and printed::
 
-   pnr gr_cmd_decode: cells 4359 macros 0 area 483.6 um2 die 1121.5 um2 nets 4472/4472 routed drc 0 setup WC +478.5 setup BC +793.3 hold WC +25.9 hold BC +28.4 ps ports 919/919 min+max, met
+   pnr gr_cmd_decode: cells 4979 macros 0 area 528.8 um2 die 1121.5 um2 nets 5092/5092 routed drc 0 setup WC +366.4 setup BC +693.3 hold WC +26.7 hold BC +15.9 port hold WC in +26.7 out +83.6 BC in +17.0 out +15.9 ps ports 919/919 min+max, sinks WC 127.0-147.3 BC 63.9-75.5 ps port_clk 63.9/147.3 ps (repair 71.9/156.8), met
 
-For the other runs the summary script prints ``FAILED, missing .../6_layout.rpt``, because none of them has reached the final report. Their state is as follows. Every run used 2 threads on a machine that was shared with other test builds.
+Hold repair inserted 493 buffers after clock tree synthesis and 42 after global route. The worst hold slack at BC is that of an output.
+
+For the other runs the summary script prints ``FAILED, missing .../6_final.sdc``, because none of them has been routed. Their earlier runs were timed with an ideal port clock, or for gr_lkfe with fixed port clock latencies, and every one used 2 threads on a machine that was shared with other builds. They ended as follows.
 
 .. list-table::
    :header-rows: 1
@@ -1163,37 +1158,13 @@ For the other runs the summary script prints ``FAILED, missing .../6_layout.rpt`
      - The first run stopped in pin placement: at 40% utilization the die edge holds 1,940 of its 4,584 pins. With ``CORE_UTILIZATION = 6`` it reached detailed routing (setup +0.5 ps and hold +21.9 ps after global route, 116 hold buffers), where it was stopped at 5.4 GB to leave memory for gr_fib_formal. A third run (``make pnr UNIT=gr_nhop_lane PNR_CORES=2`` on a copy of the sources) gave setup +822.8 ps at WC and hold +20.4 ps at BC after global route, and was stopped after 38 minutes in the first detailed-route iteration, at 80% of it with 2,248 violations and 7.5 GB, to leave the machine to the test run
    * - gr_lkfe
      - 13,876
-     - The first run stopped in clock tree synthesis: hold repair reached its limit of 3,380 buffers (20% of the cells) with 1,621 register inputs failing and the worst at -94.0 ps. ``syn/hold_repair.tcl`` now lifts the limit. See the next table for the runs that followed
+     - The first run stopped in clock tree synthesis, where hold repair reached its limit of 3,380 buffers (20% of the cells) with 1,621 register inputs failing, because every key bit needed the whole insertion delay of the tree. ``syn/hold_repair.tcl`` now lifts the limit. With the ideal port clock the next run inserted 7,014 hold buffers and reached detailed routing (setup +204.5 ps, hold +39.9 ps after global route). With a port clock latency of 120 ps it inserted 652 (setup +205.0 ps, hold +37.0 ps after global route) and was stopped after about an hour of detailed routing, at 60% of the second iteration with 1,147 violations. With 120 ps early and 236 ps late it left a hold slack of -19.4 ps on ``acl_key[190]`` after 532 hold buffers and was stopped in global route. With the port clock taken from its tree, the flow call of ``make pnr UNIT=gr_lkfe PNR_CORES=2`` was run to global route on the current sources. After clock tree synthesis (latencies 119.6 and 236.1 ps, 531 hold buffers) the same output missed hold by 19.5 ps at BC. After global route (latencies 105.0 and 208.2 ps, 123 more hold buffers) no hold check failed and setup was +101.0 ps. It has not been routed
    * - gr_acl_table
      - 35,100, with 11,110 ports
-     - These runs were made while the unit also took its table's stash and compared it. The first run stopped before pin placement, because its die at 40% utilization is too small for its pins. The second (``make pnr UNIT=gr_acl_table PNR_CORES=4`` on a copy of the sources, with ``CORE_UTILIZATION = 5``) placed its pins and cells and passed clock tree synthesis in 34 minutes. Its hold repair inserted 48,655 buffers, because with the ideal port clock every input that reaches a register directly needs the tree's insertion delay, and no ``PORT_CLOCK_LATENCY`` is set for this unit. After clock tree synthesis setup was +9.1 ps and hold +20.0 ps at the worst corner. Global route was still removing overflow (9 of its 30 extra iterations) after 32 minutes when the run was stopped, 2 h 29 min after its start, to leave the machine to the test run
+     - These runs were made while the unit also took its table's stash and compared it. The first run stopped before pin placement, because its die at 40% utilization is too small for its pins. The second (``make pnr UNIT=gr_acl_table PNR_CORES=4`` on a copy of the sources, with ``CORE_UTILIZATION = 5``) placed its pins and cells and passed clock tree synthesis in 34 minutes. Its hold repair inserted 48,655 buffers, because with the ideal port clock every input that reaches a register directly needs the tree's insertion delay. After clock tree synthesis setup was +9.1 ps and hold +20.0 ps at the worst corner. Global route was still removing overflow (9 of its 30 extra iterations) after 32 minutes when the run was stopped, 2 h 29 min after its start, to leave the machine to the test run
    * - gr_cmd
      - 41,555
      - Not started
-
-The later runs of gr_lkfe were made with ``make pnr UNIT=gr_lkfe PNR_CORES=2``, and the runs with a port clock latency resumed the placement of the first of them from clock tree synthesis, with the latency written into its ``3_place.sdc``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Port clock latency
-     - After clock tree synthesis
-     - After global route
-     - End
-   * - 0 (ideal)
-     - 7,014 hold buffers, 23,893 cells, setup +227.3 ps, hold +20.0 ps
-     - Setup +204.5 ps, hold +39.9 ps
-     - Stopped at 20% of the first detailed-route iteration (0 violations so far), because the machine's free memory fell below 3 GB
-   * - 120 ps (earliest) and 236 ps (latest)
-     - 532 hold buffers, 22,104 cells, setup +111.3 ps, hold -19.4 ps on ``acl_key[190]``
-     - Not reached
-     - Stopped in global route, because the hold slack showed that this latency pair does not fit the unit
-   * - 120 ps
-     - 652 hold buffers, 17,531 cells, setup +227.3 ps, hold +20.0 ps
-     - Setup +205.0 ps, hold +37.0 ps
-     - Stopped after about an hour of detailed routing, at 60% of the second iteration with 1,147 violations (the first iteration ended with 2,110), so no routed figures exist
-
-The hold failures of gr_lkfe came from the port constraints rather than from the logic. With the ideal port clock every register that takes an input port directly needs the clock tree's insertion delay in hold buffers, and in gr_lkfe that is every key bit. The virtual clock of section "Port constraints" takes most of them away. In the earlier runs of gr_fib_formal, before the reset tree, the hold buffers on ``rst`` also lay on the path from ``rst`` to ``s_axil_arready``, an input-to-output path with 1,042 ps between the two 30% budgets, and that path set the +0.3 ps. The routed run with the reset tree meets setup at WC by +54.6 ps. No ``PORT_CLOCK_LATENCY`` is set for gr_fib_formal.
 
 The following are not laid out.
 
