@@ -120,6 +120,11 @@ The layout summary fails a run whose ``6_final.sdc`` gives ``port_clk`` no early
      - 154.2 to 211.8
      - 154.2, 317.9
      - The routed tree of ``make pnr UNIT=gr_fib_formal``. The repair after global route used 192.6 and 374.4
+   * - gr_lkfe
+     - 156.0 to 189.0
+     - 89.1 to 110.6
+     - 89.1, 189.0
+     - The routed tree of ``make pnr UNIT=gr_lkfe``. The repair after global route used 105.0 and 208.2
 
 
 At the top (``gr_fib``) every port is of the first two kinds: the key and result streams of both lanes, the command and completion streams, the AXI4-Lite port, ``irq`` and ``rst``. They all get the 30% budget.
@@ -1133,7 +1138,7 @@ A run resumes from its last finished stage, but a source file or a file in ``syn
 Results
 ~~~~~~~
 
-Two runs have ended on the current sources, and both met. The route build at the small parameter set was laid out by the flow call of ``make pnr UNIT=gr_fib_formal``, with 4 threads up to global route and 5 in detailed routing, and printed::
+Three runs have ended on the current sources, and all three met. The route build at the small parameter set was laid out by the flow call of ``make pnr UNIT=gr_fib_formal``, with 4 threads up to global route and 5 in detailed routing, and printed::
 
    pnr gr_fib_formal: cells 43206 macros 26 area 13025.0 um2 die 31553.5 um2 nets 43425/43425 routed drc 0 setup WC +36.2 setup BC +479.6 hold WC +55.1 hold BC +20.4 port hold WC in +56.0 out +318.3 BC in +82.5 out +26.8 ps ports 543/543 min+max, sinks WC 256.3-317.9 BC 154.2-211.8 ps port_clk 154.2/317.9 ps (repair 192.6/374.4), met
 
@@ -1145,7 +1150,13 @@ Its stages took 48 minutes, of which detailed routing took 27 minutes at a peak 
 
 Hold repair inserted 493 buffers after clock tree synthesis and 42 after global route. The worst hold slack at BC is that of an output.
 
-For the other runs the summary script prints ``FAILED, missing .../6_final.sdc``, because none of them has been routed. Their earlier runs were timed with an ideal port clock, or for gr_lkfe with fixed port clock latencies, and every one used 2 threads on a machine that was shared with other builds. They ended as follows.
+``make pnr UNIT=gr_lkfe`` ran with 2 threads up to global route and 6 in detailed routing. Its stages took 17 minutes at a peak of 7.1 GB, and it printed::
+
+   pnr gr_lkfe: cells 21461 macros 0 area 2572.9 um2 die 5238.4 um2 nets 22226/22226 routed drc 0 setup WC +116.1 setup BC +561.6 hold WC +14.8 hold BC +16.6 port hold WC in +14.8 out +137.9 BC in +32.2 out +16.6 ps ports 2048/2048 min+max, sinks WC 156.0-189.0 BC 89.1-110.6 ps port_clk 89.1/189.0 ps (repair 105.0/208.2), met
+
+Clock tree synthesis inserted 531 hold buffers and left -19.5 ps at BC on ``acl_key[190]``, an output, and the repair after global route inserted 123 more and left no hold failure. The detailed router needed 5 iterations (2,369, 247, 108, 3 and 0 violations). The worst hold slack at WC is that of an input and at BC that of an output. The flow's own final report gives -2.6 ps at BC on ``acl_key[558]``, with the latest sink of 208.2 ps that the repair used.
+
+For the other runs the summary script prints ``FAILED, missing .../6_final.sdc``, because none of them has been routed. Their earlier runs were timed with an ideal port clock, and every one used 2 threads on a machine that was shared with other builds. They ended as follows.
 
 .. list-table::
    :header-rows: 1
@@ -1156,9 +1167,6 @@ For the other runs the summary script prints ``FAILED, missing .../6_final.sdc``
    * - gr_nhop_lane
      - 7,701
      - The first run stopped in pin placement: at 40% utilization the die edge holds 1,940 of its 4,584 pins. With ``CORE_UTILIZATION = 6`` it reached detailed routing (setup +0.5 ps and hold +21.9 ps after global route, 116 hold buffers), where it was stopped at 5.4 GB to leave memory for gr_fib_formal. A third run (``make pnr UNIT=gr_nhop_lane PNR_CORES=2`` on a copy of the sources) gave setup +822.8 ps at WC and hold +20.4 ps at BC after global route, and was stopped after 38 minutes in the first detailed-route iteration, at 80% of it with 2,248 violations and 7.5 GB, to leave the machine to the test run
-   * - gr_lkfe
-     - 13,876
-     - The first run stopped in clock tree synthesis, where hold repair reached its limit of 3,380 buffers (20% of the cells) with 1,621 register inputs failing, because every key bit needed the whole insertion delay of the tree. ``syn/hold_repair.tcl`` now lifts the limit. With the ideal port clock the next run inserted 7,014 hold buffers and reached detailed routing (setup +204.5 ps, hold +39.9 ps after global route). With a port clock latency of 120 ps it inserted 652 (setup +205.0 ps, hold +37.0 ps after global route) and was stopped after about an hour of detailed routing, at 60% of the second iteration with 1,147 violations. With 120 ps early and 236 ps late it left a hold slack of -19.4 ps on ``acl_key[190]`` after 532 hold buffers and was stopped in global route. With the port clock taken from its tree, the flow call of ``make pnr UNIT=gr_lkfe PNR_CORES=2`` was run to global route on the current sources. After clock tree synthesis (latencies 119.6 and 236.1 ps, 531 hold buffers) the same output missed hold by 19.5 ps at BC. After global route (latencies 105.0 and 208.2 ps, 123 more hold buffers) no hold check failed and setup was +101.0 ps. It has not been routed
    * - gr_acl_table
      - 35,100, with 11,110 ports
      - These runs were made while the unit also took its table's stash and compared it. The first run stopped before pin placement, because its die at 40% utilization is too small for its pins. The second (``make pnr UNIT=gr_acl_table PNR_CORES=4`` on a copy of the sources, with ``CORE_UTILIZATION = 5``) placed its pins and cells and passed clock tree synthesis in 34 minutes. Its hold repair inserted 48,655 buffers, because with the ideal port clock every input that reaches a register directly needs the tree's insertion delay. After clock tree synthesis setup was +9.1 ps and hold +20.0 ps at the worst corner. Global route was still removing overflow (9 of its 30 extra iterations) after 32 minutes when the run was stopped, 2 h 29 min after its start, to leave the machine to the test run
