@@ -420,9 +420,9 @@ Findings
        constraints"). The layout summary fails a run whose SDC carries no
        port clock latency.
      - make pnr (outside CI): gr_cmd_decode met with its worst hold slack
-       at BC on an output (+15.9 ps), gr_lkfe with +16.6 ps on an output at
-       BC, and the route build at the small parameter set with +26.8 ps on
-       its worst output at BC. The summary fails the
+       at BC on an output (+15.9 ps), gr_lkfe and gr_nhop_lane with +16.6 ps
+       and +13.8 ps on an output at BC, and the route build at the small
+       parameter set with +26.8 ps on its worst output at BC. The summary fails the
        gr_cmd_decode layout made with an ideal port clock.
    * - M-1 (DR-15)
      - A large delete leaves many blocks in limbo, then seven quick

@@ -125,6 +125,11 @@ The layout summary fails a run whose ``6_final.sdc`` gives ``port_clk`` no early
      - 89.1 to 110.6
      - 89.1, 189.0
      - The routed tree of ``make pnr UNIT=gr_lkfe``. The repair after global route used 105.0 and 208.2
+   * - gr_nhop_lane
+     - 115.6 to 153.0
+     - 66.4 to 95.4
+     - 66.4, 153.0
+     - The routed tree of ``make pnr UNIT=gr_nhop_lane``. The repair after global route used 77.7 and 168.8
 
 
 At the top (``gr_fib``) every port is of the first two kinds: the key and result streams of both lanes, the command and completion streams, the AXI4-Lite port, ``irq`` and ``rst``. They all get the 30% budget.
@@ -1138,7 +1143,7 @@ A run resumes from its last finished stage, but a source file or a file in ``syn
 Results
 ~~~~~~~
 
-Three runs have ended on the current sources, and all three met. The route build at the small parameter set was laid out by the flow call of ``make pnr UNIT=gr_fib_formal``, with 4 threads up to global route and 5 in detailed routing, and printed::
+Four runs have ended on the current sources, and all four met. The route build at the small parameter set was laid out by the flow call of ``make pnr UNIT=gr_fib_formal``, with 4 threads up to global route and 5 in detailed routing, and printed::
 
    pnr gr_fib_formal: cells 43206 macros 26 area 13025.0 um2 die 31553.5 um2 nets 43425/43425 routed drc 0 setup WC +36.2 setup BC +479.6 hold WC +55.1 hold BC +20.4 port hold WC in +56.0 out +318.3 BC in +82.5 out +26.8 ps ports 543/543 min+max, sinks WC 256.3-317.9 BC 154.2-211.8 ps port_clk 154.2/317.9 ps (repair 192.6/374.4), met
 
@@ -1156,6 +1161,12 @@ Hold repair inserted 493 buffers after clock tree synthesis and 42 after global 
 
 Clock tree synthesis inserted 531 hold buffers and left -19.5 ps at BC on ``acl_key[190]``, an output, and the repair after global route inserted 123 more and left no hold failure. The detailed router needed 5 iterations (2,369, 247, 108, 3 and 0 violations). The worst hold slack at WC is that of an input and at BC that of an output. The flow's own final report gives -2.6 ps at BC on ``acl_key[558]``, with the latest sink of 208.2 ps that the repair used.
 
+``make pnr UNIT=gr_nhop_lane`` ran with 2 threads up to global route and 8 in detailed routing. Its stages took 19 minutes at a peak of 10.6 GB, and it printed::
+
+   pnr gr_nhop_lane: cells 14297 macros 0 area 1360.3 um2 die 14159.8 um2 nets 18558/18558 routed drc 0 setup WC +761.2 setup BC +1215.3 hold WC +25.5 hold BC +13.8 port hold WC in +25.5 out +147.8 BC in +38.5 out +13.8 ps ports 4781/4781 min+max, sinks WC 115.6-153.0 BC 66.4-95.4 ps port_clk 66.4/153.0 ps (repair 77.7/168.8), met
+
+Clock tree synthesis inserted 110 hold buffers, and global route found no hold failure. The detailed router needed 7 iterations (3,109, 588, 347, 4, 1, 1 and 0 violations). The flow's own final report gives -2.0 ps at BC on ``out_result[8]``, with the latest sink of 168.8 ps that the repair used.
+
 For the other runs the summary script prints ``FAILED, missing .../6_final.sdc``, because none of them has been routed. Their earlier runs were timed with an ideal port clock, and every one used 2 threads on a machine that was shared with other builds. They ended as follows.
 
 .. list-table::
@@ -1164,9 +1175,6 @@ For the other runs the summary script prints ``FAILED, missing .../6_final.sdc``
    * - Run
      - Cells after synthesis
      - State
-   * - gr_nhop_lane
-     - 7,701
-     - The first run stopped in pin placement: at 40% utilization the die edge holds 1,940 of its 4,584 pins. With ``CORE_UTILIZATION = 6`` it reached detailed routing (setup +0.5 ps and hold +21.9 ps after global route, 116 hold buffers), where it was stopped at 5.4 GB to leave memory for gr_fib_formal. A third run (``make pnr UNIT=gr_nhop_lane PNR_CORES=2`` on a copy of the sources) gave setup +822.8 ps at WC and hold +20.4 ps at BC after global route, and was stopped after 38 minutes in the first detailed-route iteration, at 80% of it with 2,248 violations and 7.5 GB, to leave the machine to the test run
    * - gr_acl_table
      - 35,100, with 11,110 ports
      - These runs were made while the unit also took its table's stash and compared it. The first run stopped before pin placement, because its die at 40% utilization is too small for its pins. The second (``make pnr UNIT=gr_acl_table PNR_CORES=4`` on a copy of the sources, with ``CORE_UTILIZATION = 5``) placed its pins and cells and passed clock tree synthesis in 34 minutes. Its hold repair inserted 48,655 buffers, because with the ideal port clock every input that reaches a register directly needs the tree's insertion delay. After clock tree synthesis setup was +9.1 ps and hold +20.0 ps at the worst corner. Global route was still removing overflow (9 of its 30 extra iterations) after 32 minutes when the run was stopped, 2 h 29 min after its start, to leave the machine to the test run
