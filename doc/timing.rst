@@ -96,7 +96,7 @@ The 40 ps minimum is the clock-to-output of a register at the fast corner. The 2
 
 The port delays are counted from a virtual clock (``port_clk``) with the period of ``clk``. The register at the other end of a port sits on the unit's own clock tree, so once the tree is built the port clock must carry the tree's insertion delay. Until clock tree synthesis both clocks are ideal, and ``make synth`` gives the same slack as with ``clk``.
 
-In the routed runs of ``make pnr``, ``syn/port_clock.tcl`` reads the earliest and the latest rising arrival of ``clk`` at the sinks of the tree at each corner. The earliest of any corner becomes the early source latency of ``port_clk``, and the latest of any corner its late source latency. This is done before the repairs after clock tree synthesis and after global route (``syn/hold_repair.tcl``), and the SDC that each stage writes carries the latencies on. The final report sets them again from the routed tree before it reports the slack. The flow's own final report (``6_finish.rpt``) keeps the latencies of the last repair, which the global-route parasitics put above those of the routed tree, so its port slacks differ from those of the summary. With these latencies an output's hold check captures no earlier, and an input's hold check launches no later, than the register at the far end of the port, at both corners. Setup checks are bounded the other way. Note that the SDC uses ``set_clock_latency -source``, because OpenROAD drops the network latency of a virtual clock after clock tree synthesis.
+In the routed runs of ``make pnr``, ``syn/port_clock.tcl`` reads the earliest and the latest rising arrival of ``clk`` at the sinks of the tree at each corner. The earliest of any corner becomes the early source latency of ``port_clk``, and the latest of any corner its late source latency. This is done before the repairs after clock tree synthesis and after global route (``syn/hold_repair.tcl``), and the SDC that each stage writes carries the latencies on. The final report sets them again from the routed tree before it reports the slack. The flow's own final report (``6_finish.rpt``) keeps the latencies of the last repair, which the global-route parasitics put above those of the routed tree. It therefore times a register on the routed tree against a port clock of the estimated tree, and its port slacks differ from those of the summary. With these latencies an output's hold check captures no earlier, and an input's hold check launches no later, than the register at the far end of the port, at both corners. Setup checks are bounded the other way. Note that the SDC uses ``set_clock_latency -source``, because OpenROAD drops the network latency of a virtual clock after clock tree synthesis.
 
 One SDC serves both corners, so the latencies are pessimistic by the difference between the corners' trees. An output's hold check at BC waits for the latest sink at WC, an input's hold check at WC launches at the earliest sink at BC, and a path from an input to an output is charged the whole spread between the two. Hold repair makes up the difference with buffers.
 
