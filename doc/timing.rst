@@ -130,6 +130,11 @@ The layout summary fails a run whose ``6_final.sdc`` gives ``port_clk`` no early
      - 66.4 to 95.4
      - 66.4, 153.0
      - The routed tree of ``make pnr UNIT=gr_nhop_lane``. The repair after global route used 77.7 and 168.8
+   * - gr_acl_table
+     - 189.8 to 231.0
+     - 115.0 to 150.9
+     - 115.0, 231.0
+     - The routed tree of ``make pnr UNIT=gr_acl_table``. The repair after global route used 155.6 and 285.0
 
 
 At the top (``gr_fib``) every port is of the first two kinds: the key and result streams of both lanes, the command and completion streams, the AXI4-Lite port, ``irq`` and ``rst``. They all get the 30% budget.
@@ -1143,7 +1148,7 @@ A run resumes from its last finished stage, but a source file or a file in ``syn
 Results
 ~~~~~~~
 
-Four runs have ended on the current sources, and all four met. The route build at the small parameter set was laid out by the flow call of ``make pnr UNIT=gr_fib_formal``, with 4 threads up to global route and 5 in detailed routing, and printed::
+Five runs have ended on the current sources, and all five met. The route build at the small parameter set was laid out by the flow call of ``make pnr UNIT=gr_fib_formal``, with 4 threads up to global route and 5 in detailed routing, and printed::
 
    pnr gr_fib_formal: cells 43206 macros 26 area 13025.0 um2 die 31553.5 um2 nets 43425/43425 routed drc 0 setup WC +36.2 setup BC +479.6 hold WC +55.1 hold BC +20.4 port hold WC in +56.0 out +318.3 BC in +82.5 out +26.8 ps ports 543/543 min+max, sinks WC 256.3-317.9 BC 154.2-211.8 ps port_clk 154.2/317.9 ps (repair 192.6/374.4), met
 
@@ -1167,6 +1172,12 @@ Clock tree synthesis inserted 531 hold buffers and left -19.5 ps at BC on ``acl_
 
 Clock tree synthesis inserted 110 hold buffers, and global route found no hold failure. The detailed router needed 7 iterations (3,109, 588, 347, 4, 1, 1 and 0 violations). The flow's own final report gives -2.0 ps at BC on ``out_result[8]``, with the latest sink of 168.8 ps that the repair used.
 
+``make pnr UNIT=gr_acl_table`` ran with 3 threads up to global route and 6 in detailed routing. Its stages took 32 minutes at a peak of 19.8 GB, of which detailed routing took 20 minutes, and it printed::
+
+   pnr gr_acl_table: cells 22031 macros 0 area 2379.5 um2 die 33731.4 um2 nets 25690/25690 routed drc 0 setup WC +706.2 setup BC +1201.2 hold WC +26.3 hold BC +35.3 port hold WC in +26.3 out +285.6 BC in +62.3 out +47.1 ps ports 3917/3917 min+max, sinks WC 189.8-231.0 BC 115.0-150.9 ps port_clk 115.0/231.0 ps (repair 155.6/285.0), met
+
+Clock tree synthesis inserted 433 hold buffers, and global route found no hold failure. The detailed router needed 7 iterations (5,896, 1,016, 670, 27, 1, 1 and 0 violations). The unit no longer holds its table's stash, so it has 22,031 cells and 3,917 ports. The flow's own final report gives -6.9 ps at BC on ``cand[41]``, with the latest sink of 285.0 ps that the repair used.
+
 For the other runs the summary script prints ``FAILED, missing .../6_final.sdc``, because none of them has been routed. Their earlier runs were timed with an ideal port clock, and every one used 2 threads on a machine that was shared with other builds. They ended as follows.
 
 .. list-table::
@@ -1175,9 +1186,6 @@ For the other runs the summary script prints ``FAILED, missing .../6_final.sdc``
    * - Run
      - Cells after synthesis
      - State
-   * - gr_acl_table
-     - 35,100, with 11,110 ports
-     - These runs were made while the unit also took its table's stash and compared it. The first run stopped before pin placement, because its die at 40% utilization is too small for its pins. The second (``make pnr UNIT=gr_acl_table PNR_CORES=4`` on a copy of the sources, with ``CORE_UTILIZATION = 5``) placed its pins and cells and passed clock tree synthesis in 34 minutes. Its hold repair inserted 48,655 buffers, because with the ideal port clock every input that reaches a register directly needs the tree's insertion delay. After clock tree synthesis setup was +9.1 ps and hold +20.0 ps at the worst corner. Global route was still removing overflow (9 of its 30 extra iterations) after 32 minutes when the run was stopped, 2 h 29 min after its start, to leave the machine to the test run
    * - gr_cmd
      - 41,555
      - Not started

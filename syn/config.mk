@@ -107,8 +107,8 @@ ifneq ($(LAYOUT),)
 
   # Give the units with thousands of ports a die edge that holds their pins
   # At 40% utilization the die of gr_nhop_lane has room for 1,940 of its
-  # 4,584 pins on the edges, that of gr_cmd for 4,920 of its 5,954, and
-  # gr_acl_table has 11,110 pins.
+  # 4,584 pins on the edges, and that of gr_cmd for 4,920 of its 5,954.
+  # gr_acl_table has 3,917 pins.
   ifeq ($(UNIT),gr_nhop_lane)
     export CORE_UTILIZATION = 6
   else ifeq ($(UNIT),gr_cmd)
