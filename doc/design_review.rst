@@ -419,11 +419,11 @@ Findings
        latest of either corner as its late latency (doc/timing.rst, "Port
        constraints"). The layout summary fails a run whose SDC carries no
        port clock latency.
-     - make pnr (outside CI): gr_cmd_decode met with its worst hold slack
-       at BC on an output (+15.9 ps), gr_lkfe and gr_nhop_lane with +16.6 ps
-       and +13.8 ps on an output at BC, gr_acl_table with +26.3 ps on an
-       input at WC, and the route build at the small parameter set with
-       +26.8 ps on its worst output at BC. The summary fails the
+     - make pnr (outside CI): every run of PNR_RUNS met. The worst port
+       hold slacks are +15.9 ps (gr_cmd_decode), +16.6 ps (gr_lkfe) and
+       +13.8 ps (gr_nhop_lane) on an output at BC, +26.3 ps (gr_acl_table)
+       and +13.6 ps (gr_cmd) on an input at WC, and +26.8 ps on an output
+       at BC in the route build at the small parameter set. The summary fails the
        gr_cmd_decode layout made with an ideal port clock.
    * - M-1 (DR-15)
      - A large delete leaves many blocks in limbo, then seven quick

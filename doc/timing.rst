@@ -135,6 +135,11 @@ The layout summary fails a run whose ``6_final.sdc`` gives ``port_clk`` no early
      - 115.0 to 150.9
      - 115.0, 231.0
      - The routed tree of ``make pnr UNIT=gr_acl_table``. The repair after global route used 155.6 and 285.0
+   * - gr_cmd
+     - 224.6 to 270.9
+     - 135.1 to 170.0
+     - 135.1, 270.9
+     - The routed tree of ``make pnr UNIT=gr_cmd``. The repair after global route used 175.3 and 316.5
 
 
 At the top (``gr_fib``) every port is of the first two kinds: the key and result streams of both lanes, the command and completion streams, the AXI4-Lite port, ``irq`` and ``rst``. They all get the 30% budget.
@@ -1148,7 +1153,7 @@ A run resumes from its last finished stage, but a source file or a file in ``syn
 Results
 ~~~~~~~
 
-Five runs have ended on the current sources, and all five met. The route build at the small parameter set was laid out by the flow call of ``make pnr UNIT=gr_fib_formal``, with 4 threads up to global route and 5 in detailed routing, and printed::
+Every run of ``PNR_RUNS`` has ended on the current sources, and all six met. The route build at the small parameter set was laid out by the flow call of ``make pnr UNIT=gr_fib_formal``, with 4 threads up to global route and 5 in detailed routing, and printed::
 
    pnr gr_fib_formal: cells 43206 macros 26 area 13025.0 um2 die 31553.5 um2 nets 43425/43425 routed drc 0 setup WC +36.2 setup BC +479.6 hold WC +55.1 hold BC +20.4 port hold WC in +56.0 out +318.3 BC in +82.5 out +26.8 ps ports 543/543 min+max, sinks WC 256.3-317.9 BC 154.2-211.8 ps port_clk 154.2/317.9 ps (repair 192.6/374.4), met
 
@@ -1178,17 +1183,11 @@ Clock tree synthesis inserted 110 hold buffers, and global route found no hold f
 
 Clock tree synthesis inserted 433 hold buffers, and global route found no hold failure. The detailed router needed 7 iterations (5,896, 1,016, 670, 27, 1, 1 and 0 violations). The unit no longer holds its table's stash, so it has 22,031 cells and 3,917 ports. The flow's own final report gives -6.9 ps at BC on ``cand[41]``, with the latest sink of 285.0 ps that the repair used.
 
-For the other runs the summary script prints ``FAILED, missing .../6_final.sdc``, because none of them has been routed. Their earlier runs were timed with an ideal port clock, and every one used 2 threads on a machine that was shared with other builds. They ended as follows.
+``make pnr UNIT=gr_cmd`` ran with 2 threads up to global route and 6 in detailed routing, with ``CORE_UTILIZATION = 25`` because 5,954 pins did not fit the edge of the die at 40%. Its stages took 42 minutes at a peak of 19.4 GB, of which detailed routing took 25 minutes, and it printed::
 
-.. list-table::
-   :header-rows: 1
+   pnr gr_cmd: cells 56418 macros 0 area 6853.6 um2 die 22718.6 um2 nets 57752/57752 routed drc 0 setup WC +267.8 setup BC +585.5 hold WC +13.6 hold BC +25.1 port hold WC in +13.6 out +240.6 BC in +65.0 out +25.1 ps ports 5953/5953 min+max, sinks WC 224.6-270.9 BC 135.1-170.0 ps port_clk 135.1/270.9 ps (repair 175.3/316.5), met
 
-   * - Run
-     - Cells after synthesis
-     - State
-   * - gr_cmd
-     - 41,555
-     - Not started
+Clock tree synthesis inserted 1,370 hold buffers, and global route found no hold failure. The detailed router needed 7 iterations (10,910, 1,482, 778, 20, 2, 2 and 0 violations). The flow's own final report gives -20.5 ps at BC on ``route.cmd_data[762]``, with the latest sink of 316.5 ps that the repair used.
 
 The following are not laid out.
 
