@@ -137,7 +137,7 @@ Each figure names the make target whose run printed it.
 | Clock | 384 MHz on ASAP7 | Met after synthesis, before placement, by gr_walk, gr_crc32, gr_lkfe, gr_nhop_lane, gr_cmd_decode, gr_cmd, gr_alloc_buddy, gr_cnt and gr_build (on the sources before the RAM latencies), and by one lane copy of the level-8 node pool as a tile-group tree on the sources before the cluster registers (+1,334.3 ps setup, +7.5 ps hold, `make synth UNIT=gr_node_lane`). gr_nhop and gr_levels are timed at full size in the block flow, without buffer trees or port buffers. gr_nhop (267,553 cells, 3,334 macros, on the sources before the flat packed arrays wrote in two cycles) meets setup by 114.8 ps (`rst` to the command ready, port to port) and misses hold by 1.6 ps (a register straight into a result queue tile), `make synth UNIT=gr_nhop`. Levels 2 and 3 of both lanes (gr_levels, the deepest run pool and the deepest node pool, 1,862,473 cells, 30,896 macros) miss setup by 9,001.9 ps, and every one of the 2,347 failing endpoints is reached from the `rst` port (1,057 loads). They miss hold by 2.3 ps (a write address register of a level-3 run control copy straight into its tile), `make synth UNIT=gr_levels`. The whole block has no figure. See doc/timing.rst | `make synth UNIT=<unit>` for the listed units, `make synth UNIT=gr_node_lane`, `UNIT=gr_nhop` and `UNIT=gr_levels` |
 | Layout | Every net routed, no router DRC violation, no negative setup or hold slack at WC and BC at 384 MHz, minimum and maximum delays on every port; the whole block at a reduced size, the units below 40,000 cells at full size | gr_cmd_decode met on its current sources, with the port clock taken from its own clock tree: 4,979 cells, 5,092 of 5,092 nets routed, 0 DRC, setup +366.4 ps (WC) and +693.3 ps (BC), hold +26.7 ps (WC) and +15.9 ps (BC, on an output), 919 of 919 ports with both delays. The route build at the small parameter set met on its current sources in the same way: 43,206 cells and 26 macros, 43,425 of 43,425 nets routed, 0 DRC, setup +36.2 ps (WC, from `rst` to `key1_tready`) and +479.6 ps (BC), hold +55.1 ps (WC) and +20.4 ps (BC), +26.8 ps at BC on its worst output, 543 of 543 ports with both delays. gr_lkfe met in the same way: 21,461 cells, 22,226 of 22,226 nets routed, 0 DRC, setup +116.1 ps (WC) and +561.6 ps (BC), hold +14.8 ps (WC, on an input) and +16.6 ps (BC, on an output), 2,048 of 2,048 ports with both delays. gr_nhop_lane met in the same way: 14,297 cells, 18,558 of 18,558 nets routed, 0 DRC, setup +761.2 ps (WC) and +1,215.3 ps (BC), hold +25.5 ps (WC) and +13.8 ps (BC, on an output), 4,781 of 4,781 ports with both delays. gr_acl_table met in the same way: 22,031 cells, 25,690 of 25,690 nets routed, 0 DRC, setup +706.2 ps (WC) and +1,201.2 ps (BC), hold +26.3 ps (WC) and +35.3 ps (BC), 3,917 of 3,917 ports with both delays. gr_cmd met in the same way: 56,418 cells after layout, 57,752 of 57,752 nets routed, 0 DRC, setup +267.8 ps (WC) and +585.5 ps (BC), hold +13.6 ps (WC) and +25.1 ps (BC), 5,953 of 5,953 ports with both delays. The route-ACL build at the small parameter set (96,441 cells) is not laid out. See doc/timing.rst | `make pnr` (its flow call, on a copy of the sources) |
 | Gate-level test | The synthesized netlist passes one top-level test and, from X in Icarus, leaves reset with every control output known | At the small parameter set, on netlists synthesized from the sources of commit c098f0d (with the reset tree) and the testbench as committed, the route build passes 18,573 checks and the route-ACL build 28,741, with 0 errors in each (the testbench of commit c098f0d passed 7,543 and 11,505 on the same netlists). Every control output is known from the first cycle after reset, every ready and valid and `irq` are low while `rst` is high and in cycles 0 to 3 after reset, ID is read in cycle 4, a refused result, completion or register response stays offered unchanged, key ready stays the same when its own key valid is flipped just before a clock edge, every swept result arrives 16 cycles after its key, lane 1 returns a result in every cycle while lane 0's results are refused, at least 16 next-hop writes are taken while completions are refused and complete in order afterwards, a register write with partial byte strobes changes only its strobed bytes, and lookups on both lanes are checked after next-hop and route commands, through ECMP groups after member adds, a member remove, a member replace, bucket writes and new hash settings, after route deletes, across 300 cycles of refused results on one lane, after a reset in the middle of traffic and after a reset with a register write and read waiting for their responses. In the route-ACL build rules of every action are checked through tuple, insert, commit, discard, delete and counter commands, and inserts and a delete are refused with stage full and table full. Failing commands are checked against their codes, ERR_LOG, ERR_COUNT, IRQ_STATUS and `irq`. Pool full and group full are not reached | `make gates` |
-| CI run time | 30 minutes on eight cores, 100 minutes on two, passing | On these sources, 2,305 s (38.4 min) for the whole `.ci/run` on eight cores, 138 of 138 steps passed, 3.0 GB left in the build folder. That run is not a clean figure: for its first 7 minutes it shared the machine with a full-size synthesis of 8.75 GB, and its route testbench build took 1,794 s of wall time for 442 s of its own CPU time. The 30-minute aim is therefore not shown to be met on these sources. The sources before this release's last changes took 1,424 s on eight cores with nothing else running (125 of 125 steps) and 5,877 s (98.0 min) on two cores with `taskset -c 0,1` (125 of 125 steps) | `bash .ci/run` (`make ci`), clean clone, empty HOME |
+| CI run time | 30 minutes on eight cores, 100 minutes on two, passing | On these sources, 1,786 s (29.8 min) for the whole `.ci/run` on eight cores with nothing else running, 138 of 138 steps passed (the steps ended after 1,782 s), 3.3 GB left in the build folder. The two-core time was not measured on these sources. The sources before this release's last changes took 5,877 s (98.0 min) on two cores with `taskset -c 0,1` (125 of 125 steps) | `bash .ci/run` (`make ci`), clean clone, empty HOME |
 | Code coverage | 90% of lines and branches | Merged over the route, route-ACL, small-pool and tile-model builds and the RAM unit test: 99.2% of lines (1,969 of 1,985) and 99.5% of branches (1,032 of 1,037) after the listed exclusions, every cover point of both builds hit, every test passed. The shared folders, which the gate also holds at 90%, have rtl/pkg 100% of lines and branches and rtl/prim 93.5% of lines and 100% of branches. Every unit folder is at 90% or more | `make coverage` (in `make ci`) |
 
 ## Known issues
